@@ -1,0 +1,236 @@
+// Shared widths, formats and register map of the ray stream reorderer
+package ath_pkg;
+
+  // Sizes
+  localparam int unsigned N_SLOTS = 2048;
+  localparam int unsigned SLOT_W = 11;
+  localparam int unsigned COUNT_W = 12;  // 0..2048
+  localparam int unsigned N_CTX = 4;
+  localparam int unsigned CTX_W = 2;
+  localparam int unsigned BATCH_MAX = 1024;
+  localparam int unsigned BATCH_LEN_W = 11;  // 0..1024
+  localparam int unsigned RUN_LEN = 16;
+  localparam int unsigned PASS1_RUN_LEN = 128;
+  localparam int unsigned MERGE_WAYS = 8;
+  localparam int unsigned BYPASS_DEPTH = 32;
+  localparam int unsigned PACKET_MAX = 16;
+
+  // Stream formats
+  localparam int unsigned TDATA_W = 256;
+  localparam int unsigned TUSER_W = 26;
+  localparam int unsigned PAYLOAD_W = TDATA_W + TUSER_W;  // 282
+  localparam int unsigned FLOAT_W = 32;
+  localparam int unsigned RAY_ID_W = 16;
+  localparam int unsigned FLAGS_W = 8;
+
+  // TDATA float lanes
+  localparam int unsigned LANE_ORIGIN_X = 0;
+  localparam int unsigned LANE_ORIGIN_Y = 1;
+  localparam int unsigned LANE_ORIGIN_Z = 2;
+  localparam int unsigned LANE_DIR_X = 3;
+  localparam int unsigned LANE_DIR_Y = 4;
+  localparam int unsigned LANE_DIR_Z = 5;
+  localparam int unsigned LANE_TMIN = 6;
+  localparam int unsigned LANE_TMAX = 7;
+  localparam int unsigned N_LANES = 8;
+
+  // TUSER fields
+  localparam int unsigned TUSER_ID_LSB = 0;
+  localparam int unsigned TUSER_CTX_LSB = 16;
+  localparam int unsigned TUSER_FLAGS_LSB = 18;
+  localparam int unsigned FLAG_NAN = 4;
+  localparam int unsigned FLAG_OCTANT_LSB = 5;
+
+  typedef struct packed {
+    logic [FLAGS_W-1:0] flags;
+    logic [CTX_W-1:0] ctx;
+    logic [RAY_ID_W-1:0] ray_id;
+  } tuser_t;
+
+  typedef struct packed {
+    tuser_t user;
+    logic [TDATA_W-1:0] data;
+  } payload_t;
+
+  // Key and pair
+  localparam int unsigned CELL_W = 10;
+  localparam int unsigned MORTON_W = 3 * CELL_W;  // 30
+  localparam int unsigned OCTANT_W = 3;
+  localparam int unsigned KEY_W = CTX_W + OCTANT_W + MORTON_W;  // 35
+  localparam int unsigned PAIR_W = KEY_W + SLOT_W;  // 46
+  localparam int unsigned EXP_W = 8;
+  localparam int unsigned BASE_W = 24;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [CELL_W-1:0] cell_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [OCTANT_W-1:0] octant;
+    logic [MORTON_W-1:0] morton;
+  } key_t;
+
+  typedef struct packed {
+    key_t key;
+    slot_t slot;
+  } pair_t;
+
+  // Per-context state
+  typedef enum logic [1:0] {
+    CTX_DISABLED = 2'd0,
+    CTX_ACTIVE   = 2'd1,
+    CTX_ABORTING = 2'd2,
+    CTX_SAVING   = 2'd3
+  } ctx_state_e;
+
+  // Close marker causes, as they travel from ingest to the batch unit
+  typedef enum logic [1:0] {
+    MARK_FLUSH = 2'd0,
+    MARK_ABORT = 2'd1,
+    MARK_SAVE  = 2'd2
+  } mark_cause_e;
+
+  // Batch close causes, as reported to the counters
+  typedef enum logic [2:0] {
+    CLOSE_FILL     = 3'd0,
+    CLOSE_MARKER   = 3'd1,
+    CLOSE_TIMEOUT  = 3'd2,
+    CLOSE_PRESSURE = 3'd3,
+    CLOSE_STANDING = 3'd4
+  } close_cause_e;
+
+  // Software commands, from the register file to the context unit
+  typedef enum logic [2:0] {
+    CMD_ENABLE  = 3'd0,
+    CMD_DISABLE = 3'd1,
+    CMD_FLUSH   = 3'd2,
+    CMD_ABORT   = 3'd3,
+    CMD_SAVE    = 3'd4,
+    CMD_RESTORE = 3'd5
+  } cmd_e;
+
+  // Ingest to keygen: a ray's key inputs, or a close marker
+  typedef struct packed {
+    logic marker;
+    mark_cause_e cause;
+    logic [CTX_W-1:0] ctx;
+    slot_t slot;
+    logic nan;
+    logic [OCTANT_W-1:0] dir_sign;  // {x, y, z}
+    logic [FLOAT_W-1:0] origin_x;
+    logic [FLOAT_W-1:0] origin_y;
+    logic [FLOAT_W-1:0] origin_z;
+  } kg_in_t;
+
+  // Keygen to batch
+  typedef struct packed {
+    logic marker;
+    mark_cause_e cause;
+    logic [CTX_W-1:0] ctx;
+    logic nan;
+    pair_t pair;
+  } kg_out_t;
+
+  // Bypass FIFO entry, batch to dispatch
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [OCTANT_W-1:0] octant;
+    slot_t slot;
+  } byp_elem_t;
+
+  // Sort path element: batch to rungen, rungen to runmem, runmem to dispatch
+  typedef struct packed {
+    logic batch_last;
+    pair_t pair;
+  } sort_elem_t;
+
+  // Merge tree element; run_last ends a merged run, empty marks a leaf with no run
+  typedef struct packed {
+    logic empty;
+    logic run_last;
+    pair_t pair;
+  } merge_elem_t;
+
+  // Store read latency from request to data, in cycles
+  localparam int unsigned STORE_RD_LAT = 3;
+
+  // Save record and AXI4 master
+  localparam int unsigned AXI_ADDR_W = 32;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned RECORD_BEATS = 3;
+  localparam int unsigned RECORD_BYTES = 48;
+  localparam int unsigned RECORD_COUNT_W = 16;
+
+  // Register map (byte addresses, 12-bit APB address)
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_THRESHOLD = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_TIMEOUT = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_WATERMARK = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_PREFIX = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_CMD = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_SAVE_ADDR = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_RESTORE_ADDR = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_RESTORE_COUNT = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_SAVE_RECORDS = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_RESTORE_RECORDS = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_FREE_COUNT = 12'h04C;
+
+  // Per-context block at 0x100 + 0x20 * context
+  localparam logic [APB_ADDR_W-1:0] REG_CTX_BASE = 12'h100;
+  localparam int unsigned REG_CTX_STRIDE = 'h20;
+  localparam logic [APB_ADDR_W-1:0] REG_CTX_CFG = 12'h00;
+  localparam logic [APB_ADDR_W-1:0] REG_CTX_EXP = 12'h04;
+  localparam logic [APB_ADDR_W-1:0] REG_CTX_BASE_X = 12'h08;
+  localparam logic [APB_ADDR_W-1:0] REG_CTX_BASE_Y = 12'h0C;
+  localparam logic [APB_ADDR_W-1:0] REG_CTX_BASE_Z = 12'h10;
+  localparam logic [APB_ADDR_W-1:0] REG_CTX_QUOTA = 12'h14;
+  localparam logic [APB_ADDR_W-1:0] REG_CTX_OCC = 12'h18;
+
+  // Counters, read-only, cleared by CTRL.COUNTER_CLEAR
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_RAYS_IN = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_RAYS_OUT = 12'h204;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_PACKETS = 12'h208;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_FULL_PACKETS = 12'h20C;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_RAYS_DROPPED = 12'h210;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_NAN_RAYS = 12'h214;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_CLOSE_FILL = 12'h218;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_CLOSE_MARKER = 12'h21C;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_CLOSE_TIMEOUT = 12'h220;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_CLOSE_PRESSURE = 12'h224;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_CLOSE_STANDING = 12'h228;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_IN_STALL = 12'h22C;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_OUT_STALL = 12'h230;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_RAYS_SAVED = 12'h234;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_RAYS_RESTORED = 12'h238;
+
+  localparam logic [31:0] ID_VALUE = 32'h4154_0100;
+
+  // Interrupt status bits
+  localparam int unsigned IRQ_ABORT_DONE_LSB = 0;  // one per context
+  localparam int unsigned IRQ_SAVE_DONE_LSB = 4;  // one per context
+  localparam int unsigned IRQ_RESTORE_DONE = 8;
+  localparam int unsigned IRQ_SAVE_ERROR = 9;
+  localparam int unsigned IRQ_RESTORE_ERROR = 10;
+  localparam int unsigned IRQ_CMD_ERROR = 11;
+  localparam int unsigned IRQ_RAY_DROPPED = 12;
+  localparam int unsigned IRQ_NAN_RAY = 13;
+  localparam int unsigned IRQ_W = 14;
+
+  // Register reset values
+  localparam logic [BATCH_LEN_W-1:0] THRESHOLD_RESET = 11'd1024;
+  localparam logic [15:0] TIMEOUT_RESET = 16'd0;
+  localparam logic [COUNT_W-1:0] WATERMARK_RESET = 12'd64;
+  localparam logic [4:0] PREFIX_RESET = 5'd0;
+  localparam logic [COUNT_W-1:0] QUOTA_MIN_RESET = 12'd0;
+  localparam logic [COUNT_W-1:0] QUOTA_MAX_RESET = 12'd2048;
+
+endpackage
