@@ -12,19 +12,49 @@ SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-sty
 	--x-initial unique --x-assign unique -O2 -CFLAGS -O1
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint test elab unit-tests top-tests clean $(addprefix test-,$(UNITS))
+.PHONY: all lint test elab unit-tests top-tests mutants clean FORCE
 
 all: lint test elab
+
+# Lint: Verilator -Wall and slang on the simulation and the synthesis builds
+lint:
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module ath_rsu
+	$(VERILATOR) --lint-only -Wall -DSYNTHESIS rtl/lint.vlt -f $(RTL_F) syn/fakeram_models.v --top-module ath_rsu
+	slang --quiet -f $(RTL_F) --top ath_rsu
+	slang --quiet -DSYNTHESIS -f $(RTL_F) syn/fakeram_models.v --top ath_rsu
+	@echo "lint: clean"
+
+# Elaboration checks in Yosys
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+	@echo "elab: clean"
 
 # Unit testbenches: dv/unit/<unit>/tb.f builds module tb_<unit>
 $(BUILD)/%/Vtb_%: FORCE
 	@mkdir -p $(BUILD)/$*
-	$(VERILATOR) $(SIM_FLAGS) --Mdir $(BUILD)/$* --top-module tb_$* -f dv/unit/$*/tb.f -o Vtb_$* > $(BUILD)/$*/build.log 2>&1 || { tail -40 $(BUILD)/$*/build.log; exit 1; }
+	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(BUILD)/$* --top-module tb_$* -f dv/unit/$*/tb.f -o Vtb_$* \
+		> $(BUILD)/$*/build.log 2>&1 || { tail -40 $(BUILD)/$*/build.log; exit 1; }
 
 test-%: $(BUILD)/%/Vtb_%
 	$(BUILD)/$*/Vtb_$* $(RUN_FLAGS)
+
+-include dv/top/top.mk
+
+KNOWN_FAIL ?= $(KNOWN_FAIL_TESTS)
+
+# Every unit and top-level test, with one summary line
+test:
+	KNOWN_FAIL="$(KNOWN_FAIL)" dv/scripts/run_tests.sh $(addprefix test-,$(UNITS)) $(addprefix top-test-,$(TOP_TESTS))
 
 FORCE:
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis and timing of the full block with the OpenROAD flow (outside CI)
+# FLOW_HOME comes from the environment of the flow installation
+synth:
+	@test -n "$(FLOW_HOME)" && test -d "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+		WORK_HOME=$(CURDIR)/$(BUILD)/syn FLOW_VARIANT=full synth

@@ -1,7 +1,7 @@
 // Flip-flop FIFO with registered status
 module ath_fifo #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 4,
+    parameter  int unsigned WIDTH = 8,
+    parameter  int unsigned DEPTH = 4,
     localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
@@ -38,7 +38,7 @@ module ath_fifo #(
   always_comb begin
     wr_ptr_nxt = wr_ptr_r;
     rd_ptr_nxt = rd_ptr_r;
-    count_nxt = count_r;
+    count_nxt  = count_r;
     if (push) begin
       wr_ptr_nxt = (wr_ptr_r == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_r + 1'b1;
     end
@@ -72,11 +72,14 @@ module ath_fifo #(
   end
 
 `ifndef SYNTHESIS
-  a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
+  a_count_matches_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(wr_ptr_r) == (32'(rd_ptr_r) + 32'(count_r)) % DEPTH);
   a_pop_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pop_valid && !i_pop_ready |=> o_pop_valid && $stable(o_pop_data));
+      o_pop_valid && !i_pop_ready |=> o_pop_valid && $stable(
+      o_pop_data
+  ));
 `endif
 
 endmodule

@@ -2,65 +2,65 @@
 module ath_rsu
   import ath_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
     // ray input, AXI4-Stream
-    input  logic                        i_ray_tvalid,
-    output logic                        o_ray_tready,
-    input  logic [         TDATA_W-1:0] i_ray_tdata,
-    input  logic [         TUSER_W-1:0] i_ray_tuser,
+    input  logic                  i_ray_tvalid,
+    output logic                  o_ray_tready,
+    input  logic [   TDATA_W-1:0] i_ray_tdata,
+    input  logic [   TUSER_W-1:0] i_ray_tuser,
     // packet output, AXI4-Stream
-    output logic                        o_pkt_tvalid,
-    input  logic                        i_pkt_tready,
-    output logic [         TDATA_W-1:0] o_pkt_tdata,
-    output logic [         TUSER_W-1:0] o_pkt_tuser,
-    output logic                        o_pkt_tlast,
+    output logic                  o_pkt_tvalid,
+    input  logic                  i_pkt_tready,
+    output logic [   TDATA_W-1:0] o_pkt_tdata,
+    output logic [   TUSER_W-1:0] o_pkt_tuser,
+    output logic                  o_pkt_tlast,
     // configuration, APB4
-    input  logic                        i_apb_psel,
-    input  logic                        i_apb_penable,
-    input  logic                        i_apb_pwrite,
-    input  logic [      APB_ADDR_W-1:0] i_apb_paddr,
-    input  logic [      APB_DATA_W-1:0] i_apb_pwdata,
-    input  logic [                 3:0] i_apb_pstrb,
-    input  logic [                 2:0] i_apb_pprot,
-    output logic [      APB_DATA_W-1:0] o_apb_prdata,
-    output logic                        o_apb_pready,
-    output logic                        o_apb_pslverr,
-    output logic                        o_irq,
+    input  logic                  i_apb_psel,
+    input  logic                  i_apb_penable,
+    input  logic                  i_apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [APB_DATA_W-1:0] i_apb_pwdata,
+    input  logic [           3:0] i_apb_pstrb,
+    input  logic [           2:0] i_apb_pprot,
+    output logic [APB_DATA_W-1:0] o_apb_prdata,
+    output logic                  o_apb_pready,
+    output logic                  o_apb_pslverr,
+    output logic                  o_irq,
     // context save and restore, AXI4 master
-    output logic                        o_axi_awvalid,
-    input  logic                        i_axi_awready,
-    output logic [        AXI_ID_W-1:0] o_axi_awid,
-    output logic [      AXI_ADDR_W-1:0] o_axi_awaddr,
-    output logic [                 7:0] o_axi_awlen,
-    output logic [                 2:0] o_axi_awsize,
-    output logic [                 1:0] o_axi_awburst,
-    output logic [                 3:0] o_axi_awcache,
-    output logic [                 2:0] o_axi_awprot,
-    output logic                        o_axi_wvalid,
-    input  logic                        i_axi_wready,
-    output logic [      AXI_DATA_W-1:0] o_axi_wdata,
-    output logic [      AXI_STRB_W-1:0] o_axi_wstrb,
-    output logic                        o_axi_wlast,
-    input  logic                        i_axi_bvalid,
-    output logic                        o_axi_bready,
-    input  logic [        AXI_ID_W-1:0] i_axi_bid,
-    input  logic [                 1:0] i_axi_bresp,
-    output logic                        o_axi_arvalid,
-    input  logic                        i_axi_arready,
-    output logic [        AXI_ID_W-1:0] o_axi_arid,
-    output logic [      AXI_ADDR_W-1:0] o_axi_araddr,
-    output logic [                 7:0] o_axi_arlen,
-    output logic [                 2:0] o_axi_arsize,
-    output logic [                 1:0] o_axi_arburst,
-    output logic [                 3:0] o_axi_arcache,
-    output logic [                 2:0] o_axi_arprot,
-    input  logic                        i_axi_rvalid,
-    output logic                        o_axi_rready,
-    input  logic [        AXI_ID_W-1:0] i_axi_rid,
-    input  logic [      AXI_DATA_W-1:0] i_axi_rdata,
-    input  logic [                 1:0] i_axi_rresp,
-    input  logic                        i_axi_rlast
+    output logic                  o_axi_awvalid,
+    input  logic                  i_axi_awready,
+    output logic [  AXI_ID_W-1:0] o_axi_awid,
+    output logic [AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic [           7:0] o_axi_awlen,
+    output logic [           2:0] o_axi_awsize,
+    output logic [           1:0] o_axi_awburst,
+    output logic [           3:0] o_axi_awcache,
+    output logic [           2:0] o_axi_awprot,
+    output logic                  o_axi_wvalid,
+    input  logic                  i_axi_wready,
+    output logic [AXI_DATA_W-1:0] o_axi_wdata,
+    output logic [AXI_STRB_W-1:0] o_axi_wstrb,
+    output logic                  o_axi_wlast,
+    input  logic                  i_axi_bvalid,
+    output logic                  o_axi_bready,
+    input  logic [  AXI_ID_W-1:0] i_axi_bid,
+    input  logic [           1:0] i_axi_bresp,
+    output logic                  o_axi_arvalid,
+    input  logic                  i_axi_arready,
+    output logic [  AXI_ID_W-1:0] o_axi_arid,
+    output logic [AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic [           7:0] o_axi_arlen,
+    output logic [           2:0] o_axi_arsize,
+    output logic [           1:0] o_axi_arburst,
+    output logic [           3:0] o_axi_arcache,
+    output logic [           2:0] o_axi_arprot,
+    input  logic                  i_axi_rvalid,
+    output logic                  o_axi_rready,
+    input  logic [  AXI_ID_W-1:0] i_axi_rid,
+    input  logic [AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic [           1:0] i_axi_rresp,
+    input  logic                  i_axi_rlast
 );
 
   // Configuration
@@ -183,10 +183,33 @@ module ath_rsu
   logic ev_cmd_error;
   logic ev_saved;
 
+  // Port handshakes held off in reset
+  logic ray_ready;
+  logic pkt_valid;
+  logic apb_ready;
+  logic apb_error;
+  logic axi_awvalid;
+  logic axi_wvalid;
+  logic axi_bready;
+  logic axi_arvalid;
+  logic axi_rready;
+
+  // The random state of the first reset cycle must never show as a handshake, so
+  // every ready and valid of the ports is gated with the reset itself.
+  assign o_ray_tready  = i_rst_n && ray_ready;
+  assign o_pkt_tvalid  = i_rst_n && pkt_valid;
+  assign o_apb_pready  = i_rst_n && apb_ready;
+  assign o_apb_pslverr = i_rst_n && apb_error;
+  assign o_axi_awvalid = i_rst_n && axi_awvalid;
+  assign o_axi_wvalid  = i_rst_n && axi_wvalid;
+  assign o_axi_bready  = i_rst_n && axi_bready;
+  assign o_axi_arvalid = i_rst_n && axi_arvalid;
+  assign o_axi_rready  = i_rst_n && axi_rready;
+
   // Stream packing
-  assign ray_in_data = payload_t'({i_ray_tuser, i_ray_tdata});
-  assign o_pkt_tdata = pkt_data.data;
-  assign o_pkt_tuser = pkt_data.user;
+  assign ray_in_data   = payload_t'({i_ray_tuser, i_ray_tdata});
+  assign o_pkt_tdata   = pkt_data.data;
+  assign o_pkt_tuser   = pkt_data.user;
 
   ath_regs u_regs (
       .i_clk             (i_clk),
@@ -199,8 +222,8 @@ module ath_rsu
       .i_pstrb           (i_apb_pstrb),
       .i_pprot           (i_apb_pprot),
       .o_prdata          (o_apb_prdata),
-      .o_pready          (o_apb_pready),
-      .o_pslverr         (o_apb_pslverr),
+      .o_pready          (apb_ready),
+      .o_pslverr         (apb_error),
       .o_irq             (o_irq),
       .o_bypass          (cfg_bypass),
       .o_ctx_exp         (cfg_ctx_exp),
@@ -270,7 +293,7 @@ module ath_rsu
       .i_save_valid      (save_valid),
       .o_save_ready      (save_ready),
       .i_save_data       (save_data),
-      .o_axi_awvalid     (o_axi_awvalid),
+      .o_axi_awvalid     (axi_awvalid),
       .i_axi_awready     (i_axi_awready),
       .o_axi_awid        (o_axi_awid),
       .o_axi_awaddr      (o_axi_awaddr),
@@ -279,16 +302,16 @@ module ath_rsu
       .o_axi_awburst     (o_axi_awburst),
       .o_axi_awcache     (o_axi_awcache),
       .o_axi_awprot      (o_axi_awprot),
-      .o_axi_wvalid      (o_axi_wvalid),
+      .o_axi_wvalid      (axi_wvalid),
       .i_axi_wready      (i_axi_wready),
       .o_axi_wdata       (o_axi_wdata),
       .o_axi_wstrb       (o_axi_wstrb),
       .o_axi_wlast       (o_axi_wlast),
       .i_axi_bvalid      (i_axi_bvalid),
-      .o_axi_bready      (o_axi_bready),
+      .o_axi_bready      (axi_bready),
       .i_axi_bid         (i_axi_bid),
       .i_axi_bresp       (i_axi_bresp),
-      .o_axi_arvalid     (o_axi_arvalid),
+      .o_axi_arvalid     (axi_arvalid),
       .i_axi_arready     (i_axi_arready),
       .o_axi_arid        (o_axi_arid),
       .o_axi_araddr      (o_axi_araddr),
@@ -298,7 +321,7 @@ module ath_rsu
       .o_axi_arcache     (o_axi_arcache),
       .o_axi_arprot      (o_axi_arprot),
       .i_axi_rvalid      (i_axi_rvalid),
-      .o_axi_rready      (o_axi_rready),
+      .o_axi_rready      (axi_rready),
       .i_axi_rid         (i_axi_rid),
       .i_axi_rdata       (i_axi_rdata),
       .i_axi_rresp       (i_axi_rresp),
@@ -320,7 +343,7 @@ module ath_rsu
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_ray_valid     (i_ray_tvalid),
-      .o_ray_ready     (o_ray_tready),
+      .o_ray_ready     (ray_ready),
       .i_ray_data      (ray_in_data),
       .i_restore_valid (restore_valid),
       .o_restore_ready (restore_ready),
@@ -492,7 +515,7 @@ module ath_rsu
       .o_free_valid    (free_valid),
       .o_free_slot     (free_slot),
       .o_free_ctx      (free_ctx),
-      .o_pkt_valid     (o_pkt_tvalid),
+      .o_pkt_valid     (pkt_valid),
       .i_pkt_ready     (i_pkt_tready),
       .o_pkt_data      (pkt_data),
       .o_pkt_last      (o_pkt_tlast),

@@ -1,0 +1,123 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and who
+worked concrete cases through it. A second review of the plan added three cases on
+save and restore. Every fault they could show is listed below with its fix and the
+test or run that covers it. Test names are the ``+test=`` names of the top-level
+testbench (``make test``) or unit tests (``make test-<unit>``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - With the timeout off, three rays are accepted and FLUSH is written while they
+       are still in keygen. The close reaches the batch unit first, and the rays sit
+       in an open batch that nothing closes, so a save or abort never completes.
+     - High
+     - Flush, abort and save enter at ingest as a close marker behind the last
+       accepted ray. A batch holding a ray of an aborting or saving context closes
+       by the standing cause.
+     - ``flush_after_last``, ``abort_after_last``. The save case waits for the save
+       engine
+   * - 2
+     - A save gets SLVERR on one of four outstanding bursts, a new save starts, and
+       the old responses are counted as the new one's. A restore error likewise
+       leaves read beats that the next restore takes as records.
+     - High
+     - After an error no new bursts are issued, responses are still counted, and the
+       engine completes only with nothing outstanding. A busy engine refuses
+       commands. A failed save turns the context to aborting.
+     - Not yet covered: save and restore are not built
+   * - 3
+     - A ray of context c waits at ingest when SAVE of c arrives, and treating c as
+       not active discards a ray already presented. A save of a context being
+       restored loses the rest of the restore.
+     - Medium
+     - Saving contexts still admit rays, which are saved. A save of a restore's
+       target is refused, and an abort stops the restore.
+     - Not yet covered: save and restore are not built
+   * - 4
+     - Minimums {0, 700, 700, 700} with three idle contexts. Context 0 never gets a
+       slot, the open batch is empty so pressure never fires, and the stream stops.
+     - Medium
+     - Quota writes with a minimum above the maximum, a maximum of 0 or minimums
+       over 1024 in total are refused. Only active contexts reserve.
+     - ``test-ath_regs`` (refused writes), ``test-ath_ingest`` and ``quota_max``
+   * - 5
+     - Store full, a context saving and a restore reading. The memory serves one
+       transaction at a time, restore data cannot enter ingest, RREADY stays low and
+       the save's writes wait behind the read.
+     - Medium
+     - A read burst is issued only when the restore buffer has room for all of its
+       beats, so RREADY never waits.
+     - Not yet covered: save and restore are not built
+   * - 6
+     - A save diverts rays at three write beats each, so sorted rays of other
+       contexts wait and the 3,500-cycle bound is missed while a save runs.
+     - High
+     - Records go out in INCR bursts of up to 16 beats with four outstanding. The
+       bound is stated with neither output backpressured.
+     - Not yet covered: save and restore are not built
+   * - 7
+     - One context in bypass at a quarter of the input. Bypass packets may not go in
+       pass 2, the bypass FIFO fills and blocks sorted rays, and throughput falls to
+       about 0.42.
+     - Medium
+     - During pass 2 a bypass packet may start after every 48 sorted rays.
+     - ``throughput_bypass``
+   * - 8
+     - The quota grant, a sum of three clamped differences and a compare, is a
+       one-cycle loop of about 2.95 ns against 2.604 ns.
+     - Medium
+     - The grant uses only registered flags updated incrementally.
+     - ``test-ath_ingest``. The synthesis timing report is not yet run
+   * - 9
+     - With a five-cycle pick-to-refill loop, four-entry leaf buffers drain one leaf
+       at 0.8 pairs per cycle, which 1,024 identical keys and Morton-ordered input
+       hit.
+     - Low
+     - Leaf buffers are as deep as the loop.
+     - ``test-ath_runmem`` (cycles per pass), ``identical_1024``
+   * - 10
+     - Timeout 1,000 at full rate. The next batch's timer starts while bank 0 is
+       still read by pass 1, so every batch times out at about 60 rays.
+     - Medium
+     - The timeout counts only while the open batch fills bank 0.
+     - ``throughput_timeout``, ``test-ath_batch``
+   * - 11
+     - Store pressure with the output stalled. After the intended close, every ray
+       that still gets a slot is closed at once as a one-ray batch.
+     - Medium
+     - Pressure, timeout and the standing cause act only while the open batch fills
+       bank 0, so one episode closes one batch.
+     - ``pressure_stall``, ``test-ath_batch``
+   * - 12
+     - Save and abort report done while the context's rays are still inside. Dispatch
+       frees a slot when it reads the payload, so occupancy reaches zero while the
+       ray is still in the output register or the save writer.
+     - High
+     - Completion also needs the close marker taken by ingest, no ray of the context
+       held by dispatch and, for a save, an empty save writer with every response
+       received.
+     - ``test-ath_ctx`` and ``abort_pass2_stalled``. The save case waits for the save
+       engine
+   * - 13
+     - A restore gets an error on one beat. Whether the records before and after it
+       are admitted is not defined, so corrupt or duplicate rays can result.
+     - Medium
+     - The first record with an error and every later one are discarded, and
+       RESTORE_RECORDS reports how many were admitted.
+     - Specified. Not yet covered: restore is not built
+   * - 14
+     - Software cannot learn how many records a save wrote, so a restore of the
+       context reads the wrong number.
+     - Medium
+     - SAVE_RECORDS holds the number of records written by the last save.
+     - Register present. Not yet covered: save is not built

@@ -1,0 +1,689 @@
+Atherstone-RSU interface specification
+======================================
+
+Atherstone-RSU sits between the shaders and the traversal unit. It takes one ray per
+cycle, keeps the ray's 282-bit payload in one of 2,048 slots and sorts only a 46-bit
+pair of key and slot number. Sorted rays leave in packets of up to 16 that share a
+context, a direction octant and, optionally, a Morton-code prefix. This document
+specifies everything that can be seen at the ports and in the registers. The units
+inside are described in ``doc/design``.
+
+Clock and reset
+---------------
+
+The block has one clock (``i_clk``, 384 MHz) and one synchronous, active-low reset
+(``i_rst_n``). There is no second clock domain, so a reset always resets the whole
+block.
+
+Reset clears every control register, counter and FIFO pointer, and every register
+field goes to its reset value. Slot and key memories are not cleared, because they are
+never read before they are written. Every ray in flight at reset is lost, and the
+testbench models reset with the block.
+
+While ``i_rst_n`` is low, ``o_ray_tready``, ``o_pkt_tvalid``, ``o_apb_pready``,
+``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_arvalid``, ``o_axi_bready`` and
+``o_axi_rready`` are low, so no port accepts or offers a transfer while the logic
+behind it is in reset. ``o_irq`` is low. In the first cycle with ``i_rst_n`` high the
+ray input can accept a ray and the APB slave completes an access.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_ray_tvalid``
+     - in
+     - 1
+     - Ray input, AXI4-Stream slave
+   * - ``o_ray_tready``
+     - out
+     - 1
+     -
+   * - ``i_ray_tdata``
+     - in
+     - 256
+     - Ray floats, see `Ray format`_
+   * - ``i_ray_tuser``
+     - in
+     - 26
+     - Ray ID, context and flags
+   * - ``o_pkt_tvalid``
+     - out
+     - 1
+     - Packet output, AXI4-Stream master
+   * - ``i_pkt_tready``
+     - in
+     - 1
+     -
+   * - ``o_pkt_tdata``
+     - out
+     - 256
+     - Ray floats as received
+   * - ``o_pkt_tuser``
+     - out
+     - 26
+     - Ray ID, context and flags, see `Ray format`_
+   * - ``o_pkt_tlast``
+     - out
+     - 1
+     - Last ray of a packet
+   * - ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``
+     - in
+     - 1 each
+     - APB4 slave
+   * - ``i_apb_paddr``
+     - in
+     - 12
+     - Byte address, bits [1:0] are ignored
+   * - ``i_apb_pwdata``, ``o_apb_prdata``
+     - in, out
+     - 32
+     -
+   * - ``i_apb_pstrb``
+     - in
+     - 4
+     - Byte strobes, honoured on writes
+   * - ``i_apb_pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``o_apb_pready``, ``o_apb_pslverr``
+     - out
+     - 1 each
+     -
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, active high, level
+   * - ``o_axi_aw*``, ``o_axi_w*``, ``i_axi_b*``
+     - 
+     - 
+     - AXI4 master write channels: ID 4 bits, address 32 bits, data 128 bits,
+       ``awlen``, ``awsize``, ``awburst``, ``awcache``, ``awprot``, ``wstrb``,
+       ``wlast``, ``bid``, ``bresp``
+   * - ``o_axi_ar*``, ``i_axi_r*``
+     - 
+     - 
+     - AXI4 master read channels: ``arid``, ``araddr``, ``arlen``, ``arsize``,
+       ``arburst``, ``arcache``, ``arprot``, ``rid``, ``rdata``, ``rresp``,
+       ``rlast``
+
+Both streams follow AXI4-Stream rules. A transfer happens in a cycle with valid and
+ready both high, the data is held while valid is high and ready is low, and the block
+never waits for ready before raising valid. The ray input has no TLAST.
+
+Save and restore are not built in this release. The AXI4 master keeps ``o_axi_awvalid``,
+``o_axi_wvalid`` and ``o_axi_arvalid`` low and all its other outputs at zero, except
+``o_axi_bready`` and ``o_axi_rready``, which are high so that stray responses are
+drained.
+
+Ray format
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Bits
+     - Field
+   * - TDATA [31:0], [63:32], [95:64]
+     - Origin x, y, z, IEEE 754 single
+   * - TDATA [127:96], [159:128], [191:160]
+     - Direction x, y, z
+   * - TDATA [223:192], [255:224]
+     - tmin, tmax
+   * - TUSER [15:0]
+     - Ray ID
+   * - TUSER [17:16]
+     - Context
+   * - TUSER [25:18]
+     - Flags [7:0]
+
+On input, flags [7:4] are reserved and ignored. On output, TDATA, the ray ID, the
+context and flags [3:0] are exactly as received. Flag [4] is the NaN flag, set when
+any of the eight floats is a NaN. Flags [7:5] are the octant of the ray's key, so every
+beat of a packet carries the same octant and the first beat carries the packet's octant.
+
+Keys
+----
+
+Each ray gets a 35-bit key ``{context[1:0], octant[2:0], morton[29:0]}``.
+
+The octant is ``{sign of direction x, sign of direction y, sign of direction z}``, read
+from the sign bits. So -0.0 counts as negative and an infinity by its sign.
+
+Each axis of the origin gives a 10-bit cell. Every context has a signed 8-bit exponent
+``e`` (CTX_EXP) and a signed 24-bit base per axis (CTX_BASE_X, _Y, _Z), and the cell is
+
+    cell = clamp(floor(o × 2^-e) - base, 0, 1023)
+
+computed exactly for every float. Denormals are exact, ±0 gives floor 0, +infinity
+gives 1023 and -infinity gives 0, whatever the base. Values far beyond the grid clamp to
+the matching end.
+
+The Morton code interleaves the cells with x in the upper bit of each triple:
+``m[3i+2] = x[i]``, ``m[3i+1] = y[i]``, ``m[3i] = z[i]`` for i = 0 to 9.
+
+A NaN in any of the eight floats gives the key ``{context, 3'b111, 30'h3FFF_FFFF}``, the
+largest key of its context, and sets flag [4] on output.
+
+Examples, all with context 2:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Origin
+     - e
+     - Base
+     - Cell
+   * - 5.75
+     - 1
+     - 0
+     - floor(2.875) = 2
+   * - -5.75
+     - 1
+     - -10
+     - floor(-2.875) + 10 = 7
+   * - 0.3
+     - -2
+     - 0
+     - floor(1.2) = 1
+   * - -0.0
+     - 0
+     - -4
+     - 0 + 4 = 4
+   * - 1.0e30
+     - 0
+     - 0
+     - 1023 (clamped)
+   * - 2^-149 (smallest denormal)
+     - -127
+     - 0
+     - floor(2^-22) = 0
+
+With cells x = 1, y = 2, z = 3 the Morton code is ``0b011_101`` = 29. A direction of
+(-1.0, 2.0, -0.0) gives octant ``3'b101``, so the key is
+``{2'b10, 3'b101, 30'd29}`` = 0x5_4000_001D.
+
+Configuration written while a context is active applies to rays that enter the key
+pipeline after the write, and rays already inside keep the values they started with.
+
+Contexts
+--------
+
+Each of the four contexts is in one of four states, readable in STATUS and CTX_CFG.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Code
+     - Rays at the input
+     - Rays inside at dispatch
+   * - DISABLED
+     - 0
+     - Accepted, discarded, counted and flagged
+     - Dropped, slot freed
+   * - ACTIVE
+     - 1
+     - Admitted
+     - Output
+   * - ABORTING
+     - 2
+     - Accepted, discarded, counted and flagged
+     - Dropped, slot freed
+   * - SAVING
+     - 3
+     - Admitted (and later saved)
+     - Diverted to the save writer
+
+Every context is DISABLED after reset. A discarded ray never takes a slot, increments
+CNT_RAYS_DROPPED and sets IRQ_STATUS.RAY_DROPPED. Rays are never refused at the input
+for their context, so a misbehaving shader cannot block the stream.
+
+Software changes states with the CMD register. The context unit decides each command
+in the cycle it arrives, from the state before that cycle's update. A refused command
+has no effect except setting IRQ_STATUS.CMD_ERROR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - DISABLED
+     - ACTIVE
+     - ABORTING
+     - SAVING
+   * - ENABLE
+     - to ACTIVE
+     - no effect
+     - refused
+     - refused
+   * - DISABLE
+     - no effect
+     - to DISABLED
+     - refused
+     - refused
+   * - FLUSH
+     - close marker
+     - close marker
+     - close marker
+     - close marker
+   * - ABORT
+     - refused
+     - to ABORTING, close marker
+     - no effect
+     - refused
+   * - SAVE
+     - refused
+     - refused
+     - refused
+     - refused
+   * - RESTORE
+     - refused
+     - refused
+     - refused
+     - refused
+
+SAVE and RESTORE are refused in this release because the save and restore engines are
+not built. FLUSH ignores the context field.
+
+A close marker enters the ray stream at the input behind every ray accepted before it,
+so it can never overtake a ray already inside the block. When it reaches the batch
+unit it closes the open batch, unless the batch is empty, in which case the marker is
+dropped with no close. Markers wait in the context unit until the input takes them, in
+command order. A FLUSH issued while an earlier flush marker still waits is merged with
+it.
+
+An aborting context returns to DISABLED and sets IRQ_STATUS.ABORT_DONE for it when all
+of these hold in one cycle: its close marker has been taken by the input, it holds no
+slot (CTX_OCC is 0), and dispatch holds none of its rays. A ray of the context that was
+accepted at the input but has no slot yet when the abort arrives is discarded. Rays of
+the context that are inside the block are dropped at dispatch, and the open batch is
+closed by the standing cause (see `Batches`_), so an abort always completes with the
+timeout disabled.
+
+Disabling an active context is immediate. Its rays still inside are dropped at
+dispatch and their slots are freed, with no interrupt.
+
+Quotas
+------
+
+Each context has a reserved minimum and a maximum number of slots (CTX_QUOTA). A ray of
+context c gets a slot when
+
+* c holds fewer slots than its maximum, and
+* c holds fewer slots than its minimum, or the free count is larger than the slots
+  still reserved by the other contexts.
+
+The slots still reserved by context d are max(0, MIN[d] - CTX_OCC[d]), counted only for
+contexts that are ACTIVE or SAVING. A ray that cannot get a slot waits at the input, and
+the stream stalls behind it, in order. Quota writes with a minimum above the maximum, a
+maximum of 0, a maximum above 2048, or minimums summing to more than 1024 over the four
+contexts are refused with PSLVERR, so a context running alone can always fill a full
+batch. A quota written below a context's current occupancy takes no slot away. Its
+next rays wait until enough slots have been freed.
+
+Batches
+-------
+
+Admitted rays of a context whose CTX_CFG.BYPASS bit is set go to a 32-entry bypass
+FIFO and skip the sort. All other admitted rays join the open batch. A batch is a run
+of consecutive sorted rays in arrival order, from every context. It closes when one of
+these causes holds, listed in priority order for the close counters:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Condition
+   * - FILL
+     - The batch holds THRESHOLD rays (64 to 1024). If THRESHOLD is written below the
+       count of the open batch, the batch closes with its next ray
+   * - MARKER
+     - A close marker (flush or abort) reaches a batch that is not empty
+   * - STANDING
+     - The batch holds a ray of a context that is ABORTING or SAVING
+   * - PRESSURE
+     - FREE_COUNT is at or below WATERMARK, or a ray waits at the input for a slot or
+       quota
+   * - TIMEOUT
+     - TIMEOUT is not 0, and TIMEOUT cycles have passed while the batch was filling
+       the sort memory, counted from its first ray
+
+STANDING, PRESSURE and TIMEOUT act only while the open batch is the one filling the
+sort memory and is not empty. The sort memory holds one filling batch, so while the
+previous batch is still being read by the first sort pass, the next batch waits and
+its timer does not run. One pressure episode therefore closes one batch, never a
+string of one-ray batches. An empty batch is never closed.
+
+Each close increments one close counter by its highest-priority cause.
+
+A closed batch is sorted by key, and rays with equal keys keep their arrival order.
+The sort takes two passes through one merge tree: pass 1 turns runs of 16 into runs of
+128, and pass 2 merges those into the batch and streams it to dispatch. Batches leave
+in the order they closed.
+
+Packets
+-------
+
+Dispatch takes the sorted stream and the bypass FIFO and forms packets. A packet is a
+run of consecutive output rays from one source, ended by TLAST.
+
+A sorted packet ends before the next ray when that ray has another context, another
+octant, or a different Morton prefix, when the packet holds 16 rays, when the batch
+ends, or when the next ray of the sorted stream is not output (dropped or diverted).
+The Morton prefix is the top PREFIX bits of the 30-bit Morton code, compared with the
+packet's first ray. PREFIX 0 turns the prefix rule off.
+
+A bypass packet ends before the next ray on a context or octant change, at 16 rays,
+when the bypass FIFO is empty at the moment the next ray is needed, or when the next
+ray is not output.
+
+A packet, once started, always finishes before the other source gets the output.
+Between sorted batches, bypass packets go whenever the bypass FIFO holds a ray. While a
+sorted batch is streaming, a bypass packet may start only at a sorted packet boundary
+and only after at least 48 sorted rays have gone since the previous bypass packet
+ended. This caps bypass at a quarter of the output while a batch streams.
+
+The fate of a ray is decided by its context's state when dispatch takes it: ACTIVE
+rays are output, SAVING rays are diverted to the save writer, and DISABLED or ABORTING
+rays are dropped. Dispatch frees a ray's slot once its payload has been read, or at
+once for a dropped ray. It never waits on the input side.
+
+Example with PREFIX 0: sorted rays with (context, octant) of (0,1) × 20, then (0,2) × 3
+give packets of 16, 4 and 3 rays. With PREFIX 3, rays whose Morton codes are 0x0000_0000,
+0x0100_0000 and 0x0800_0000 give two packets, because the top three bits of the third
+code (001) differ from those of the first (000).
+
+Save and restore
+----------------
+
+The save and restore engines are not built in this release and their commands are
+refused. Their registers exist and read as described. The rules below are part of the
+specification for when they land.
+
+A save record is 48 bytes in three 16-byte beats, at SAVE_ADDR + 48 × n for record n.
+Beat 0 holds TDATA [127:0], beat 1 TDATA [255:128], and beat 2 holds TUSER [25:0] in
+bits [25:0] with the other bits zero. Writes use INCR bursts of up to 16 beats that
+never cross a 4 KB boundary, with one AXI ID.
+
+* SAVE of an ACTIVE context sends a close marker and moves it to SAVING. Its rays are
+  diverted and written as records. The save completes when the context holds no slot,
+  its marker has been taken by the input, dispatch holds none of its rays, the save
+  writer holds no data and every write response has arrived. Only then does the
+  context return to DISABLED and set SAVE_DONE. SAVE_RECORDS then gives the number of
+  records written, and it stays stable until the next save starts.
+* A write error response turns the saving context to ABORTING. No new burst is issued,
+  the remaining rays are dropped, and SAVE_ERROR is set when nothing is outstanding.
+* RESTORE reads RESTORE_COUNT records from RESTORE_ADDR into the input, with their
+  context field replaced by the target context, which must be ACTIVE. Records are
+  admitted in order. An error response on any beat of a record discards that record
+  and every later one of the restore. RESTORE_RECORDS gives the number admitted, so
+  software can resume from that record, and RESTORE_ERROR is set once nothing is
+  outstanding.
+* A command for an engine that is busy or still has responses due is refused. A save
+  of a context that a restore is filling is refused, and an abort of it stops the
+  restore.
+
+Registers
+---------
+
+Registers are 32 bits wide at 12-bit byte addresses. The APB slave has no wait states:
+PREADY is high (outside reset) and an access completes in its access phase. A byte lane
+whose PSTRB bit is 0 keeps its old value, and the legality checks apply to the merged
+value. PSLVERR is set, and nothing changes, for an access to an unmapped address, a
+write to a read-only register, and a write of an illegal value. Reads of CMD and CTRL
+return 0 with no error. Unused bits read 0 and are ignored on writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Address
+     - Name
+     - Access
+     - Fields and reset values
+   * - 0x000
+     - ID
+     - RO
+     - 0x4154_0100
+   * - 0x004
+     - CTRL
+     - WO
+     - [0] COUNTER_CLEAR. Writing 1 clears every counter. An event in the same cycle
+       is lost
+   * - 0x008
+     - THRESHOLD
+     - RW
+     - [10:0] batch fill threshold, reset 1024, legal 64 to 1024
+   * - 0x00C
+     - TIMEOUT
+     - RW
+     - [15:0] batch timeout in cycles, reset 0 (off)
+   * - 0x010
+     - WATERMARK
+     - RW
+     - [11:0] pressure watermark in free slots, reset 64, legal 0 to 2048
+   * - 0x014
+     - PREFIX
+     - RW
+     - [4:0] Morton prefix length, reset 0 (off), legal 0 to 30
+   * - 0x020
+     - CMD
+     - WO
+     - [3:0] opcode: 1 ENABLE, 2 DISABLE, 3 FLUSH, 4 ABORT, 5 SAVE, 6 RESTORE, other
+       values illegal. [9:8] context. A legal write issues one command
+   * - 0x024
+     - SAVE_ADDR
+     - RW
+     - [31:4] save area address, bits [3:0] read 0, reset 0
+   * - 0x028
+     - RESTORE_ADDR
+     - RW
+     - [31:4] restore area address, bits [3:0] read 0, reset 0
+   * - 0x02C
+     - RESTORE_COUNT
+     - RW
+     - [15:0] records to restore, reset 0
+   * - 0x030
+     - SAVE_RECORDS
+     - RO
+     - [15:0] records written by the last save, reset 0
+   * - 0x034
+     - RESTORE_RECORDS
+     - RO
+     - [15:0] records admitted by the last restore, reset 0
+   * - 0x040
+     - STATUS
+     - RO
+     - [7:0] state of contexts 0 to 3, two bits each, context 0 in [1:0].
+       [8] save busy. [9] restore busy. [10] open batch not empty. [11] pass 1 busy.
+       [12] pass 2 busy
+   * - 0x044
+     - IRQ_STATUS
+     - RW1C
+     - [3:0] ABORT_DONE per context. [7:4] SAVE_DONE per context. [8] RESTORE_DONE.
+       [9] SAVE_ERROR. [10] RESTORE_ERROR. [11] CMD_ERROR. [12] RAY_DROPPED.
+       [13] NAN_RAY. Reset 0
+   * - 0x048
+     - IRQ_ENABLE
+     - RW
+     - [13:0], reset 0
+   * - 0x04C
+     - FREE_COUNT
+     - RO
+     - [11:0] free slots, 2048 after reset
+   * - 0x100 + 0x20 × c
+     - CTX_CFG
+     - RW
+     - [0] BYPASS, reset 0. [5:4] STATE of context c, read only (writes ignored)
+   * - 0x104 + 0x20 × c
+     - CTX_EXP
+     - RW
+     - [7:0] exponent e, signed, reset 0
+   * - 0x108, 0x10C, 0x110 + 0x20 × c
+     - CTX_BASE_X, _Y, _Z
+     - RW
+     - [23:0] base cell, signed, reset 0
+   * - 0x114 + 0x20 × c
+     - CTX_QUOTA
+     - RW
+     - [11:0] MIN, reset 0. [27:16] MAX, reset 2048. See `Quotas`_ for refused values
+   * - 0x118 + 0x20 × c
+     - CTX_OCC
+     - RO
+     - [11:0] slots held by context c
+   * - 0x200
+     - CNT_RAYS_IN
+     - RO
+     - Rays admitted, from the stream and from restore
+   * - 0x204
+     - CNT_RAYS_OUT
+     - RO
+     - Beats transferred on the packet output
+   * - 0x208
+     - CNT_PACKETS
+     - RO
+     - Beats with TLAST transferred
+   * - 0x20C
+     - CNT_FULL_PACKETS
+     - RO
+     - TLAST beats that end a 16-ray packet
+   * - 0x210
+     - CNT_RAYS_DROPPED
+     - RO
+     - Rays discarded at the input plus rays dropped at dispatch
+   * - 0x214
+     - CNT_NAN_RAYS
+     - RO
+     - Admitted rays with a NaN
+   * - 0x218
+     - CNT_CLOSE_FILL
+     - RO
+     - Batch closes by FILL
+   * - 0x21C
+     - CNT_CLOSE_MARKER
+     - RO
+     - Batch closes by MARKER
+   * - 0x220
+     - CNT_CLOSE_TIMEOUT
+     - RO
+     - Batch closes by TIMEOUT
+   * - 0x224
+     - CNT_CLOSE_PRESSURE
+     - RO
+     - Batch closes by PRESSURE
+   * - 0x228
+     - CNT_CLOSE_STANDING
+     - RO
+     - Batch closes by STANDING
+   * - 0x22C
+     - CNT_IN_STALL
+     - RO
+     - Cycles with ray TVALID high and TREADY low
+   * - 0x230
+     - CNT_OUT_STALL
+     - RO
+     - Cycles with packet TVALID high and TREADY low
+   * - 0x234
+     - CNT_RAYS_SAVED
+     - RO
+     - Records written by saves
+   * - 0x238
+     - CNT_RAYS_RESTORED
+     - RO
+     - Restored rays admitted
+
+Counters are 32 bits and wrap. IRQ_STATUS bits are set by hardware events and cleared
+by writing 1. ``o_irq`` is registered: it is high in the cycle after
+(IRQ_STATUS & IRQ_ENABLE) becomes non-zero and low in the cycle after it becomes 0.
+
+The C header ``sw/ath_rsu_regs.h`` gives the same map.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Requests in one cycle or on one resource
+     - Outcome
+   * - A hardware event sets an IRQ_STATUS bit while software writes 1 to clear it
+     - The bit stays set
+   * - A counter event while software writes CTRL.COUNTER_CLEAR
+     - The counter is cleared and the event is lost
+   * - A ray dropped at the input and one dropped at dispatch
+     - CNT_RAYS_DROPPED increases by 2
+   * - A command while the context's state changes in the same cycle (for example
+       ENABLE while an abort completes)
+     - The command is decided on the state before the change, so that ENABLE is
+       refused
+   * - A slot is freed and a slot is allocated in the same cycle
+     - Both take effect. The order in which freed slots are reused is free
+   * - Dispatch reads a slot whose payload write is still waiting in the store
+     - The read returns the new payload
+   * - The stream and restore both offer a ray
+     - Round robin between the two
+   * - A configuration write while rays of the context are inside
+     - Rays that enter the key pipeline after the write use the new value
+   * - THRESHOLD written below the open batch's count
+     - The batch closes with its next ray
+   * - A close marker and the THRESHOLD-th ray close the same batch
+     - The ray closes it by FILL. The marker then finds the batch empty and is dropped
+   * - Several close causes in one cycle
+     - One close, counted under the highest-priority cause
+
+Performance
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Condition
+   * - At least 0.45 rays per cycle
+     - 16,384 rays from random contexts at full input rate, threshold 1024, no
+       output backpressure. The ceiling is 0.5, because one tree runs both passes
+   * - Every ray dispatched within 3,500 cycles of its batch closing
+     - No backpressure on the packet output or the save writer
+   * - At most 360 bits of SRAM and flip-flops per slot
+     - Counted from ``make synth`` and the macro configuration
+
+Testbench observation points
+----------------------------
+
+A few internal nets of ``ath_rsu`` are part of this specification, so that the
+testbench can check invariants that the ports cannot show. They keep their names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Meaning
+   * - ``free_count`` (12 bits)
+     - Free slots, as in FREE_COUNT
+   * - ``occupancy[c]`` (12 bits)
+     - Slots held by context c, as in CTX_OCC
+   * - ``ev_close``, ``ev_close_cause``
+     - One-cycle pulse per batch close with its cause
+       (``ath_pkg::close_cause_e``). A batch's dispatch bound counts from here
+   * - ``sorted_valid``, ``sorted_ready``, ``sorted_data``
+     - The sorted stream into dispatch. ``sorted_data.batch_last`` marks the last
+       ray of each batch and ``sorted_data.pair.slot`` its slot
+
+Free plus occupied slots equal 2,048 in every cycle outside reset.

@@ -1,0 +1,83 @@
+#!/usr/bin/env bash
+# Draws the mutant lines once with shuf and writes dv/mutants/mutants.tsv.
+# The mutants are deliberate test bugs, applied to a copy of the RTL by run.sh.
+# Later draws only add rows: existing ids are kept and new ones appended.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+count=${1:-30}
+seed=${SEED:-atherstone}
+table=dv/mutants/mutants.tsv
+
+# Fixed operator list, tried in this order on the drawn line
+operators=(
+  '==#!='
+  '!=#=='
+  '&&#||'
+  '||#&&'
+  ' >= # > '
+  ' < # <= '
+  ' > # >= '
+  "+ 1'b1#- 1'b1"
+  ' + 1# - 1'
+  ' - 1# + 1'
+  "1'b1#1'b0"
+  "1'b0#1'b1"
+  ' & # | '
+  ' | # & '
+  '!#'
+  '~#'
+)
+
+unit_of() {
+  local base
+  base=$(basename "$1" .sv)
+  base=${base#ath_}
+  base=${base%%_*}
+  # The free list is part of ingest
+  [[ $base == freelist ]] && base=ingest
+  echo "ath_$base"
+}
+
+# Candidate lines: RTL logic before the assertion section, not comments
+candidates=$(mktemp)
+for file in rtl/ath_*.sv; do
+  case $file in
+    rtl/ath_pkg.sv | rtl/ath_rsu.sv | rtl/ath_fifo.sv | rtl/ath_reg_slice.sv | rtl/ath_spram.sv) continue ;;
+  esac
+  awk -v file="$file" '
+    /`ifndef SYNTHESIS/ { stop = 1 }
+    stop { next }
+    /^[[:space:]]*\/\// { next }
+    /(assign|<=|=|if \(|case)/ && /(==|!=|&&|\|\|| >=? | < |\+ 1|- 1|1'\''b[01]| & | \| |!|~)/ {
+      kind = ($0 ~ /(valid|ready|state|count|ptr|last|start|done|open|busy|full|empty|if \(|grant|wait|credit|head|sel)/) ? "control" : "data"
+      printf "%s\t%d\t%s\n", file, NR, kind
+    }' "$file" >>"$candidates"
+done
+
+next_id=1
+if [[ -f $table ]]; then
+  next_id=$(($(tail -n +2 "$table" | wc -l) + 1))
+else
+  printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\n' >"$table"
+fi
+
+half=$((count / 2))
+for kind in control data; do
+  while IFS=$'\t' read -r file line _; do
+      text=$(sed -n "${line}p" "$file")
+      for pair in "${operators[@]}"; do
+        old=${pair%%#*}
+        new=${pair#*#}
+        if [[ $text == *"$old"* ]]; then
+          unit=$(unit_of "$file")
+          printf '%d\t%s\t%s\t%d\t%s\t%s\t%s\ttest-%s\n' \
+            "$next_id" "$unit" "$file" "$line" "$kind" "$old" "$new" "$unit" >>"$table"
+          next_id=$((next_id + 1))
+          break
+        fi
+      done
+  done < <(grep -P "\t$kind\$" "$candidates" | shuf -n "$half" --random-source=<(yes "$seed-$kind"))
+done
+rm -f "$candidates"
+echo "rows in $table: $(($(wc -l <"$table") - 1))"

@@ -1,0 +1,12 @@
+# 384 MHz, times in picoseconds
+current_design ath_rsu
+
+set clk_period 2604
+create_clock -name core_clock -period $clk_period [get_ports i_clk]
+
+# Port budgets: a third of the period outside the block, minimum delay for hold
+set non_clock_inputs [all_inputs -no_clocks]
+set_input_delay -max [expr {$clk_period * 0.33}] -clock core_clock $non_clock_inputs
+set_input_delay -min 20 -clock core_clock $non_clock_inputs
+set_output_delay -max [expr {$clk_period * 0.33}] -clock core_clock [all_outputs]
+set_output_delay -min 20 -clock core_clock [all_outputs]
