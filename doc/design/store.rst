@@ -1,0 +1,73 @@
+Payload store (ath_store)
+=========================
+
+``ath_store`` holds 2,048 payloads of 282 bits in four single-port banks of 512 words.
+Bank ``slot[1:0]`` holds a slot at address ``slot[10:2]``. Dispatch reads and ingest
+writes, and a read always gets its bank.
+
+Read path
+---------
+
+A read request is registered first, and the bank is read in the following cycle. Each
+bank output goes straight into a 282-bit register before the bank select and forwarding
+muxes, because the macro data only arrives about 0.22 ns after the clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Read of slot s requested in cycle t
+   * - t
+     - ``i_rd_valid`` and ``i_rd_slot`` are registered
+   * - t+1
+     - Bank ``s[1:0]`` is read. The skid entry of that bank is compared with ``s[10:2]``
+   * - t+2
+     - Macro data is registered. On a skid hit the skid data is copied to the forwarding register
+   * - t+3
+     - ``o_rd_valid`` is high and ``o_rd_data`` holds the payload
+
+The latency is exactly ``STORE_RD_LAT`` (3) for every read, with no stall.
+
+Writes and the skid
+-------------------
+
+Each bank has a one-entry skid holding one waiting write (address and data). In a cycle
+where a bank is read, a write to it goes into the skid. In a cycle where it is not read,
+a waiting skid entry is written to the macro first, and a new write to that bank takes
+the skid entry in the same cycle. With an empty skid and a free bank a write goes straight
+to the macro. ``o_wr_ready`` is low only when the skid of the write's bank is full and
+that bank is being read in this cycle. Because the bank read comes from the registered
+request, ready depends on ``i_wr_slot`` and internal state only, never on ``i_wr_valid``
+or the read port.
+
+For example, with reads of bank 0 in every cycle, one write to bank 0 goes into its skid
+and the next one waits until a cycle without a read of bank 0. Writes to banks 1 to 3 go
+through at one per cycle the whole time.
+
+Forwarding
+----------
+
+A read returns the latest write of its slot accepted in or before the cycle of the
+request. A write accepted later is never seen. If that write is still in the skid when
+the bank is read (cycle t+1), the read is served from the skid. The skid of a bank that is
+being read cannot drain or refill in that cycle, so the skid still holds the same data in
+t+2, when it is copied to the forwarding register. This covers a skid that drains into the
+macro while the read is in flight. A write of another slot that meets a read in its bank
+simply waits in the skid and does not disturb the read.
+
+After a reset the skid entries are empty, so writes still waiting at reset are lost,
+like any ray in flight. The macro contents are kept.
+
+Size
+----
+
+Yosys counts 2,604 flip-flops: 1,168 in the skid entries, 1,128 in the per-bank output
+registers, 282 in the forwarding register and the rest in control. A single output
+register behind the bank mux would save about 850, at the cost of a mux between the macro
+and its first register.
+
+The unit testbench runs random reads and writes against a golden array and an occupancy
+model of the skid rule. It checks ready in every cycle, the data and the fixed latency of
+every read, heavy conflicts on each bank, reads that follow their write at once, long
+stretches of reads at full rate, and a reset under traffic.
