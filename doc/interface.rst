@@ -635,7 +635,8 @@ Where requests meet
        refused
    * - A slot is freed and a slot is allocated in the same cycle
      - Both take effect. The order in which freed slots are reused is free
-   * - Dispatch reads a slot whose payload write is still waiting in the store
+   * - Dispatch reads a slot whose payload write is still waiting in the store, or
+       whose write is accepted in the same cycle as the read
      - The read returns the new payload
    * - The stream and restore both offer a ray
      - Round robin between the two
