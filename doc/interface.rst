@@ -88,7 +88,7 @@ Ports
    * - ``i_apb_paddr``
      - in
      - 12
-     - Byte address, bits [1:0] are ignored
+     - Byte address. An address that is not a multiple of 4 is unmapped
    * - ``i_apb_pwdata``, ``o_apb_prdata``
      - in, out
      - 32
@@ -609,7 +609,9 @@ return 0 with no error. Unused bits read 0 and are ignored on writes.
      - Restored rays admitted
 
 Counters are 32 bits and wrap. IRQ_STATUS bits are set by hardware events and cleared
-by writing 1. ``o_irq`` is registered: it is high in the cycle after
+by writing 1. A command's effect on STATUS and CMD_ERROR can be read in the access
+right after the CMD write. ABORT_DONE is set one cycle after STATUS shows the context
+DISABLED. A flush marker is counted against no context. ``o_irq`` is registered: it is high in the cycle after
 (IRQ_STATUS & IRQ_ENABLE) becomes non-zero and low in the cycle after it becomes 0.
 
 The C header ``sw/ath_rsu_regs.h`` gives the same map.

@@ -1,0 +1,4 @@
+rtl/ath_pkg.sv
+rtl/ath_fifo.sv
+rtl/ath_ctx.sv
+dv/unit/ath_ctx/tb_ath_ctx.sv

@@ -1,0 +1,3 @@
+rtl/ath_pkg.sv
+rtl/ath_regs.sv
+dv/unit/ath_regs/tb_ath_regs.sv

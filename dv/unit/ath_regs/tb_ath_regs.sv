@@ -1,0 +1,1401 @@
+// Unit testbench for the APB4 register file
+module tb_ath_regs;
+  import ath_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned RANDOM_ACCESSES = 6000;
+  localparam int unsigned N_COUNTERS = 15;
+
+  // Event inputs, driven as one vector
+  typedef struct packed {
+    logic ray_in;
+    logic ray_out;
+    logic packet;
+    logic full_packet;
+    logic drop_in;
+    logic drop_out;
+    logic nan;
+    logic close;
+    logic [2:0] close_cause;
+    logic in_stall;
+    logic out_stall;
+    logic saved;
+    logic restored;
+    logic [N_CTX-1:0] abort_done;
+    logic [N_CTX-1:0] save_done;
+    logic restore_done;
+    logic save_error;
+    logic restore_error;
+    logic cmd_error;
+  } events_t;
+
+  logic clk;
+  logic rst_n;
+
+  // APB
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  // Configuration and commands
+  logic [N_CTX-1:0] bypass;
+  logic [EXP_W-1:0] ctx_exp[N_CTX];
+  logic [BASE_W-1:0] ctx_base[N_CTX][3];
+  logic [COUNT_W-1:0] quota_min[N_CTX];
+  logic [COUNT_W-1:0] quota_max[N_CTX];
+  logic [BATCH_LEN_W-1:0] threshold;
+  logic [15:0] timeout;
+  logic [COUNT_W-1:0] watermark;
+  logic [4:0] prefix_len;
+  logic cmd_valid;
+  cmd_e cmd;
+  logic [CTX_W-1:0] cmd_ctx;
+  logic [AXI_ADDR_W-1:0] save_addr;
+  logic [AXI_ADDR_W-1:0] restore_addr;
+  logic [RECORD_COUNT_W-1:0] restore_count;
+
+  // Status
+  ctx_state_e ctx_state[N_CTX];
+  logic [COUNT_W-1:0] occupancy[N_CTX];
+  logic [COUNT_W-1:0] free_count;
+  logic save_busy;
+  logic restore_busy;
+  logic [RECORD_COUNT_W-1:0] save_records;
+  logic [RECORD_COUNT_W-1:0] restore_records;
+  logic batch_busy;
+  logic pass1_busy;
+  logic pass2_busy;
+
+  localparam int unsigned EVENTS_W = $bits(events_t);
+
+  events_t ev;
+  events_t access_events;
+
+  ath_regs u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_psel            (psel),
+      .i_penable         (penable),
+      .i_pwrite          (pwrite),
+      .i_paddr           (paddr),
+      .i_pwdata          (pwdata),
+      .i_pstrb           (pstrb),
+      .i_pprot           (pprot),
+      .o_prdata          (prdata),
+      .o_pready          (pready),
+      .o_pslverr         (pslverr),
+      .o_irq             (irq),
+      .o_bypass          (bypass),
+      .o_ctx_exp         (ctx_exp),
+      .o_ctx_base        (ctx_base),
+      .o_quota_min       (quota_min),
+      .o_quota_max       (quota_max),
+      .o_threshold       (threshold),
+      .o_timeout         (timeout),
+      .o_watermark       (watermark),
+      .o_prefix_len      (prefix_len),
+      .o_cmd_valid       (cmd_valid),
+      .o_cmd             (cmd),
+      .o_cmd_ctx         (cmd_ctx),
+      .o_save_addr       (save_addr),
+      .o_restore_addr    (restore_addr),
+      .o_restore_count   (restore_count),
+      .i_ctx_state       (ctx_state),
+      .i_occupancy       (occupancy),
+      .i_free_count      (free_count),
+      .i_save_busy       (save_busy),
+      .i_restore_busy    (restore_busy),
+      .i_save_records    (save_records),
+      .i_restore_records (restore_records),
+      .i_batch_busy      (batch_busy),
+      .i_pass1_busy      (pass1_busy),
+      .i_pass2_busy      (pass2_busy),
+      .i_ev_ray_in       (ev.ray_in),
+      .i_ev_ray_out      (ev.ray_out),
+      .i_ev_packet       (ev.packet),
+      .i_ev_full_packet  (ev.full_packet),
+      .i_ev_drop_in      (ev.drop_in),
+      .i_ev_drop_out     (ev.drop_out),
+      .i_ev_nan          (ev.nan),
+      .i_ev_close        (ev.close),
+      .i_ev_close_cause  (close_cause_e'(ev.close_cause)),
+      .i_ev_in_stall     (ev.in_stall),
+      .i_ev_out_stall    (ev.out_stall),
+      .i_ev_saved        (ev.saved),
+      .i_ev_restored     (ev.restored),
+      .i_ev_abort_done   (ev.abort_done),
+      .i_ev_save_done    (ev.save_done),
+      .i_ev_restore_done (ev.restore_done),
+      .i_ev_save_error   (ev.save_error),
+      .i_ev_restore_error(ev.restore_error),
+      .i_ev_cmd_error    (ev.cmd_error)
+  );
+
+  // Clock and watchdog
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int unsigned cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("tb_ath_regs: watchdog expired at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Reference model, written from the register map. It watches the APB and event inputs at every
+  // clock edge, checks each response and every output, then applies the access.
+  // ---------------------------------------------------------------------------------------------
+  logic [31:0] m_threshold;
+  logic [31:0] m_timeout;
+  logic [31:0] m_watermark;
+  logic [31:0] m_prefix;
+  logic [31:0] m_save_addr;
+  logic [31:0] m_restore_addr;
+  logic [31:0] m_restore_count;
+  logic [31:0] m_irq_status;
+  logic [31:0] m_irq_enable;
+  logic m_irq;
+  logic [31:0] m_ctx_cfg[N_CTX];
+  logic [31:0] m_ctx_exp[N_CTX];
+  logic [31:0] m_ctx_base[N_CTX][3];
+  logic [31:0] m_ctx_quota[N_CTX];
+  logic [31:0] m_cnt[N_COUNTERS];
+  logic m_cmd_valid;
+  int m_cmd_opcode;
+  int m_cmd_ctx;
+  bit model_on = 1'b1;
+  int model_checks = 0;
+
+  task automatic model_reset();
+    m_threshold = 1024;
+    m_timeout = 0;
+    m_watermark = 64;
+    m_prefix = 0;
+    m_save_addr = 0;
+    m_restore_addr = 0;
+    m_restore_count = 0;
+    m_irq_status = 0;
+    m_irq_enable = 0;
+    m_irq = 0;
+    for (int c = 0; c < N_CTX; c++) begin
+      m_ctx_cfg[c] = 0;
+      m_ctx_exp[c] = 0;
+      for (int a = 0; a < 3; a++) m_ctx_base[c][a] = 0;
+      m_ctx_quota[c] = 32'h0800_0000;
+    end
+    for (int i = 0; i < N_COUNTERS; i++) m_cnt[i] = 0;
+    m_cmd_valid = 0;
+    m_cmd_opcode = 0;
+    m_cmd_ctx = 0;
+  endtask
+
+  function automatic logic [31:0] lane_mask(input logic [3:0] strobe);
+    logic [31:0] mask;
+    for (int lane = 0; lane < 4; lane++) mask[lane*8+:8] = {8{strobe[lane]}};
+    return mask;
+  endfunction
+
+  function automatic logic [31:0] status_value();
+    logic [31:0] value = 0;
+    for (int c = 0; c < N_CTX; c++) value[2*c+:2] = ctx_state[c];
+    value[8]  = save_busy;
+    value[9]  = restore_busy;
+    value[10] = batch_busy;
+    value[11] = pass1_busy;
+    value[12] = pass2_busy;
+    return value;
+  endfunction
+
+  // Register kinds
+  typedef enum int {
+    K_UNMAPPED,
+    K_RO,
+    K_RW,
+    K_W1C,
+    K_WO
+  } kind_e;
+
+  // Kind, read value and writable mask of an address
+  function automatic kind_e model_lookup(input logic [11:0] addr, output logic [31:0] value,
+                                         output logic [31:0] mask);
+    int unsigned a = addr;
+    value = 0;
+    mask  = 0;
+    if (a >= 'h100 && a < 'h180) begin
+      int c = (a - 'h100) / 'h20;
+      case (a % 'h20)
+        'h00: begin
+          value = m_ctx_cfg[c] | (32'(ctx_state[c]) << 4);
+          mask  = 32'h1;
+          return K_RW;
+        end
+        'h04: begin
+          value = m_ctx_exp[c];
+          mask  = 32'hFF;
+          return K_RW;
+        end
+        'h08, 'h0C, 'h10: begin
+          value = m_ctx_base[c][(a%'h20-'h08)/4];
+          mask  = 32'h00FF_FFFF;
+          return K_RW;
+        end
+        'h14: begin
+          value = m_ctx_quota[c];
+          mask  = 32'h0FFF_0FFF;
+          return K_RW;
+        end
+        'h18: begin
+          value = 32'(occupancy[c]);
+          return K_RO;
+        end
+        default: return K_UNMAPPED;
+      endcase
+    end
+    if (a >= 'h200 && a <= 'h238 && a % 4 == 0) begin
+      value = m_cnt[(a-'h200)/4];
+      return K_RO;
+    end
+    case (a)
+      'h000: begin
+        value = 32'h4154_0100;
+        return K_RO;
+      end
+      'h004: begin
+        mask = 32'h1;
+        return K_WO;
+      end
+      'h008: begin
+        value = m_threshold;
+        mask  = 32'h7FF;
+        return K_RW;
+      end
+      'h00C: begin
+        value = m_timeout;
+        mask  = 32'hFFFF;
+        return K_RW;
+      end
+      'h010: begin
+        value = m_watermark;
+        mask  = 32'hFFF;
+        return K_RW;
+      end
+      'h014: begin
+        value = m_prefix;
+        mask  = 32'h1F;
+        return K_RW;
+      end
+      'h020: begin
+        mask = 32'h30F;
+        return K_WO;
+      end
+      'h024: begin
+        value = m_save_addr;
+        mask  = 32'hFFFF_FFF0;
+        return K_RW;
+      end
+      'h028: begin
+        value = m_restore_addr;
+        mask  = 32'hFFFF_FFF0;
+        return K_RW;
+      end
+      'h02C: begin
+        value = m_restore_count;
+        mask  = 32'hFFFF;
+        return K_RW;
+      end
+      'h030: begin
+        value = 32'(save_records);
+        return K_RO;
+      end
+      'h034: begin
+        value = 32'(restore_records);
+        return K_RO;
+      end
+      'h040: begin
+        value = status_value();
+        return K_RO;
+      end
+      'h044: begin
+        value = m_irq_status;
+        mask  = 32'h3FFF;
+        return K_W1C;
+      end
+      'h048: begin
+        value = m_irq_enable;
+        mask  = 32'h3FFF;
+        return K_RW;
+      end
+      'h04C: begin
+        value = 32'(free_count);
+        return K_RO;
+      end
+      default: return K_UNMAPPED;
+    endcase
+  endfunction
+
+  // Expected PSLVERR of a write, and the new field value it would store
+  function automatic bit model_write_error(input logic [11:0] addr, input logic [31:0] data,
+                                           input logic [3:0] strobe, output logic [31:0] stored);
+    logic [31:0] value;
+    logic [31:0] mask;
+    logic [31:0] merged;
+    kind_e kind = model_lookup(addr, value, mask);
+    int unsigned a = addr;
+    if (kind == K_UNMAPPED || kind == K_RO) begin
+      stored = 0;
+      return 1;
+    end
+    if (kind == K_WO || kind == K_W1C) value = 0;
+    merged = (value & ~lane_mask(strobe)) | (data & lane_mask(strobe));
+    stored = merged & mask;
+    case (a)
+      'h008:   return stored < 64 || stored > 1024;
+      'h010:   return stored > 2048;
+      'h014:   return stored > 30;
+      'h020:   return stored[3:0] < 1 || stored[3:0] > 6;
+      default: ;
+    endcase
+    if (a >= 'h100 && a < 'h180 && a % 'h20 == 'h14) begin
+      int c = (a - 'h100) / 'h20;
+      int unsigned new_min = stored[11:0];
+      int unsigned new_max = stored[27:16];
+      int unsigned total = new_min;
+      for (int other = 0; other < N_CTX; other++) begin
+        if (other != c) total += m_ctx_quota[other][11:0];
+      end
+      return new_min > new_max || new_max == 0 || new_max > 2048 || total > 1024;
+    end
+    return 0;
+  endfunction
+
+  // Apply a legal write to the model
+  task automatic model_apply_write(input logic [11:0] addr, input logic [31:0] stored);
+    int unsigned a = addr;
+    if (a >= 'h100 && a < 'h180) begin
+      int c = (a - 'h100) / 'h20;
+      case (a % 'h20)
+        'h00: m_ctx_cfg[c] = stored;
+        'h04: m_ctx_exp[c] = stored;
+        'h08, 'h0C, 'h10: m_ctx_base[c][(a%'h20-'h08)/4] = stored;
+        'h14: m_ctx_quota[c] = stored;
+        default: ;
+      endcase
+      return;
+    end
+    case (a)
+      'h004:   if (stored[0]) for (int i = 0; i < N_COUNTERS; i++) m_cnt[i] = 0;
+      'h008:   m_threshold = stored;
+      'h00C:   m_timeout = stored;
+      'h010:   m_watermark = stored;
+      'h014:   m_prefix = stored;
+      'h020: begin
+        m_cmd_valid = 1;
+        m_cmd_opcode = stored[3:0];
+        m_cmd_ctx = stored[9:8];
+      end
+      'h024:   m_save_addr = stored;
+      'h028:   m_restore_addr = stored;
+      'h02C:   m_restore_count = stored;
+      'h044:   m_irq_status &= ~stored;
+      'h048:   m_irq_enable = stored;
+      default: ;
+    endcase
+  endtask
+
+  function automatic cmd_e opcode_to_cmd(input int opcode);
+    case (opcode)
+      1: return CMD_ENABLE;
+      2: return CMD_DISABLE;
+      3: return CMD_FLUSH;
+      4: return CMD_ABORT;
+      5: return CMD_SAVE;
+      default: return CMD_RESTORE;
+    endcase
+  endfunction
+
+  task automatic model_check(input bit ok, input string what);
+    if (ok) begin
+      model_checks++;
+    end else begin
+      failed++;
+      $display("FAIL (model) at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Outputs against the model
+  task automatic model_compare();
+    model_check(pready === 1'b1, "PREADY high");
+    model_check(32'(threshold) === m_threshold, "o_threshold");
+    model_check(32'(timeout) === m_timeout, "o_timeout");
+    model_check(32'(watermark) === m_watermark, "o_watermark");
+    model_check(32'(prefix_len) === m_prefix, "o_prefix_len");
+    model_check(save_addr === m_save_addr, "o_save_addr");
+    model_check(restore_addr === m_restore_addr, "o_restore_addr");
+    model_check(32'(restore_count) === m_restore_count, "o_restore_count");
+    for (int c = 0; c < N_CTX; c++) begin
+      model_check(bypass[c] === m_ctx_cfg[c][0], $sformatf("o_bypass[%0d]", c));
+      model_check(32'(ctx_exp[c]) === m_ctx_exp[c], $sformatf("o_ctx_exp[%0d]", c));
+      for (int a = 0; a < 3; a++) begin
+        model_check(32'(ctx_base[c][a]) === m_ctx_base[c][a], $sformatf("o_ctx_base[%0d]", c));
+      end
+      model_check(quota_min[c] === m_ctx_quota[c][11:0], $sformatf("o_quota_min[%0d]", c));
+      model_check(quota_max[c] === m_ctx_quota[c][27:16], $sformatf("o_quota_max[%0d]", c));
+    end
+    model_check(irq === m_irq, "o_irq");
+    model_check(cmd_valid === m_cmd_valid, "o_cmd_valid");
+    if (m_cmd_valid) begin
+      model_check(cmd === opcode_to_cmd(m_cmd_opcode), "o_cmd");
+      model_check(32'(cmd_ctx) === m_cmd_ctx, "o_cmd_ctx");
+    end
+    if (!(psel && penable)) model_check(pslverr === 1'b0, "PSLVERR outside an access");
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_check(pready === 1'b0 && cmd_valid === 1'b0 || cycle < 2,
+                  "ready and valid low in reset");
+      model_reset();
+    end else if (model_on) begin
+      logic [31:0] value;
+      logic [31:0] mask;
+      logic [31:0] stored;
+      logic [31:0] set_bits;
+      kind_e kind;
+      bit error;
+      bit clear_counters;
+      bit irq_next;
+
+      model_compare();
+      irq_next = |(m_irq_status & m_irq_enable);
+      m_cmd_valid = 0;
+      clear_counters = 0;
+
+      // Access phase
+      if (psel && penable) begin
+        kind = model_lookup(paddr, value, mask);
+        if (pwrite) begin
+          error = model_write_error(paddr, pwdata, pstrb, stored);
+          model_check(pslverr === error, $sformatf(
+                      "write %03h data %08h strobe %b: PSLVERR %b, model %b",
+                      paddr,
+                      pwdata,
+                      pstrb,
+                      pslverr,
+                      error
+                      ));
+          if (!error) begin
+            if (paddr == REG_CTRL && stored[0]) clear_counters = 1;
+            model_apply_write(paddr, stored);
+          end
+        end else begin
+          error = (kind == K_UNMAPPED);
+          model_check(pslverr === error, $sformatf("read %03h: PSLVERR %b", paddr, pslverr));
+          if (!error) begin
+            model_check(prdata === value, $sformatf(
+                        "read %03h: %08h, model %08h", paddr, prdata, value));
+          end
+        end
+      end
+
+      // Events
+      if (!clear_counters) begin
+        m_cnt[0] += 32'(ev.ray_in);
+        m_cnt[1] += 32'(ev.ray_out);
+        m_cnt[2] += 32'(ev.packet);
+        m_cnt[3] += 32'(ev.full_packet);
+        m_cnt[4] += 32'(ev.drop_in) + 32'(ev.drop_out);
+        m_cnt[5] += 32'(ev.nan);
+        if (ev.close && ev.close_cause <= 4) m_cnt[6+ev.close_cause] += 1;
+        m_cnt[11] += 32'(ev.in_stall);
+        m_cnt[12] += 32'(ev.out_stall);
+        m_cnt[13] += 32'(ev.saved);
+        m_cnt[14] += 32'(ev.restored);
+      end
+      set_bits = 0;
+      set_bits[3:0] = ev.abort_done;
+      set_bits[7:4] = ev.save_done;
+      set_bits[8] = ev.restore_done;
+      set_bits[9] = ev.save_error;
+      set_bits[10] = ev.restore_error;
+      set_bits[11] = ev.cmd_error;
+      set_bits[12] = ev.drop_in;
+      set_bits[13] = ev.nan;
+      m_irq_status |= set_bits;
+      m_irq = irq_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // APB BFM
+  // ---------------------------------------------------------------------------------------------
+  logic [31:0] last_rdata;
+  bit last_error;
+  bit last_model_error;
+  logic [31:0] model_stored;
+
+  // One transfer. Inputs change at the falling edge so the design and the model sample them
+  // cleanly at the rising edge; access_events are driven during the access phase.
+  task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                              input logic [3:0] strobe);
+    bit drive_events = (access_events != '0);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? data : 32'($urandom);
+    pstrb = write ? strobe : 4'd0;
+    pprot = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    if (drive_events) ev = access_events;
+    #2;
+    last_rdata = prdata;
+    last_error = pslverr;
+    if (write) last_model_error = model_write_error(addr, data, strobe, model_stored);
+    check(pready === 1'b1, "PREADY in access phase");
+    @(posedge clk);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    if (drive_events) ev <= '0;
+    access_events = '0;
+  endtask
+
+  // Requests run one at a time in the BFM process below, which keeps a single copy of the
+  // transfer code in the compiled model
+  typedef struct {
+    bit write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [3:0] strobe;
+    bit check_response;
+    bit expect_error;
+    logic [31:0] expect_data;
+    events_t events;
+  } apb_request_t;
+
+  apb_request_t apb_queue[$];
+  int apb_issued = 0;
+  int apb_completed = 0;
+
+  initial begin
+    apb_request_t request;
+    forever begin
+      wait (apb_queue.size() != 0);
+      request = apb_queue.pop_front();
+      access_events = request.events;
+      apb_transfer(request.write, request.addr, request.data, request.strobe);
+      if (request.check_response) begin
+        check(last_error === request.expect_error, $sformatf(
+              "%s %03h data %08h strobe %b: PSLVERR %b, expected %b",
+              request.write ? "write" : "read",
+              request.addr,
+              request.data,
+              request.strobe,
+              last_error,
+              request.expect_error
+              ));
+        if (request.write) begin
+          check(last_model_error == request.expect_error, $sformatf(
+                "model and test disagree on write %03h %08h", request.addr, request.data));
+        end else if (!request.expect_error) begin
+          check(last_rdata === request.expect_data, $sformatf(
+                "read %03h: %08h, expected %08h", request.addr, last_rdata, request.expect_data));
+        end
+      end
+      apb_completed++;
+    end
+  end
+
+  task automatic apb_request(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                             input logic [3:0] strobe, input bit check_response,
+                             input bit expect_error, input logic [31:0] expect_data);
+    apb_queue.push_back('{write, addr, data, strobe, check_response, expect_error, expect_data,
+                        access_events});
+    access_events = '0;
+    apb_issued++;
+    wait (apb_completed == apb_issued);
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strobe = 4'hF, input bit expect_error = 1'b0);
+    apb_request(1'b1, addr, data, strobe, 1'b1, expect_error, 32'd0);
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, input logic [31:0] expect_data,
+                          input bit expect_error = 1'b0);
+    apb_request(1'b0, addr, 32'd0, 4'd0, 1'b1, expect_error, expect_data);
+  endtask
+
+  // Command monitor
+  int   cmd_pulses = 0;
+  cmd_e cmd_seen;
+  int   cmd_ctx_seen;
+  int   cmd_cycle;
+  always @(posedge clk) begin
+    if (rst_n && cmd_valid) begin
+      cmd_pulses++;
+      cmd_seen = cmd;
+      cmd_ctx_seen = cmd_ctx;
+      cmd_cycle = cycle;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------------------------
+  localparam logic [11:0] CTX_BLOCK[N_CTX] = '{12'h100, 12'h120, 12'h140, 12'h160};
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic reset_dut(input int cycles);
+    rst_n <= 1'b0;
+    psel <= 1'b0;
+    penable <= 1'b0;
+    ev <= '0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic drive_status_defaults();
+    for (int c = 0; c < N_CTX; c++) begin
+      ctx_state[c] <= CTX_DISABLED;
+      occupancy[c] <= '0;
+    end
+    free_count <= 12'd2048;
+    save_busy <= 1'b0;
+    restore_busy <= 1'b0;
+    save_records <= '0;
+    restore_records <= '0;
+    batch_busy <= 1'b0;
+    pass1_busy <= 1'b0;
+    pass2_busy <= 1'b0;
+  endtask
+
+  task automatic test_reset_values();
+    apb_read(REG_ID, 32'h4154_0100);
+    apb_read(REG_CTRL, 32'h0);
+    apb_read(REG_THRESHOLD, 32'd1024);
+    apb_read(REG_TIMEOUT, 32'd0);
+    apb_read(REG_WATERMARK, 32'd64);
+    apb_read(REG_PREFIX, 32'd0);
+    apb_read(REG_CMD, 32'd0);
+    apb_read(REG_SAVE_ADDR, 32'd0);
+    apb_read(REG_RESTORE_ADDR, 32'd0);
+    apb_read(REG_RESTORE_COUNT, 32'd0);
+    apb_read(REG_SAVE_RECORDS, 32'd0);
+    apb_read(REG_RESTORE_RECORDS, 32'd0);
+    apb_read(REG_STATUS, 32'd0);
+    apb_read(REG_IRQ_STATUS, 32'd0);
+    apb_read(REG_IRQ_ENABLE, 32'd0);
+    apb_read(REG_FREE_COUNT, 32'd2048);
+    for (int c = 0; c < N_CTX; c++) begin
+      apb_read(CTX_BLOCK[c] + REG_CTX_CFG, 32'd0);
+      apb_read(CTX_BLOCK[c] + REG_CTX_EXP, 32'd0);
+      apb_read(CTX_BLOCK[c] + REG_CTX_BASE_X, 32'd0);
+      apb_read(CTX_BLOCK[c] + REG_CTX_BASE_Y, 32'd0);
+      apb_read(CTX_BLOCK[c] + REG_CTX_BASE_Z, 32'd0);
+      apb_read(CTX_BLOCK[c] + REG_CTX_QUOTA, 32'h0800_0000);
+      apb_read(CTX_BLOCK[c] + REG_CTX_OCC, 32'd0);
+    end
+    for (int i = 0; i < N_COUNTERS; i++) apb_read(REG_CNT_RAYS_IN + 12'(4 * i), 32'd0);
+    check(threshold == 11'd1024 && timeout == 0 && watermark == 12'd64 && prefix_len == 0,
+          "global configuration outputs at reset");
+    check(bypass == 0 && save_addr == 0 && restore_addr == 0 && restore_count == 0,
+          "bypass and command outputs at reset");
+    for (int c = 0; c < N_CTX; c++) begin
+      check(ctx_exp[c] == 0 && ctx_base[c][0] == 0 && ctx_base[c][1] == 0 && ctx_base[c][2] == 0,
+            "context configuration outputs at reset");
+      check(quota_min[c] == 0 && quota_max[c] == 12'd2048, "quota outputs at reset");
+    end
+    check(irq == 1'b0 && cmd_valid == 1'b0, "irq and command low at reset");
+  endtask
+
+  task automatic test_read_write_strobes();
+    // Plain writes with unused bits set
+    // Bits outside a field are dropped before the range check
+    apb_write(REG_THRESHOLD, 32'hFFFF_F900);
+    apb_read(REG_THRESHOLD, 32'h100);
+    apb_write(REG_THRESHOLD, 32'h0000_0100);
+    apb_read(REG_THRESHOLD, 32'h100);
+    check(threshold == 11'h100, "o_threshold after write");
+    apb_write(REG_THRESHOLD, 32'hFFFF_FF80, 4'b0001);
+    apb_read(REG_THRESHOLD, 32'h180);
+    apb_write(REG_TIMEOUT, 32'hABCD_1234);
+    apb_read(REG_TIMEOUT, 32'h1234);
+    apb_write(REG_TIMEOUT, 32'h0000_5600, 4'b0010);
+    apb_read(REG_TIMEOUT, 32'h5634);
+    apb_write(REG_TIMEOUT, 32'hFFFF_FFFF, 4'b1100);
+    apb_read(REG_TIMEOUT, 32'h5634);
+    check(timeout == 16'h5634, "o_timeout");
+    apb_write(REG_WATERMARK, 32'h0000_0800);
+    apb_read(REG_WATERMARK, 32'h800);
+    apb_write(REG_WATERMARK, 32'h0000_0000);
+    apb_read(REG_WATERMARK, 32'h0);
+    apb_write(REG_PREFIX, 32'hFFFF_FFFE, 4'b0001);
+    apb_read(REG_PREFIX, 32'd30);
+    apb_write(REG_PREFIX, 32'h0000_0000);
+    apb_write(REG_PREFIX, 32'h0000_001E);
+    apb_read(REG_PREFIX, 32'd30);
+    check(prefix_len == 5'd30, "o_prefix_len");
+    apb_write(REG_SAVE_ADDR, 32'hDEAD_BEEF);
+    apb_read(REG_SAVE_ADDR, 32'hDEAD_BEE0);
+    check(save_addr == 32'hDEAD_BEE0, "o_save_addr");
+    apb_write(REG_SAVE_ADDR, 32'h1200_0000, 4'b1000);
+    apb_read(REG_SAVE_ADDR, 32'h12AD_BEE0);
+    apb_write(REG_RESTORE_ADDR, 32'h0123_4567);
+    apb_read(REG_RESTORE_ADDR, 32'h0123_4560);
+    apb_write(REG_RESTORE_ADDR, 32'hFFFF_FFFF, 4'b0100);
+    apb_read(REG_RESTORE_ADDR, 32'h01FF_4560);
+    check(restore_addr == 32'h01FF_4560, "o_restore_addr");
+    apb_write(REG_RESTORE_COUNT, 32'hFFFF_FFFF);
+    apb_read(REG_RESTORE_COUNT, 32'hFFFF);
+    apb_write(REG_RESTORE_COUNT, 32'h0000_0000, 4'b0001);
+    apb_read(REG_RESTORE_COUNT, 32'hFF00);
+    check(restore_count == 16'hFF00, "o_restore_count");
+    apb_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+    apb_read(REG_IRQ_ENABLE, 32'h3FFF);
+    apb_write(REG_IRQ_ENABLE, 32'h0, 4'b0010);
+    apb_read(REG_IRQ_ENABLE, 32'h00FF);
+    apb_write(REG_IRQ_ENABLE, 32'h0);
+    apb_read(REG_IRQ_ENABLE, 32'h0);
+
+    // No strobes: a legal write that changes nothing
+    apb_write(REG_THRESHOLD, 32'h0000_0000, 4'b0000);
+    apb_read(REG_THRESHOLD, 32'h180);
+
+    // Legality applies to the merged value
+    apb_write(REG_THRESHOLD, 32'h0000_0400);
+    apb_write(REG_THRESHOLD, 32'h0000_0000, 4'b0001);
+    apb_read(REG_THRESHOLD, 32'h400);
+    apb_write(REG_THRESHOLD, 32'h0000_0000, 4'b0010, 1'b1);
+    apb_read(REG_THRESHOLD, 32'h400);
+
+    // Context registers
+    for (int c = 0; c < N_CTX; c++) begin
+      apb_write(CTX_BLOCK[c] + REG_CTX_EXP, 32'h0000_01F0 + 32'(c));
+      apb_read(CTX_BLOCK[c] + REG_CTX_EXP, 32'hF0 + 32'(c));
+      apb_write(CTX_BLOCK[c] + REG_CTX_BASE_X, 32'hFF80_0001 + 32'(c));
+      apb_read(CTX_BLOCK[c] + REG_CTX_BASE_X, 32'h0080_0001 + 32'(c));
+      apb_write(CTX_BLOCK[c] + REG_CTX_BASE_Y, 32'h00AB_CDEF);
+      apb_write(CTX_BLOCK[c] + REG_CTX_BASE_Y, 32'h1122_3344, 4'b0110);
+      apb_read(CTX_BLOCK[c] + REG_CTX_BASE_Y, 32'h0022_33EF);
+      apb_write(CTX_BLOCK[c] + REG_CTX_BASE_Z, 32'h0080_0000 | 32'(c << 4));
+      apb_read(CTX_BLOCK[c] + REG_CTX_BASE_Z, 32'h0080_0000 | 32'(c << 4));
+      check(
+          ctx_exp[c] == 8'(8'hF0 + c) && ctx_base[c][0] == 24'(24'h80_0001 + c) &&
+                ctx_base[c][1] == 24'h22_33EF && ctx_base[c][2] == 24'(24'h80_0000 | (c << 4)),
+          $sformatf("context %0d configuration outputs", c));
+    end
+    apb_write(CTX_BLOCK[2] + REG_CTX_CFG, 32'hFFFF_FFF1);
+    apb_read(CTX_BLOCK[2] + REG_CTX_CFG, 32'h1);
+    check(bypass == 4'b0100, "o_bypass");
+    apb_write(CTX_BLOCK[2] + REG_CTX_CFG, 32'h0000_0000, 4'b1110);
+    apb_read(CTX_BLOCK[2] + REG_CTX_CFG, 32'h1);
+    apb_write(CTX_BLOCK[2] + REG_CTX_CFG, 32'h0000_0030);
+    apb_read(CTX_BLOCK[2] + REG_CTX_CFG, 32'h0);
+    check(bypass == 4'b0000, "o_bypass cleared");
+  endtask
+
+  task automatic test_refused_writes();
+    apb_write(REG_THRESHOLD, 32'd63, 4'hF, 1'b1);
+    apb_write(REG_THRESHOLD, 32'd1025, 4'hF, 1'b1);
+    apb_read(REG_THRESHOLD, 32'd1024);
+    apb_write(REG_THRESHOLD, 32'd64);
+    apb_read(REG_THRESHOLD, 32'd64);
+    apb_write(REG_THRESHOLD, 32'd0, 4'hF, 1'b1);
+    apb_write(REG_THRESHOLD, 32'd2047, 4'hF, 1'b1);
+    apb_write(REG_THRESHOLD, 32'd1024);
+    apb_write(REG_WATERMARK, 32'd2049, 4'hF, 1'b1);
+    apb_write(REG_WATERMARK, 32'd4095, 4'hF, 1'b1);
+    apb_read(REG_WATERMARK, 32'd0);
+    apb_write(REG_WATERMARK, 32'd2048);
+    apb_read(REG_WATERMARK, 32'd2048);
+    apb_write(REG_PREFIX, 32'd31, 4'hF, 1'b1);
+    apb_read(REG_PREFIX, 32'd30);
+    apb_write(REG_PREFIX, 32'd0);
+    apb_read(REG_PREFIX, 32'd0);
+
+    // Quota: MIN > MAX, MAX = 0, MAX > 2048
+    apb_write(CTX_BLOCK[0] + REG_CTX_QUOTA, {16'd100, 16'd101}, 4'hF, 1'b1);
+    apb_write(CTX_BLOCK[0] + REG_CTX_QUOTA, {16'd0, 16'd0}, 4'hF, 1'b1);
+    apb_write(CTX_BLOCK[1] + REG_CTX_QUOTA, {16'd2049, 16'd0}, 4'hF, 1'b1);
+    apb_write(CTX_BLOCK[1] + REG_CTX_QUOTA, {16'd4095, 16'd0}, 4'hF, 1'b1);
+    apb_read(CTX_BLOCK[0] + REG_CTX_QUOTA, 32'h0800_0000);
+    apb_read(CTX_BLOCK[1] + REG_CTX_QUOTA, 32'h0800_0000);
+    apb_write(CTX_BLOCK[0] + REG_CTX_QUOTA, {16'd100, 16'd100});
+    apb_read(CTX_BLOCK[0] + REG_CTX_QUOTA, {16'd100, 16'd100});
+    check(quota_min[0] == 12'd100 && quota_max[0] == 12'd100, "quota outputs");
+
+    // Strobed quota write, MIN only, checked against the old MAX
+    apb_write(CTX_BLOCK[0] + REG_CTX_QUOTA, {16'hFFFF, 16'd101}, 4'b0011, 1'b1);
+    apb_write(CTX_BLOCK[0] + REG_CTX_QUOTA, {16'hFFFF, 16'd50}, 4'b0011);
+    apb_read(CTX_BLOCK[0] + REG_CTX_QUOTA, {16'd100, 16'd50});
+
+    // Sum of minimums
+    apb_write(CTX_BLOCK[0] + REG_CTX_QUOTA, {16'd2048, 16'd1024});
+    apb_write(CTX_BLOCK[1] + REG_CTX_QUOTA, {16'd2048, 16'd1}, 4'hF, 1'b1);
+    apb_read(CTX_BLOCK[1] + REG_CTX_QUOTA, 32'h0800_0000);
+    apb_write(CTX_BLOCK[0] + REG_CTX_QUOTA, {16'd2048, 16'd1025}, 4'hF, 1'b1);
+    apb_write(CTX_BLOCK[0] + REG_CTX_QUOTA, {16'd2048, 16'd1024});
+    apb_write(CTX_BLOCK[0] + REG_CTX_QUOTA, {16'd2048, 16'd0});
+
+    // Legal maximum {0, 340, 340, 344}
+    apb_write(CTX_BLOCK[1] + REG_CTX_QUOTA, {16'd2048, 16'd340});
+    apb_write(CTX_BLOCK[2] + REG_CTX_QUOTA, {16'd1000, 16'd340});
+    apb_write(CTX_BLOCK[3] + REG_CTX_QUOTA, {16'd344, 16'd344});
+    apb_read(CTX_BLOCK[3] + REG_CTX_QUOTA, {16'd344, 16'd344});
+    apb_write(CTX_BLOCK[0] + REG_CTX_QUOTA, {16'd2048, 16'd1}, 4'hF, 1'b1);
+    apb_write(CTX_BLOCK[3] + REG_CTX_QUOTA, {16'd2048, 16'd345}, 4'hF, 1'b1);
+    apb_write(CTX_BLOCK[3] + REG_CTX_QUOTA, {16'd2048, 16'd344});
+    apb_write(CTX_BLOCK[2] + REG_CTX_QUOTA, {16'd2048, 16'd339});
+    apb_write(CTX_BLOCK[0] + REG_CTX_QUOTA, {16'd2048, 16'd1});
+    apb_write(CTX_BLOCK[0] + REG_CTX_QUOTA, {16'd2048, 16'd2}, 4'hF, 1'b1);
+    apb_read(CTX_BLOCK[0] + REG_CTX_QUOTA, {16'd2048, 16'd1});
+    apb_read(CTX_BLOCK[1] + REG_CTX_QUOTA, {16'd2048, 16'd340});
+    apb_read(CTX_BLOCK[2] + REG_CTX_QUOTA, {16'd2048, 16'd339});
+    apb_read(CTX_BLOCK[3] + REG_CTX_QUOTA, {16'd2048, 16'd344});
+    check(quota_min[0] == 1 && quota_min[1] == 340 && quota_min[2] == 339 && quota_min[3] == 344,
+          "quota minimum outputs");
+
+    // Back to reset values
+    for (int c = 0; c < N_CTX; c++) apb_write(CTX_BLOCK[c] + REG_CTX_QUOTA, 32'h0800_0000);
+  endtask
+
+  task automatic test_unmapped_and_read_only();
+    logic [11:0] unmapped[$] = '{
+        12'h018,
+        12'h01C,
+        12'h038,
+        12'h03C,
+        12'h050,
+        12'h0FC,
+        12'h11C,
+        12'h13C,
+        12'h17C,
+        12'h180,
+        12'h1FC,
+        12'h23C,
+        12'h240,
+        12'h300,
+        12'hFFC,
+        12'h001,
+        12'h00A,
+        12'h102,
+        12'h201
+    };
+    logic [11:0] read_only[$] = '{
+        REG_ID,
+        REG_SAVE_RECORDS,
+        REG_RESTORE_RECORDS,
+        REG_STATUS,
+        REG_FREE_COUNT,
+        12'h118,
+        12'h138,
+        12'h158,
+        12'h178
+    };
+    foreach (unmapped[i]) begin
+      apb_read(unmapped[i], 32'd0, 1'b1);
+      apb_write(unmapped[i], 32'hFFFF_FFFF, 4'hF, 1'b1);
+    end
+    foreach (read_only[i]) begin
+      apb_write(read_only[i], 32'h0000_0000, 4'hF, 1'b1);
+      apb_write(read_only[i], 32'hFFFF_FFFF, 4'b0000, 1'b1);
+    end
+    apb_read(REG_ID, 32'h4154_0100);
+    for (int i = 0; i < N_COUNTERS; i++) begin
+      apb_write(REG_CNT_RAYS_IN + 12'(4 * i), 32'h1234_5678, 4'hF, 1'b1);
+      apb_read(REG_CNT_RAYS_IN + 12'(4 * i), 32'd0);
+    end
+    // CMD and CTRL read as zero with no error
+    apb_read(REG_CMD, 32'd0);
+    apb_read(REG_CTRL, 32'd0);
+    check(cmd_pulses == 0, "no command from refused writes");
+  endtask
+
+  task automatic test_live_status();
+    ctx_state[0] <= CTX_ACTIVE;
+    ctx_state[1] <= CTX_ABORTING;
+    ctx_state[2] <= CTX_SAVING;
+    ctx_state[3] <= CTX_DISABLED;
+    save_busy <= 1'b1;
+    pass1_busy <= 1'b1;
+    free_count <= 12'd1234;
+    occupancy[0] <= 12'd7;
+    occupancy[1] <= 12'd2048;
+    occupancy[2] <= 12'd0;
+    occupancy[3] <= 12'd813;
+    save_records <= 16'hBEEF;
+    restore_records <= 16'h0042;
+    @(posedge clk);
+    apb_read(REG_STATUS, 32'h0000_0800 | 32'h0000_0100 | 32'b00_11_10_01);
+    apb_read(REG_FREE_COUNT, 32'd1234);
+    apb_read(REG_SAVE_RECORDS, 32'hBEEF);
+    apb_read(REG_RESTORE_RECORDS, 32'h42);
+    apb_read(CTX_BLOCK[0] + REG_CTX_OCC, 32'd7);
+    apb_read(CTX_BLOCK[1] + REG_CTX_OCC, 32'd2048);
+    apb_read(CTX_BLOCK[3] + REG_CTX_OCC, 32'd813);
+    apb_read(CTX_BLOCK[0] + REG_CTX_CFG, 32'h10);
+    apb_read(CTX_BLOCK[1] + REG_CTX_CFG, 32'h20);
+    apb_read(CTX_BLOCK[2] + REG_CTX_CFG, 32'h30);
+    // STATE is read-only within a writable register
+    apb_write(CTX_BLOCK[1] + REG_CTX_CFG, 32'h0000_0001);
+    apb_read(CTX_BLOCK[1] + REG_CTX_CFG, 32'h21);
+    apb_write(CTX_BLOCK[1] + REG_CTX_CFG, 32'h0000_0000);
+    save_busy <= 1'b0;
+    restore_busy <= 1'b1;
+    batch_busy <= 1'b1;
+    pass1_busy <= 1'b0;
+    pass2_busy <= 1'b1;
+    @(posedge clk);
+    apb_read(REG_STATUS, 32'h0000_1600 | 32'b00_11_10_01);
+    drive_status_defaults();
+    @(posedge clk);
+  endtask
+
+  // Pulse events for one cycle
+  task automatic pulse(input events_t events);
+    @(negedge clk);
+    ev = events;
+    @(negedge clk);
+    ev = '0;
+  endtask
+
+  task automatic test_counters();
+    events_t e;
+    logic [31:0] expect_cnt[N_COUNTERS];
+    for (int i = 0; i < N_COUNTERS; i++) expect_cnt[i] = 0;
+
+    // Each counter alone, then all together
+    for (int round = 0; round < 3; round++) begin
+      e = '0;
+      e.ray_in = 1;
+      pulse(e);
+      e = '0;
+      e.ray_out = 1;
+      pulse(e);
+      e = '0;
+      e.packet = 1;
+      pulse(e);
+      e = '0;
+      e.full_packet = 1;
+      pulse(e);
+      e = '0;
+      e.drop_in = 1;
+      pulse(e);
+      e = '0;
+      e.drop_out = 1;
+      pulse(e);
+      e = '0;
+      e.nan = 1;
+      pulse(e);
+      for (int cause = 0; cause < 8; cause++) begin
+        e = '0;
+        e.close = 1;
+        e.close_cause = 3'(cause);
+        pulse(e);
+      end
+      e = '0;
+      e.close_cause = 3'd2;
+      pulse(e);
+      e = '0;
+      e.in_stall = 1;
+      pulse(e);
+      e = '0;
+      e.out_stall = 1;
+      pulse(e);
+      e = '0;
+      e.saved = 1;
+      pulse(e);
+      e = '0;
+      e.restored = 1;
+      pulse(e);
+    end
+    for (int i = 0; i < N_COUNTERS; i++) expect_cnt[i] = (i == 4) ? 6 : 3;
+
+    // Both drops in one cycle add two
+    e = '0;
+    e.drop_in = 1;
+    e.drop_out = 1;
+    pulse(e);
+    expect_cnt[4] += 2;
+    e = '0;
+    e.ray_in = 1;
+    e.ray_out = 1;
+    e.packet = 1;
+    e.full_packet = 1;
+    e.drop_in = 1;
+    e.drop_out = 1;
+    e.nan = 1;
+    e.close = 1;
+    e.close_cause = 3'd4;
+    e.in_stall = 1;
+    e.out_stall = 1;
+    e.saved = 1;
+    e.restored = 1;
+    repeat (5) pulse(e);
+    for (int i = 0; i < N_COUNTERS; i++) begin
+      if (i == 4) expect_cnt[i] += 10;
+      else if (i < 6 || i > 10 || i == 10) expect_cnt[i] += 5;
+    end
+    for (int i = 0; i < N_COUNTERS; i++) apb_read(REG_CNT_RAYS_IN + 12'(4 * i), expect_cnt[i]);
+
+    // CTRL writes of zero and with no strobe clear nothing
+    apb_write(REG_CTRL, 32'hFFFF_FFFE);
+    apb_write(REG_CTRL, 32'h0000_0001, 4'b0000);
+    apb_read(REG_CNT_RAYS_IN, expect_cnt[0]);
+    apb_read(REG_CNT_RAYS_DROPPED, expect_cnt[4]);
+
+    // Clear wins over an event in the same cycle
+    access_events = e;
+    apb_write(REG_CTRL, 32'h0000_0001);
+    for (int i = 0; i < N_COUNTERS; i++) apb_read(REG_CNT_RAYS_IN + 12'(4 * i), 32'd0);
+
+    // Events in the cycle after the clear count
+    access_events = '0;
+    apb_write(REG_CTRL, 32'h0000_0001);
+    pulse(e);
+    for (int i = 0; i < N_COUNTERS; i++) begin
+      apb_read(REG_CNT_RAYS_IN + 12'(4 * i), (i == 4) ? 32'd2 : (i >= 6 && i <= 9) ? 32'd0 : 32'd1);
+    end
+    apb_write(REG_CTRL, 32'h0000_0001);
+  endtask
+
+  task automatic test_irq();
+    events_t e;
+
+    // Every status bit from its event, after clearing what earlier tests set
+    apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    apb_read(REG_IRQ_STATUS, 32'h0);
+    e = '0;
+    e.abort_done = 4'b0101;
+    pulse(e);
+    apb_read(REG_IRQ_STATUS, 32'h0005);
+    e = '0;
+    e.abort_done = 4'b1010;
+    e.save_done = 4'b1001;
+    pulse(e);
+    apb_read(REG_IRQ_STATUS, 32'h009F);
+    e = '0;
+    e.save_done = 4'b0110;
+    e.restore_done = 1;
+    pulse(e);
+    e = '0;
+    e.save_error = 1;
+    pulse(e);
+    e = '0;
+    e.restore_error = 1;
+    pulse(e);
+    e = '0;
+    e.cmd_error = 1;
+    pulse(e);
+    apb_read(REG_IRQ_STATUS, 32'h0FFF);
+    e = '0;
+    e.drop_out = 1;
+    pulse(e);
+    apb_read(REG_IRQ_STATUS, 32'h0FFF);
+    e = '0;
+    e.drop_in = 1;
+    pulse(e);
+    apb_read(REG_IRQ_STATUS, 32'h1FFF);
+    e = '0;
+    e.nan = 1;
+    pulse(e);
+    apb_read(REG_IRQ_STATUS, 32'h3FFF);
+    check(irq == 1'b0, "no irq while every bit is disabled");
+
+    // W1C with strobes, and writing 0 clears nothing
+    apb_write(REG_IRQ_STATUS, 32'h0000_0000);
+    apb_read(REG_IRQ_STATUS, 32'h3FFF);
+    apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF, 4'b0001);
+    apb_read(REG_IRQ_STATUS, 32'h3F00);
+    apb_write(REG_IRQ_STATUS, 32'h0000_0100);
+    apb_read(REG_IRQ_STATUS, 32'h3E00);
+
+    // A set and a clear in the same cycle leave the bit set
+    e = '0;
+    e.cmd_error = 1;
+    access_events = e;
+    apb_write(REG_IRQ_STATUS, 32'h0000_3E00);
+    apb_read(REG_IRQ_STATUS, 32'h0800);
+    e = '0;
+    e.abort_done = 4'b0001;
+    access_events = e;
+    apb_write(REG_IRQ_STATUS, 32'h0000_0800);
+    apb_read(REG_IRQ_STATUS, 32'h0001);
+    apb_write(REG_IRQ_STATUS, 32'h0000_0001);
+    apb_read(REG_IRQ_STATUS, 32'h0000);
+
+    // o_irq timing: high in the cycle after status & enable turns nonzero
+    apb_write(REG_IRQ_ENABLE, 32'h0000_2000);
+    e = '0;
+    e.nan = 1;
+    @(negedge clk);
+    ev = e;
+    @(posedge clk);
+    #1;
+    check(irq == 1'b0, "o_irq low in the cycle the status bit sets");
+    @(negedge clk);
+    ev = '0;
+    @(posedge clk);
+    #1;
+    check(irq == 1'b1, "o_irq high one cycle after the status bit");
+
+    // Low in the cycle after the enable drops
+    apb_write(REG_IRQ_ENABLE, 32'h0000_0000);
+    #1;
+    check(irq == 1'b1, "o_irq still high in the cycle the enable drops");
+    @(posedge clk);
+    #1;
+    check(irq == 1'b0, "o_irq low one cycle after the enable drops");
+    apb_write(REG_IRQ_ENABLE, 32'h0000_3FFF);
+    #1;
+    check(irq == 1'b0, "o_irq low in the cycle the enable rises");
+    @(posedge clk);
+    #1;
+    check(irq == 1'b1, "o_irq high one cycle after the enable rises");
+
+    // Low in the cycle after the clear takes the status to zero
+    apb_write(REG_IRQ_STATUS, 32'h0000_2000);
+    #1;
+    check(irq == 1'b1, "o_irq still high in the cycle the status clears");
+    @(posedge clk);
+    #1;
+    check(irq == 1'b0, "o_irq low one cycle after the status clears");
+    apb_write(REG_IRQ_ENABLE, 32'h0000_0000);
+  endtask
+
+  task automatic test_commands();
+    cmd_e expect_cmd[7] = '{
+        CMD_ENABLE,
+        CMD_ENABLE,
+        CMD_DISABLE,
+        CMD_FLUSH,
+        CMD_ABORT,
+        CMD_SAVE,
+        CMD_RESTORE
+    };
+    int pulses_before;
+    for (int opcode = 0; opcode < 16; opcode++) begin
+      for (int c = 0; c < N_CTX; c++) begin
+        bit legal = (opcode >= 1 && opcode <= 6);
+        pulses_before = cmd_pulses;
+        apb_write(REG_CMD, 32'hFFFF_F0F0 | 32'(opcode) | 32'(c << 8), 4'hF, !legal);
+        // The access ends at this edge; the pulse is in the next cycle
+        #1;
+        check(cmd_valid == legal, $sformatf("o_cmd_valid for opcode %0d", opcode));
+        if (legal) begin
+          check(cmd == expect_cmd[opcode] && cmd_ctx == 2'(c), $sformatf(
+                "o_cmd for opcode %0d context %0d", opcode, c));
+        end
+        @(posedge clk);
+        #1;
+        check(cmd_valid == 1'b0, "o_cmd_valid lasts one cycle");
+        check(cmd_pulses == pulses_before + (legal ? 1 : 0), "one command per write");
+      end
+    end
+
+    // Without the context lane the context is 0, without the opcode lane the write is refused
+    pulses_before = cmd_pulses;
+    apb_write(REG_CMD, 32'h0000_0303, 4'b0001);
+    @(posedge clk);
+    #1;
+    check(cmd_pulses == pulses_before + 1 && cmd_seen == CMD_FLUSH && cmd_ctx_seen == 0,
+          "CMD with only the opcode lane");
+    apb_write(REG_CMD, 32'h0000_0303, 4'b0010, 1'b1);
+    apb_read(REG_CMD, 32'd0);
+    check(cmd_pulses == pulses_before + 1, "no command from a refused CMD write");
+
+    // Back-to-back APB transfers give back-to-back commands a cycle apart
+    pulses_before = cmd_pulses;
+    apb_write(REG_CMD, 32'h0000_0101);
+    apb_write(REG_CMD, 32'h0000_0202);
+    @(posedge clk);
+    #1;
+    check(cmd_pulses == pulses_before + 2 && cmd_seen == CMD_DISABLE && cmd_ctx_seen == 2,
+          "two commands in a row");
+  endtask
+
+  // Random accesses and events against the model
+  logic [11:0] random_addrs[$];
+
+  function automatic logic [31:0] random_data(input logic [11:0] addr);
+    int unsigned pick = $urandom_range(0, 9);
+    if (pick < 3) return $urandom;
+    case (addr)
+      REG_THRESHOLD: return $urandom_range(40, 1100);
+      REG_WATERMARK: return $urandom_range(1900, 2100);
+      REG_PREFIX: return $urandom_range(25, 31);
+      REG_CMD: return $urandom_range(0, 7) | ($urandom_range(0, 3) << 8);
+      REG_CTRL: return (pick < 5) ? 32'd1 : 32'd0;
+      default: ;
+    endcase
+    if (addr >= 12'h100 && addr < 12'h180 && addr[4:0] == 5'h14) begin
+      return {4'd0, 12'($urandom_range(0, 2100)), 4'd0, 12'($urandom_range(0, 420))};
+    end
+    return $urandom;
+  endfunction
+
+  task automatic test_random(input int accesses);
+    bit stop_events = 0;
+    random_addrs = '{
+        12'h000,
+        12'h004,
+        12'h008,
+        12'h00C,
+        12'h010,
+        12'h014,
+        12'h020,
+        12'h024,
+        12'h028,
+        12'h02C,
+        12'h030,
+        12'h034,
+        12'h040,
+        12'h044,
+        12'h048,
+        12'h04C,
+        12'h018,
+        12'h1FC,
+        12'h003
+    };
+    for (int c = 0; c < N_CTX; c++) begin
+      for (int offset = 0; offset < 'h20; offset += 4)
+      random_addrs.push_back(CTX_BLOCK[c] + 12'(offset));
+    end
+    for (int i = 0; i < 16; i++) random_addrs.push_back(12'h200 + 12'(4 * i));
+    fork
+      begin
+        for (int n = 0; n < accesses; n++) begin
+          logic [11:0] addr = random_addrs[$urandom_range(0, random_addrs.size()-1)];
+          if ($urandom_range(0, 1) == 0) begin
+            apb_request(1'b1, addr, random_data(addr), 4'($urandom), 1'b0, 1'b0, 32'd0);
+          end else begin
+            apb_request(1'b0, addr, 32'd0, 4'd0, 1'b0, 1'b0, 32'd0);
+          end
+          repeat ($urandom_range(0, 2)) @(posedge clk);
+          if ($urandom_range(0, 99) == 0) begin
+            for (int c = 0; c < N_CTX; c++) begin
+              ctx_state[c] <= ctx_state_e'($urandom_range(0, 3));
+              occupancy[c] <= 12'($urandom);
+            end
+            free_count <= 12'($urandom);
+            {save_busy, restore_busy, batch_busy, pass1_busy, pass2_busy} <= 5'($urandom);
+            save_records <= 16'($urandom);
+            restore_records <= 16'($urandom);
+          end
+        end
+        stop_events = 1;
+      end
+      begin
+        while (!stop_events) begin
+          @(negedge clk);
+          // Events sparse enough that W1C clears are seen to work
+          if ($urandom_range(0, 3) == 0) ev = events_t'(EVENTS_W'($urandom));
+          else ev = '0;
+        end
+        @(negedge clk);
+        ev = '0;
+      end
+    join
+    @(posedge clk);
+  endtask
+
+  // Reset in mid-traffic, then an access in the first cycle after it
+  task automatic test_reset_mid_traffic();
+    events_t e;
+    apb_write(REG_THRESHOLD, 32'd500);
+    apb_write(REG_IRQ_ENABLE, 32'h3FFF);
+    e = '0;
+    e.ray_in = 1;
+    e.nan = 1;
+    pulse(e);
+    // Reset lands in the access phase of a write
+    psel <= 1'b1;
+    pwrite <= 1'b1;
+    paddr <= REG_TIMEOUT;
+    pwdata <= 32'h1111;
+    pstrb <= 4'hF;
+    penable <= 1'b0;
+    @(posedge clk);
+    penable <= 1'b1;
+    rst_n <= 1'b0;
+    ev <= e;
+    @(posedge clk);
+    #1;
+    check(pready == 1'b0 && pslverr == 1'b0, "PREADY and PSLVERR low in reset");
+    reset_dut(3);
+    apb_read(REG_THRESHOLD, 32'd1024);
+    apb_read(REG_TIMEOUT, 32'd0);
+    apb_read(REG_IRQ_STATUS, 32'd0);
+    apb_read(REG_IRQ_ENABLE, 32'd0);
+    apb_read(REG_CNT_RAYS_IN, 32'd0);
+    check(irq == 1'b0, "o_irq low after reset");
+    // Write in the first cycle after reset
+    reset_dut(2);
+    apb_write(REG_PREFIX, 32'd7);
+    apb_read(REG_PREFIX, 32'd7);
+  endtask
+
+  initial begin
+    void'($urandom(32'd1));
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    ev = '0;
+    access_events = '0;
+    drive_status_defaults();
+    reset_dut(4);
+
+    test_reset_values();
+    test_read_write_strobes();
+    test_refused_writes();
+    test_unmapped_and_read_only();
+    test_live_status();
+    test_counters();
+    test_irq();
+    test_commands();
+    test_random(RANDOM_ACCESSES);
+    test_reset_mid_traffic();
+    idle(4);
+
+    check(model_checks > 100_000, $sformatf("model compared %0d values", model_checks));
+    $display("model comparisons: %0d", model_checks);
+    $display("ath_regs: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "ath_regs unit test failed");
+    $finish;
+  end
+
+endmodule
