@@ -3,3 +3,11 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/ath_pkg.sv"
 // One file holds the four macro models
 lint_off -rule DECLFILENAME -file "*syn/fakeram_models.v"
+// These nets feed only assertions, which the synthesis build leaves out
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_ctx.sv" -match "*'mark_push_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_batch.sv" -match "*'byp_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_dispatch.sv" -match "*'i_store_rd_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_dispatch.sv" -match "*'beat_push_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_dispatch.sv" -match "*'beat_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_rungen_stage.sv" -match "*'first_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_rungen_stage.sv" -match "*'second_count'*"
