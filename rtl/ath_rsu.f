@@ -4,12 +4,17 @@ rtl/ath_reg_slice.sv
 rtl/ath_spram.sv
 rtl/ath_regs.sv
 rtl/ath_ctx.sv
+rtl/ath_freelist.sv
+rtl/ath_ingest_quota.sv
 rtl/ath_ingest.sv
 rtl/ath_keygen.sv
 rtl/ath_store.sv
 rtl/ath_batch.sv
+rtl/ath_rungen_stage.sv
 rtl/ath_rungen.sv
+rtl/ath_runmem_sched.sv
 rtl/ath_runmem.sv
+rtl/ath_merge_cell.sv
 rtl/ath_merge.sv
 rtl/ath_dispatch.sv
 rtl/ath_rsu.sv

@@ -1,0 +1,7 @@
+rtl/ath_pkg.sv
+rtl/ath_reg_slice.sv
+rtl/ath_spram.sv
+rtl/ath_freelist.sv
+rtl/ath_ingest_quota.sv
+rtl/ath_ingest.sv
+dv/unit/ath_ingest/tb_ath_ingest.sv
