@@ -17,9 +17,9 @@ module ath_reg_slice #(
   logic             skid_valid_r;
   logic [WIDTH-1:0] skid_data_r;
 
-  // Ready depends on the skid entry only
-  assign o_ready = !skid_valid_r;
-  assign o_valid = main_valid_r;
+  // Ready depends on the skid entry only; both handshakes stay low in reset
+  assign o_ready = i_rst_n && !skid_valid_r;
+  assign o_valid = i_rst_n && main_valid_r;
   assign o_data  = main_data_r;
 
   always_ff @(posedge i_clk) begin
