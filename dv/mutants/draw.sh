@@ -39,7 +39,8 @@ unit_of() {
   echo "ath_$base"
 }
 
-# Candidate lines: RTL logic before the assertion section, not comments
+# Candidate lines: RTL logic before the assertion section; no comments, loop
+# headers, parameters or reset conditions
 candidates=$(mktemp)
 for file in rtl/ath_*.sv; do
   case $file in
@@ -49,6 +50,7 @@ for file in rtl/ath_*.sv; do
     /`ifndef SYNTHESIS/ { stop = 1 }
     stop { next }
     /^[[:space:]]*\/\// { next }
+    /^[[:space:]]*for \(|localparam|parameter|if \(!i_rst_n\)/ { next }
     /(assign|<=|=|if \(|case)/ && /(==|!=|&&|\|\|| >=? | < |\+ 1|- 1|1'\''b[01]| & | \| |!|~)/ {
       kind = ($0 ~ /(valid|ready|state|count|ptr|last|start|done|open|busy|full|empty|if \(|grant|wait|credit|head|sel)/) ? "control" : "data"
       printf "%s\t%d\t%s\n", file, NR, kind

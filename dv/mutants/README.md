@@ -1,0 +1,9 @@
+# Mutants
+
+The rows of `mutants.tsv` are deliberate test bugs: one-line faults drawn once by
+`draw.sh` with `shuf` (fixed seed) across the units' RTL, half on control lines. Each
+row gives the file and line, the old and new text, and the test expected to catch it.
+`run.sh` applies each fault to a copy of the tree under `build/mutants/` and runs that
+test; the product RTL is never changed. A kill is a failing test run, including an
+assertion or the cycle watchdog. A build error or a wall-clock time-out is no kill.
+A ninth column, when present, gives the reason a surviving row is waived.
