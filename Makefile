@@ -31,13 +31,16 @@ elab:
 	@echo "elab: clean"
 
 # Unit testbenches: dv/unit/<unit>/tb.f builds module tb_<unit>
-$(BUILD)/%/Vtb_%: FORCE
-	@mkdir -p $(BUILD)/$*
-	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(BUILD)/$* --top-module tb_$* -f dv/unit/$*/tb.f -o Vtb_$* \
-		> $(BUILD)/$*/build.log 2>&1 || { tail -40 $(BUILD)/$*/build.log; exit 1; }
+define unit_rules
+$(BUILD)/$(1)/Vtb_$(1): FORCE
+	@mkdir -p $(BUILD)/$(1)
+	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(BUILD)/$(1) --top-module tb_$(1) -f dv/unit/$(1)/tb.f -o Vtb_$(1) \
+		> $(BUILD)/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
 
-test-%: $(BUILD)/%/Vtb_%
-	$(BUILD)/$*/Vtb_$* $(RUN_FLAGS)
+test-$(1): $(BUILD)/$(1)/Vtb_$(1)
+	$(BUILD)/$(1)/Vtb_$(1) $(RUN_FLAGS)
+endef
+$(foreach unit,$(UNITS),$(eval $(call unit_rules,$(unit))))
 
 -include dv/top/top.mk
 
@@ -46,6 +49,11 @@ KNOWN_FAIL ?= $(KNOWN_FAIL_TESTS)
 # Every unit and top-level test, with one summary line
 test:
 	KNOWN_FAIL="$(KNOWN_FAIL)" dv/scripts/run_tests.sh $(addprefix test-,$(UNITS)) $(addprefix top-test-,$(TOP_TESTS))
+
+# Mutants of every unit whose own tests pass
+MUTANT_UNITS ?= $(UNITS)
+mutants:
+	dv/mutants/run.sh $(MUTANT_UNITS)
 
 FORCE:
 
