@@ -372,6 +372,12 @@ string of one-ray batches. An empty batch is never closed.
 
 Each close increments one close counter by its highest-priority cause.
 
+While bank 0 of the sort memory still holds a closed batch that pass 1 has not read,
+the open batch cannot enter it. Its rays then wait in the short queues in front of the
+sort memory, and once those are full the ray input stalls, even with free slots. With
+threshold 1024 and the output stalled early in pass 2, the store therefore runs short
+only while the next batch fills bank 0, and store pressure closes that batch.
+
 A closed batch is sorted by key, and rays with equal keys keep their arrival order.
 The sort takes two passes through one merge tree: pass 1 turns runs of 16 into runs of
 128, and pass 2 merges those into the batch and streams it to dispatch. Batches leave

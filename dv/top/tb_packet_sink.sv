@@ -1,0 +1,104 @@
+// Traversal-unit sink with programmable backpressure
+`timescale 1ps / 1ps
+
+module tb_packet_sink
+  import ath_pkg::*;
+#(
+    parameter int unsigned SKEW = 200
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               tvalid,
+    output logic               tready,
+    input  logic [TDATA_W-1:0] tdata,
+    input  logic [TUSER_W-1:0] tuser,
+    input  logic               tlast
+);
+
+  typedef enum int {
+    READY_ALWAYS,
+    READY_RANDOM,
+    READY_NEVER
+  } ready_mode_e;
+
+  ready_mode_e mode = READY_ALWAYS;
+  int unsigned ready_percent = 50;
+  longint stall_left = 0;
+  longint cycle = 0;
+  longint beats = 0;
+  longint last_beat_cycle = 0;
+  payload_t received[$];
+
+  // Stall for a number of cycles, then return to the current mode
+  task automatic stall(input longint cycles);
+    stall_left = cycles;
+  endtask
+
+  task automatic set_always();
+    mode = READY_ALWAYS;
+  endtask
+
+  task automatic set_random(input int unsigned percent);
+    mode = READY_RANDOM;
+    ready_percent = percent;
+  endtask
+
+  task automatic set_never();
+    mode = READY_NEVER;
+  endtask
+
+  initial tready = 1'b0;
+
+  always @(posedge clk) cycle++;
+
+  // Protocol checks on the held beat
+  bit held;
+  logic [TDATA_W-1:0] held_data;
+  logic [TUSER_W-1:0] held_user;
+  logic held_last;
+  bit fire;
+
+  initial begin
+    held = 0;
+    forever begin
+      @(negedge clk);
+      if (rst_n === 1'b1) begin
+        if ($isunknown(tvalid)) $fatal(1, "sink: o_pkt_tvalid is X at cycle %0d", cycle);
+        if (held) begin
+          if (tvalid !== 1'b1)
+            $fatal(1, "sink: o_pkt_tvalid dropped before its transfer at cycle %0d", cycle);
+          if (tdata !== held_data || tuser !== held_user || tlast !== held_last)
+            $fatal(1, "sink: packet beat changed while stalled at cycle %0d", cycle);
+        end
+        if (tvalid === 1'b1 && $isunknown({tdata, tuser, tlast}))
+          $fatal(1, "sink: X on packet beat at cycle %0d", cycle);
+      end
+      fire = (tvalid === 1'b1) && (tready === 1'b1) && (rst_n === 1'b1);
+      held = (tvalid === 1'b1) && (tready !== 1'b1) && (rst_n === 1'b1);
+      held_data = tdata;
+      held_user = tuser;
+      held_last = tlast;
+      @(posedge clk);
+      #(SKEW);
+      if (fire) begin
+        received.push_back({held_user, held_data});
+        beats++;
+        last_beat_cycle = cycle;
+      end
+      if (rst_n !== 1'b1) begin
+        held = 0;
+      end
+      if (stall_left > 0) begin
+        stall_left--;
+        tready = 1'b0;
+      end else begin
+        case (mode)
+          READY_ALWAYS: tready = 1'b1;
+          READY_RANDOM: tready = (($urandom % 100) < ready_percent);
+          default: tready = 1'b0;
+        endcase
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,210 @@
+// Common testbench tasks, included in tb_top
+
+int unsigned next_id = 0;
+
+// Model arithmetic against the worked examples of the key definition
+function automatic void model_selftest();
+  payload_t ray;
+  grid_t grid;
+  key_t key;
+  if (cell_of(32'h40B8_0000, 1, 0) != 2) $fatal(1, "model: 5.75, e 1");
+  if (cell_of(32'hC0B8_0000, 1, -10) != 7) $fatal(1, "model: -5.75, e 1");
+  if (cell_of(32'h3E99_999A, -2, 0) != 1) $fatal(1, "model: 0.3, e -2");
+  if (cell_of(32'h8000_0000, 0, -4) != 4) $fatal(1, "model: -0.0, base -4");
+  if (cell_of(32'h7149_F2CA, 0, 0) != 1023) $fatal(1, "model: 1e30");
+  if (cell_of(32'h0000_0001, -127, 0) != 0) $fatal(1, "model: smallest denormal");
+  if (cell_of(32'h7F80_0000, 0, 5000) != 1023 || cell_of(32'hFF80_0000, 0, -5000) != 0)
+    $fatal(1, "model: infinities");
+  if (interleave(1, 2, 3) != 29) $fatal(1, "model: Morton example");
+  ray = '0;
+  ray.user.ctx = 2;
+  ray.data[32*LANE_ORIGIN_X+:32] = 32'hC040_0000;
+  ray.data[32*LANE_ORIGIN_Y+:32] = 32'h4000_0000;
+  ray.data[32*LANE_ORIGIN_Z+:32] = 32'h4040_0000;
+  ray.data[32*LANE_DIR_X+:32] = 32'hBF80_0000;
+  ray.data[32*LANE_DIR_Y+:32] = 32'h4000_0000;
+  ray.data[32*LANE_DIR_Z+:32] = 32'h8000_0000;
+  grid.exponent = 0;
+  grid.base[0] = -4;
+  grid.base[1] = 0;
+  grid.base[2] = 0;
+  key = key_of(ray, grid);
+  if (key != 35'h5_4000_001D) $fatal(1, "model: key example gives 0x%09h", key);
+endfunction
+
+// Reset for a number of cycles; the model resets with the block
+task automatic apply_reset(input int cycles = 8);
+  @(posedge clk);
+  #(RESET_SKEW);
+  rst_n = 1'b0;
+  repeat (cycles) @(posedge clk);
+  #(RESET_SKEW);
+  rst_n = 1'b1;
+endtask
+
+task automatic reg_write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,
+                         input bit expect_error = 0, input logic [3:0] strb = 4'hF);
+  u_apb.write(addr, data, expect_error, strb);
+endtask
+
+task automatic reg_read(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
+  u_apb.read(addr, data);
+endtask
+
+function automatic logic [APB_ADDR_W-1:0] ctx_reg(input int c, input logic [APB_ADDR_W-1:0] offset);
+  return REG_CTX_BASE + APB_ADDR_W'(c * REG_CTX_STRIDE) + offset;
+endfunction
+
+task automatic command(input int opcode, input int c, input bit immediate = 0);
+  u_apb.write(REG_CMD, 32'(opcode) | (32'(c) << 8), 0, 4'hF, immediate);
+endtask
+
+localparam int OP_ENABLE = 1;
+localparam int OP_DISABLE = 2;
+localparam int OP_FLUSH = 3;
+localparam int OP_ABORT = 4;
+localparam int OP_SAVE = 5;
+localparam int OP_RESTORE = 6;
+
+task automatic configure_context(input int c, input int exponent, input int base_x,
+                                 input int base_y, input int base_z, input bit bypass = 0);
+  reg_write(ctx_reg(c, REG_CTX_EXP), 32'(exponent) & 32'hFF);
+  reg_write(ctx_reg(c, REG_CTX_BASE_X), 32'(base_x) & 32'hFF_FFFF);
+  reg_write(ctx_reg(c, REG_CTX_BASE_Y), 32'(base_y) & 32'hFF_FFFF);
+  reg_write(ctx_reg(c, REG_CTX_BASE_Z), 32'(base_z) & 32'hFF_FFFF);
+  reg_write(ctx_reg(c, REG_CTX_CFG), 32'(bypass));
+endtask
+
+task automatic random_configuration(input int c, input bit bypass = 0);
+  int exponent;
+  int span;
+  exponent = $urandom_range(0, 4);
+  span = 2000 >> exponent;
+  configure_context(c, exponent, -int'($urandom_range(0, span)), -int'($urandom_range(0, span)),
+                    -int'($urandom_range(0, span)), bypass);
+endtask
+
+// Rays close to a state change may be admitted or not, so the model leaves them open; we let
+// the change settle before new rays arrive to keep the prediction exact.
+task automatic enable(input int c);
+  command(OP_ENABLE, c);
+  repeat (40) @(posedge clk);
+endtask
+
+// Ray with a fresh ID; some reuse an earlier origin and direction signs to make equal keys
+payload_t recent[$];
+function automatic payload_t make_ray(input int c, input int equal_percent = 0);
+  payload_t ray;
+  ray = random_ray(next_id, c);
+  next_id++;
+  if (next_id > 65535) $fatal(1, "testbench: ray IDs exhausted, they must stay unique in a test");
+  if (recent.size() != 0 && ($urandom % 100) < equal_percent) begin
+    payload_t earlier;
+    earlier = recent[$urandom % recent.size()];
+    ray.data[95:0] = earlier.data[95:0];
+    for (int axis = 0; axis < 3; axis++)
+      ray.data[32*(LANE_DIR_X+axis)+31] = earlier.data[32*(LANE_DIR_X+axis)+31];
+  end
+  recent.push_back(ray);
+  if (recent.size() > 64) void'(recent.pop_front());
+  return ray;
+endfunction
+
+// Rays of contexts in coherent_mask all point into octant 0, as primary rays do
+task automatic send_random(input int count, input int context_mask = 4'hF,
+                           input int equal_percent = 20, input int coherent_mask = 0);
+  payload_t ray;
+  for (int i = 0; i < count; i++) begin
+    int c;
+    do c = $urandom % N_CTX; while (!context_mask[c]);
+    ray = make_ray(c, equal_percent);
+    if (coherent_mask[c])
+      for (int axis = 0; axis < 3; axis++) ray.data[32*(LANE_DIR_X+axis)+31] = 1'b0;
+    u_source.push(ray);
+  end
+endtask
+
+// Wait until the model expects nothing more and every slot is free
+task automatic drain(input longint limit = 100_000);
+  longint start;
+  u_source.wait_idle(limit);
+  start = cycle;
+  while (u_scoreboard.outstanding() != 0 || u_dut.free_count !== 12'(N_SLOTS)) begin
+    @(posedge clk);
+    if (cycle - start > limit)
+      $fatal(1, "drain: %0d rays still expected and %0d slots free after %0d cycles",
+             u_scoreboard.outstanding(), u_dut.free_count, limit);
+  end
+  repeat (32) @(posedge clk);
+endtask
+
+task automatic flush_and_drain(input longint limit = 100_000);
+  u_source.wait_idle(limit);
+  command(OP_FLUSH, 0);
+  drain(limit);
+endtask
+
+// Counters over APB against the model's counts
+task automatic check_counter(input logic [APB_ADDR_W-1:0] addr, input longint expected,
+                             input string name);
+  logic [31:0] value;
+  reg_read(addr, value);
+  if (value !== 32'(expected))
+    $fatal(1, "counter %s reads %0d, the model counts %0d", name, value, expected);
+endtask
+
+task automatic check_counters();
+  check_counter(REG_CNT_RAYS_IN, u_scoreboard.count_in, "CNT_RAYS_IN");
+  check_counter(REG_CNT_RAYS_OUT, u_scoreboard.count_out, "CNT_RAYS_OUT");
+  check_counter(REG_CNT_PACKETS, u_scoreboard.count_packets, "CNT_PACKETS");
+  check_counter(REG_CNT_FULL_PACKETS, u_scoreboard.count_full, "CNT_FULL_PACKETS");
+  check_counter(REG_CNT_RAYS_DROPPED, u_scoreboard.count_dropped, "CNT_RAYS_DROPPED");
+  check_counter(REG_CNT_NAN_RAYS, u_scoreboard.count_nan, "CNT_NAN_RAYS");
+  check_counter(REG_CNT_CLOSE_FILL, u_scoreboard.count_close[CLOSE_FILL], "CNT_CLOSE_FILL");
+  check_counter(REG_CNT_CLOSE_MARKER, u_scoreboard.count_close[CLOSE_MARKER], "CNT_CLOSE_MARKER");
+  check_counter(REG_CNT_CLOSE_TIMEOUT, u_scoreboard.count_close[CLOSE_TIMEOUT],
+                "CNT_CLOSE_TIMEOUT");
+  check_counter(REG_CNT_CLOSE_PRESSURE, u_scoreboard.count_close[CLOSE_PRESSURE],
+                "CNT_CLOSE_PRESSURE");
+  check_counter(REG_CNT_CLOSE_STANDING, u_scoreboard.count_close[CLOSE_STANDING],
+                "CNT_CLOSE_STANDING");
+  check_counter(REG_CNT_IN_STALL, u_scoreboard.count_in_stall, "CNT_IN_STALL");
+  check_counter(REG_CNT_OUT_STALL, u_scoreboard.count_out_stall, "CNT_OUT_STALL");
+  check_counter(REG_CNT_RAYS_SAVED, 0, "CNT_RAYS_SAVED");
+  check_counter(REG_CNT_RAYS_RESTORED, 0, "CNT_RAYS_RESTORED");
+endtask
+
+// Quiescent block: all slots free, nothing held, the model empty
+task automatic check_idle();
+  u_apb.read_check(REG_FREE_COUNT, N_SLOTS, 32'hFFF);
+  for (int c = 0; c < N_CTX; c++) u_apb.read_check(ctx_reg(c, REG_CTX_OCC), 0, 32'hFFF);
+  u_apb.read_check(REG_STATUS, 0, 32'h1C00);
+endtask
+
+task automatic finish(input string name);
+  u_source.wait_idle();
+  repeat (16) @(posedge clk);
+  u_scoreboard.final_check();
+  check_idle();
+  check_counters();
+  $display("PASS %s", name);
+  $finish;
+endtask
+
+// Start from reset with the usual setup
+task automatic start_test(input longint limit);
+  watchdog_limit = limit;
+  apply_reset(8);
+  repeat (2) @(posedge clk);
+endtask
+
+task automatic wait_irq_bit(input int bit_index, input longint limit);
+  logic [31:0] value;
+  longint start;
+  start = cycle;
+  do begin
+    reg_read(REG_IRQ_STATUS, value);
+    if (cycle - start > limit)
+      $fatal(1, "IRQ_STATUS bit %0d not set within %0d cycles", bit_index, limit);
+  end while (!value[bit_index]);
+endtask

@@ -1,0 +1,37 @@
+# Top-level tests: one Verilator build in $(BUILD)/top, one run per test
+
+TOP_DIR := $(BUILD)/top
+TOP_BIN := $(TOP_DIR)/Vtb_top
+TOP_SOURCES := $(shell cat $(RTL_F)) $(RTL_F) $(wildcard dv/top/*.sv dv/top/*.svh dv/top/tb.f)
+
+TOP_CASES := spec_examples corner_octant corner_far random_mix
+
+TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1024 timeout_one \
+	flush_after_last abort_after_last abort_pass2_stalled quota_max pressure_stall reset_mid \
+	throughput throughput_bypass throughput_timeout $(addprefix cells_,$(TOP_CASES))
+
+# Make targets (top-test-NAME) whose failure is reported but does not fail the run
+KNOWN_FAIL_TESTS ?=
+
+.PHONY: top-build top-tests
+
+# Parallel test targets share one build, so the build runs under a lock and
+# the inner make decides again once it holds the lock.
+top-build:
+	@mkdir -p $(TOP_DIR)
+	@flock $(TOP_DIR)/build.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(TOP_BIN)
+
+$(TOP_BIN): $(TOP_SOURCES)
+	@mkdir -p $(TOP_DIR)
+	@$(VERILATOR) $(SIM_FLAGS) --timescale 1ps/1ps -Wno-TIMESCALEMOD --Mdir $(TOP_DIR) \
+		--top-module tb_top -f $(RTL_F) -f dv/top/tb.f -o Vtb_top \
+		> $(TOP_DIR)/build.log 2>&1 || { tail -40 $(TOP_DIR)/build.log; exit 1; }
+
+top-tests: $(addprefix top-test-,$(TOP_TESTS))
+
+top-test-cells_%: top-build
+	python3 dv/scripts/cells.py dv/tests/cases/$*.vec
+	$(TOP_BIN) $(RUN_FLAGS) +test=cells +case=$*
+
+top-test-%: top-build
+	$(TOP_BIN) $(RUN_FLAGS) +test=$*
