@@ -245,6 +245,7 @@ module tb_top;
       "timeout_one": test_timeout_one();
       "flush_after_last": test_flush_after_last();
       "abort_after_last": test_abort_after_last();
+      "abort_output_held": test_abort_output_held();
       "abort_pass2_stalled": test_abort_pass2_stalled();
       "quota_max": test_quota_max();
       "pressure_stall": test_pressure_stall();

@@ -287,6 +287,47 @@ task automatic test_abort_pass2_stalled();
   flush_and_drain(50_000);
 endtask
 
+// Abort of a context whose last rays sit in dispatch with their slots already freed.
+// ABORT_DONE must wait until they have left, or a re-enabled context would get them.
+task automatic test_abort_output_held();
+  logic [31:0] value;
+  longint start;
+  start_test(60_000);
+  configure_context(1, 1, -300, -300, -300);
+  enable(1);
+  u_sink.set_never();
+  repeat (4) @(posedge clk);
+  for (int i = 0; i < 3; i++) u_source.push(make_ray(1));
+  u_source.wait_idle();
+  u_scoreboard.predicted_sizes.push_back(3);
+  command(OP_FLUSH, 0);
+
+  // Slots freed, rays still held at the output
+  start = cycle;
+  while (!(u_dut.occupancy[1] == 0 && pkt_tvalid === 1'b1)) begin
+    @(negedge clk);
+    if (cycle - start > 10_000) $fatal(1, "abort_output_held: the rays never reached the output");
+  end
+  command(OP_ABORT, 1);
+  repeat (300) begin
+    @(negedge clk);
+    if (pkt_tvalid !== 1'b1) $fatal(1, "abort_output_held: the held beat vanished");
+  end
+  reg_read(REG_IRQ_STATUS, value);
+  if (value[IRQ_ABORT_DONE_LSB + 1])
+    $fatal(1, "abort_output_held: ABORT_DONE with a beat of the context still at the output");
+  u_apb.read_check(ctx_reg(1, REG_CTX_CFG), 32'(CTX_ABORTING) << 4, 32'h30);
+
+  // The held rays leave as the old owner's, then the abort completes
+  u_sink.set_always();
+  wait_irq_bit(IRQ_ABORT_DONE_LSB + 1, 20_000);
+  u_scoreboard.note_abort_done(1);
+  if (u_scoreboard.total_beats != 3)
+    $fatal(1, "abort_output_held: %0d rays out before ABORT_DONE, expected 3",
+           u_scoreboard.total_beats);
+  drain(20_000);
+endtask
+
 function automatic logic [31:0] quota(input int minimum, input int maximum);
   return (32'(maximum) << 16) | 32'(minimum);
 endfunction

@@ -7,7 +7,7 @@ TOP_SOURCES := $(shell cat $(RTL_F)) $(RTL_F) $(wildcard dv/top/*.sv dv/top/*.sv
 TOP_CASES := spec_examples corner_octant corner_far random_mix
 
 TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1024 timeout_one \
-	flush_after_last abort_after_last abort_pass2_stalled quota_max pressure_stall reset_mid \
+	flush_after_last abort_after_last abort_output_held abort_pass2_stalled quota_max pressure_stall reset_mid \
 	throughput throughput_bypass throughput_timeout $(addprefix cells_,$(TOP_CASES))
 
 # Make targets (top-test-NAME) whose failure is reported but does not fail the run
