@@ -60,9 +60,9 @@ FORCE:
 clean:
 	rm -rf $(BUILD)
 
-# Synthesis and timing of the full block with the OpenROAD flow (outside CI)
+# Synthesis of the full block with the OpenROAD flow, timed after floorplan (outside CI)
 # FLOW_HOME comes from the environment of the flow installation
 synth:
 	@test -n "$(FLOW_HOME)" && test -d "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-		WORK_HOME=$(CURDIR)/$(BUILD)/syn FLOW_VARIANT=full synth
+		WORK_HOME=$(CURDIR)/$(BUILD)/syn FLOW_VARIANT=full floorplan

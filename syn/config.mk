@@ -9,6 +9,8 @@ export SDC_FILE = $(PROJECT_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# ABC fails on the flattened block, so each unit is mapped on its own
+export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE =
 
 MACROS = fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 fakeram_512x8
