@@ -77,7 +77,8 @@ testbench (``make test``) or unit tests (``make test-<unit>``).
        one-cycle loop of about 2.95 ns against 2.604 ns.
      - Medium
      - The grant uses only registered flags updated incrementally.
-     - ``test-ath_ingest``. The synthesis timing report is not yet run
+     - ``test-ath_ingest``, and ``make synth``: no negative slack anywhere in the block at
+       384 MHz at the slow corner after floorplan, with an ideal clock and no wire load
    * - 9
      - With a five-cycle pick-to-refill loop, four-entry leaf buffers drain one leaf
        at 0.8 pairs per cycle, which 1,024 identical keys and Morton-ordered input
@@ -106,7 +107,7 @@ testbench (``make test``) or unit tests (``make test-<unit>``).
      - Completion also needs the close marker taken by ingest, no ray of the context
        held by dispatch and, for a save, an empty save writer with every response
        received.
-     - ``test-ath_ctx`` and ``abort_pass2_stalled``. The save case waits for the save
+     - ``test-ath_ctx`` and ``abort_output_held``. The save case waits for the save
        engine
    * - 13
      - A restore gets an error on one beat. Whether the records before and after it

@@ -251,7 +251,11 @@ Each of the four contexts is in one of four states, readable in STATUS and CTX_C
      - Admitted (and later saved)
      - Diverted to the save writer
 
-Every context is DISABLED after reset. A discarded ray never takes a slot, increments
+Every context is DISABLED after reset. A ray is admitted or discarded by its context's
+state when it reaches the head of the input buffer, which is one cycle after its
+handshake at the earliest, and the state is checked again in every cycle that the ray
+waits there for a slot. So a ray of a disabled context accepted in the cycle before an
+ENABLE takes effect can be admitted. A discarded ray never takes a slot, increments
 CNT_RAYS_DROPPED and sets IRQ_STATUS.RAY_DROPPED. Rays are never refused at the input
 for their context, so a misbehaving shader cannot block the stream.
 
@@ -407,8 +411,9 @@ ended. This caps bypass at a quarter of the output while a batch streams.
 
 The fate of a ray is decided by its context's state when dispatch takes it: ACTIVE
 rays are output, SAVING rays are diverted to the save writer, and DISABLED or ABORTING
-rays are dropped. Dispatch frees a ray's slot once its payload has been read, or at
-once for a dropped ray. It never waits on the input side.
+rays are dropped. Dispatch frees a ray's slot once its payload has been read, and a
+dropped ray's slot without a read, in the order the rays were taken. It never waits on
+the input side.
 
 Example with PREFIX 0: sorted rays with (context, octant) of (0,1) × 20, then (0,2) × 3
 give packets of 16, 4 and 3 rays. With PREFIX 3, rays whose Morton codes are 0x0000_0000,
