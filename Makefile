@@ -43,6 +43,8 @@ endef
 $(foreach unit,$(UNITS),$(eval $(call unit_rules,$(unit))))
 
 -include dv/top/top.mk
+-include dv/coverage/coverage.mk
+-include dv/formal/formal.mk
 
 KNOWN_FAIL ?= $(KNOWN_FAIL_TESTS)
 

@@ -265,6 +265,9 @@ task automatic test_abort_pass2_stalled();
   enable(0);
   enable(1);
   u_scoreboard.bound_check = 0;
+
+  // Watermark 0, so pressure cannot close the second batch before every slot is taken
+  reg_write(REG_WATERMARK, 0);
   u_sink.set_never();
   send_random(2600, 4'b0011);
 
@@ -273,7 +276,7 @@ task automatic test_abort_pass2_stalled();
   stalled = 0;
   while (stalled < 64) begin
     @(negedge clk);
-    if (ray_tvalid === 1'b1 && ray_tready === 1'b0 && u_dut.free_count <= 64) stalled++;
+    if (ray_tvalid === 1'b1 && ray_tready === 1'b0 && u_dut.free_count == 0) stalled++;
     else stalled = 0;
     if (cycle - start > 30_000) $fatal(1, "abort_pass2_stalled: the store never filled");
   end
