@@ -1,0 +1,77 @@
+# Formal proofs of the merge cell, merge tree and free list, and their simulation runs
+
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_SRC := dv/formal
+
+# Proof tasks as <sby file>/<task>
+FORMAL_TASKS := \
+	merge_cell/runs merge_cell/perm merge_cell/progress merge_cell/cover merge_cell/cover_progress \
+	merge_tree/safety merge_tree/progress merge_tree/cover merge_tree/cover_progress \
+	freelist/bmc freelist/cover
+
+FORMAL_SIM_SEEDS ?= 1 2 3
+
+# Merge proofs at 4-bit keys, as in the .sby files. The progress bounds are the ones proved.
+FORMAL_SIM_MERGE_PARAMS := -GKEY_W=4 -GTAG_W=3
+FORMAL_SIM_CELL_PARAMS := -GWAYS=2 -GGROUP_W=3 -GCOUNT_W=4 -GWAIT_BOUND=3
+FORMAL_SIM_TREE_PARAMS := -GWAYS=8 -GGROUP_W=4 -GCOUNT_W=5 -GWAIT_BOUND=7
+
+FORMAL_MERGE_RTL := rtl/ath_merge_cell.sv rtl/ath_merge.sv
+FORMAL_FREELIST_RTL := rtl/ath_pkg.sv rtl/ath_spram.sv rtl/ath_freelist.sv
+
+FORMAL_TARGETS := $(foreach t,$(FORMAL_TASKS),formal-task-$(subst /,.,$(t)))
+
+.PHONY: formal formal-sim
+
+# One sby task. It records the first word of sby's status file (PASS, FAIL, ERROR,
+# UNKNOWN or TIMEOUT) and always succeeds, so that every task runs and formal reports
+# them all. These targets are not phony, because make skips pattern rules for phony
+# targets.
+formal-task-%:
+	@mkdir -p $(FORMAL_DIR)
+	@file=$(firstword $(subst ., ,$*)); task=$(lastword $(subst ., ,$*)); \
+	work=$(abspath $(FORMAL_DIR))/$${file}_$${task}; \
+	rm -f $$work.result; start=$$(date +%s); \
+	( cd $(FORMAL_SRC) && sby -f -d $$work $$file.sby $$task ) > $$work.log 2>&1; \
+	status=$$(head -1 $$work/status 2>/dev/null | cut -d' ' -f1); \
+	echo "$$file $$task: $${status:-NO_STATUS} in $$(( $$(date +%s) - start )) s" | tee $$work.result
+
+# Fails unless every task passed
+formal: $(FORMAL_TARGETS)
+	@failed=0; \
+	for t in $(subst /,_,$(FORMAL_TASKS)); do \
+	  line=$$(cat $(FORMAL_DIR)/$$t.result 2>/dev/null); \
+	  case "$$line" in \
+	    *": PASS in"*) ;; \
+	    *) failed=1; echo "formal: $$t did not pass: $${line:-no result}"; \
+	       grep -E 'summary|ERROR' $(FORMAL_DIR)/$$t.log 2>/dev/null | tail -8 ;; \
+	  esac; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "formal: FAILED"; exit 1; fi; \
+	echo "formal: every proof passed"
+
+# Simulation runs of the same rules with random stimulus
+$(FORMAL_DIR)/sim_merge_cell/Vsim: $(FORMAL_MERGE_RTL) $(FORMAL_SRC)/merge_monitor.sv $(FORMAL_SRC)/sim_merge.sv
+	@mkdir -p $(@D)
+	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(@D) --top-module sim_merge $(FORMAL_SIM_MERGE_PARAMS) \
+		$(FORMAL_SIM_CELL_PARAMS) $^ -o Vsim > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+$(FORMAL_DIR)/sim_merge_tree/Vsim: $(FORMAL_MERGE_RTL) $(FORMAL_SRC)/merge_monitor.sv $(FORMAL_SRC)/sim_merge.sv
+	@mkdir -p $(@D)
+	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(@D) --top-module sim_merge $(FORMAL_SIM_MERGE_PARAMS) \
+		$(FORMAL_SIM_TREE_PARAMS) $^ -o Vsim > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+$(FORMAL_DIR)/sim_freelist/Vsim: $(FORMAL_FREELIST_RTL) $(FORMAL_SRC)/sim_freelist.sv
+	@mkdir -p $(@D)
+	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(@D) --top-module sim_freelist $^ -o Vsim \
+		> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+formal-sim: $(FORMAL_DIR)/sim_merge_cell/Vsim $(FORMAL_DIR)/sim_merge_tree/Vsim $(FORMAL_DIR)/sim_freelist/Vsim
+	@for sim in $^; do \
+	  for seed in $(FORMAL_SIM_SEEDS); do \
+	    $$sim +verilator+rand+reset+2 +verilator+seed+$$seed > $$(dirname $$sim)/seed$$seed.log 2>&1 \
+	      || { tail -20 $$(dirname $$sim)/seed$$seed.log; echo "formal-sim: $$sim seed $$seed FAILED"; exit 1; }; \
+	    grep -E '^sim_' $$(dirname $$sim)/seed$$seed.log | sed "s/^/seed $$seed: /"; \
+	  done; \
+	done; \
+	echo "formal-sim: every run passed"
