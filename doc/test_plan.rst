@@ -115,7 +115,13 @@ make target and top-level tests by their ``+test`` name.
    * - Save and restore: records, bursts, write and read errors, SAVE_RECORDS and
        RESTORE_RECORDS
      - Not covered. The engines are not built in this release, and only their refusal
-       and their register reads are tested
+       and their register reads are tested. Planned cases: a save completes only after
+       its last write response, with the last ray held at the writer; an error on a
+       middle beat of a restore admits exactly the records before it and RESTORE_RECORDS
+       says how many; SAVE_RECORDS after a save of 300 rays of which some went out
+       first; errors on the first and a middle burst with several outstanding, then a
+       new save and restore at once; a memory that serializes reads and writes with a
+       full store
 
 Cover points
 ------------
@@ -137,11 +143,11 @@ over every run of ``make coverage`` (seed 1), taken from the merged coverage dat
    * - ``cp_close_fill``
      - A batch closes by FILL
      - top
-     - 53
+     - 54
    * - ``cp_close_fill_1024``
      - A batch of 1,024 rays closes by FILL
      - top
-     - 53
+     - 54
    * - ``cp_close_marker``
      - A batch closes by MARKER
      - top
@@ -153,11 +159,11 @@ over every run of ``make coverage`` (seed 1), taken from the merged coverage dat
    * - ``cp_close_pressure``
      - A batch closes by PRESSURE
      - top
-     - 7
+     - 6
    * - ``cp_close_standing``
      - A batch closes by STANDING
      - top
-     - 2
+     - 1
    * - ``cp_close_several_causes``
      - Two or more close causes hold in the closing cycle
      - batch
@@ -173,7 +179,7 @@ over every run of ``make coverage`` (seed 1), taken from the merged coverage dat
    * - ``cp_batch_waits_for_bank``
      - A non-empty batch waits while the sort memory is busy (cycles)
      - batch
-     - 150,670
+     - 150,640
    * - ``cp_bypass_full``
      - The bypass FIFO holds 32 rays (cycles)
      - batch
@@ -181,11 +187,11 @@ over every run of ``make coverage`` (seed 1), taken from the merged coverage dat
    * - ``cp_store_full``
      - Every slot is held (cycles)
      - top
-     - 0
+     - 475
    * - ``cp_alloc_wait``
      - A ray starts waiting at the input for a slot or quota
      - top
-     - 5
+     - 7
    * - ``cp_quota_wait``
      - A ray waits with more than 1,024 slots free, so on its quota (cycles)
      - top
@@ -193,19 +199,19 @@ over every run of ``make coverage`` (seed 1), taken from the merged coverage dat
    * - ``cp_input_stall``
      - Ray TVALID high and TREADY low (cycles)
      - top
-     - 85,411
+     - 85,413
    * - ``cp_output_stall``
      - Packet TVALID high and TREADY low (cycles)
      - top
-     - 7,669
+     - 7,692
    * - ``cp_packet``
      - A packet ends (TLAST beat transferred)
      - top
-     - 9,342
+     - 9,338
    * - ``cp_full_packet``
      - A 16-ray packet ends
      - top
-     - 3,862
+     - 3,863
    * - ``cp_prefix_break``
      - A sorted packet ends only because the Morton prefix changes
      - top
@@ -217,15 +223,15 @@ over every run of ``make coverage`` (seed 1), taken from the merged coverage dat
    * - ``cp_drop_input``
      - A ray is discarded at the input
      - top
-     - 300
+     - 284
    * - ``cp_drop_dispatch``
      - A ray is dropped at dispatch
      - top
-     - 1,099
+     - 1,115
    * - ``cp_drop_both``
      - Drops at the input and at dispatch in the same cycle
      - top
-     - 5
+     - 25
    * - ``cp_nan_ray``
      - An admitted ray holds a NaN
      - top
@@ -251,10 +257,8 @@ over every run of ``make coverage`` (seed 1), taken from the merged coverage dat
      - top
      - 1
 
-Note that ``cp_store_full`` is never hit. The tests that stall the output stop short of
-a full store (``abort_pass2_stalled`` waits for 64 or fewer free slots and
-``quota_max`` stops at the reservations), so no test shows the input stalling on an
-empty free list.
+``cp_store_full`` is hit by ``abort_pass2_stalled``, which sets WATERMARK to 0 so that
+pressure cannot close the second batch early, and waits until every slot is held.
 
 Code coverage
 -------------
@@ -299,5 +303,4 @@ Open items
   ``test-ath_dispatch`` drives every context state. The arms end in ``return``, which
   we suspect leaves the function before the arm is counted. They stay in the totals as
   not covered.
-* ``cp_store_full`` is not hit (see above).
 * Save and restore are not covered, and the slot cost needs ``make synth``.
