@@ -3,6 +3,7 @@
 # Usage: run.sh UNIT... ; only rows of the named units run.
 # A kill is a failing test run (an assertion, a check or the cycle watchdog).
 # A build error, a vanished line or a wall-clock time-out is no kill and fails this script.
+# A survivor marked equivalent passes only when dv/mutants/equiv.sh proves it with eqy.
 set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
@@ -55,9 +56,17 @@ while IFS=$'\t' read -r id unit file line kind old new test waiver; do
   [[ $units == *" $unit "* ]] || continue
   ran=$((ran + 1))
   result=$(cat "$work/$id/result" 2>/dev/null || echo NO-RESULT)
-  printf 'mutant %-3s %-13s %-11s %s:%s  %s -> %s\n' "$id" "$unit" "$result" "$file" "$line" "$old" "$new"
+  # Stdin comes from /dev/null so that eqy cannot read the table
+  if [[ $result == SURVIVED && ${waiver:-} == equivalent ]]; then
+    if dv/mutants/equiv.sh "$id" </dev/null >"$work/$id/equiv.log" 2>&1; then
+      result=PROVED-EQUIVALENT
+    else
+      result=NOT-PROVED
+    fi
+  fi
+  printf 'mutant %-3s %-13s %-17s %s:%s  %s -> %s\n' "$id" "$unit" "$result" "$file" "$line" "$old" "$new"
   case $result in
-    KILLED) ;;
+    KILLED | PROVED-EQUIVALENT) ;;
     SURVIVED)
       if [[ -n ${waiver:-} ]]; then
         echo "    waived: $waiver"

@@ -533,6 +533,40 @@ module tb_ath_ctx;
     end
   endtask
 
+  // Encodings outside the six commands
+  task automatic test_illegal_commands();
+    ctx_state_e states[3] = '{CTX_DISABLED, CTX_ACTIVE, CTX_ABORTING};
+    for (int c = 0; c < N_CTX; c++) begin
+      for (int s = 0; s < 3; s++) begin
+        for (int code = 6; code < 8; code++) begin
+          ctx_state_e old_state[N_CTX];
+          bring_to(c, states[s]);
+          old_state = ctx_state;
+          @(negedge clk);
+          cmd_valid = 1'b1;
+          cmd = cmd_e'(3'(code));
+          cmd_ctx = 2'(c);
+          #2;
+          check(ev_cmd_error == 1'b1, $sformatf(
+                "encoding %0d in %s: command error %b, expected 1", code, states[s].name(),
+                ev_cmd_error));
+          @(negedge clk);
+          cmd_valid = 1'b0;
+          #2;
+          check(ev_cmd_error == 1'b0, "command error is one pulse");
+          check(mark_valid == 1'b0, $sformatf(
+                "encoding %0d in %s: no marker", code, states[s].name()));
+          for (int k = 0; k < N_CTX; k++) begin
+            check(ctx_state[k] == old_state[k], $sformatf(
+                  "encoding %0d in %s: context %0d state %s, was %s", code, states[s].name(), k,
+                  ctx_state[k].name(), old_state[k].name()));
+          end
+        end
+      end
+      bring_to(c, CTX_DISABLED);
+    end
+  endtask
+
   // Markers keep command order and merge flushes
   task automatic test_marker_order();
     int first;
@@ -737,6 +771,7 @@ module tb_ath_ctx;
 
     test_reset_values();
     test_command_table();
+    test_illegal_commands();
     test_marker_order();
     test_abort_completion();
     test_random(RANDOM_CYCLES);

@@ -890,6 +890,57 @@ module tb_ath_ingest;
     end_case("quota_maximum", errors_start);
   endtask
 
+  // A maximum lowered below the occupancy takes no slot away. The waiting rays of context 0
+  // get a slot only once single frees bring it strictly below the new maximum.
+  task automatic case_quota_lowered();
+    int errors_start = errors;
+    int through;
+    start_case();
+    quota_max[0] = 12'd20;
+    free_hold = 1'b1;
+    free_delay_max = 0;
+    for (int i = 0; i < 30; i++) begin
+      ray_script.push_back(make_ray(2'd0));
+    end
+    settle();
+    expect_occupancy(0, 20, "maximum reached");
+    quota_max[0] = 12'd16;
+    settle();
+    expect_occupancy(0, 20, "maximum lowered to 16");
+    expect_waiting("maximum lowered to 16");
+
+    // Down to the new maximum, no grant
+    for (int occ = 19; occ >= 16; occ--) begin
+      free_budget = 1;
+      run(60);
+      expect_occupancy(0, occ, "single free above the maximum");
+      expect_waiting($sformatf("context 0 at %0d of 16", occ));
+      if (cnt_kg_rays != 20) begin
+        fail($sformatf("%0d rays through at occupancy %0d, maximum 16", cnt_kg_rays, occ));
+      end
+    end
+
+    // Below it, one ray for each slot freed
+    through = 20;
+    for (int frees = 1; frees <= 3; frees++) begin
+      free_budget = frees;
+      run(60);
+      through += frees;
+      expect_occupancy(0, 16, $sformatf("after %0d frees below the maximum", frees));
+      expect_waiting($sformatf("after %0d frees below the maximum", frees));
+      if (cnt_kg_rays != through) begin
+        fail($sformatf("%0d rays through after %0d frees, expected %0d", cnt_kg_rays, frees,
+                       through));
+      end
+    end
+    release_script();
+    drain();
+    if (cnt_kg_rays != 30) begin
+      fail($sformatf("%0d of 30 rays went through", cnt_kg_rays));
+    end
+    end_case("quota_lowered_below_occupancy", errors_start);
+  endtask
+
   // Minimums {0, 340, 340, 344}, one busy context, the others active and idle, then disabled
   task automatic case_reservations();
     int errors_start = errors;
@@ -1196,6 +1247,7 @@ module tb_ath_ingest;
     case_fields();
     case_drops();
     case_quota_max();
+    case_quota_lowered();
     case_reservations();
     case_headroom();
     case_settling();

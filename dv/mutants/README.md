@@ -6,4 +6,7 @@ row gives the file and line, the old and new text, and the test expected to catc
 `run.sh` applies each fault to a copy of the tree under `build/mutants/` and runs that
 test; the product RTL is never changed. A kill is a failing test run, including an
 assertion or the cycle watchdog. A build error or a wall-clock time-out is no kill.
-A ninth column, when present, gives the reason a surviving row is waived.
+A ninth column of `equivalent` marks a survivor that cannot change any output of its unit.
+`run.sh` then calls `equiv.sh ID`, which proves the mutated unit equivalent to the original
+with eqy, and the row passes only if the proof does. Any other text in the ninth column is
+the reason a surviving row is waived.
