@@ -90,8 +90,8 @@ All figures are from seed 1. The rays-per-cycle and latency figures are printed 
   fills. Throughput is 0.467.
 - The worst close-to-dispatch figure under random traffic with random contexts is
   3,361 cycles, close to the 3,500 bound.
-- Flip-flops above the unit guides of the plan: ath_store 2,600 (guide 1,900) and
-  ath_dispatch 1,771 (guide 1,200). The block total of 14,476 is within its budget.
+- Flip-flops above their unit budgets: ath_store 2,600 (budget 1,900) and
+  ath_dispatch 1,771 (budget 1,200). The block total of 14,476 is within its budget.
 - The merge tree and free-list proofs are bounded, and the free-list proof starts from
   a reachable state after 2,046 allocations, not from reset, because the free list has
   no slot-count parameter for a small unbounded proof. See `doc/formal.rst`.
