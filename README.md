@@ -51,8 +51,9 @@ review table in `doc/design_review.rst`.
 | `make synth` | OpenROAD flow synthesis on ASAP7 (needs `FLOW_HOME`, outside CI) |
 
 The test command is `make test`. `.ci/run` installs what is missing and runs lint,
-elab, mutants and test. Verilator 5.052, slang, Yosys with `read_slang` and Python 3
-with NumPy are needed.
+elab, formal, mutants, coverage and test, which took 22 minutes on 8 cores. Verilator
+5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla, eqy and Python 3 with
+NumPy are needed.
 
 ## Measured results
 
