@@ -12,7 +12,7 @@ SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-sty
 	--x-initial unique --x-assign unique -O2 -CFLAGS -O1
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint test elab unit-tests top-tests mutants clean FORCE
+.PHONY: all lint test elab mutants synth clean FORCE
 
 all: lint test elab
 
