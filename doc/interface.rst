@@ -126,11 +126,6 @@ Both streams follow AXI4-Stream rules. A transfer happens in a cycle with valid 
 ready both high, the data is held while valid is high and ready is low, and the block
 never waits for ready before raising valid. The ray input has no TLAST.
 
-Save and restore are not built in this release. The AXI4 master keeps ``o_axi_awvalid``,
-``o_axi_wvalid`` and ``o_axi_arvalid`` low and all its other outputs at zero, except
-``o_axi_bready`` and ``o_axi_rready``, which are high so that stray responses are
-drained.
-
 Ray format
 ----------
 
@@ -293,17 +288,17 @@ has no effect except setting IRQ_STATUS.CMD_ERROR.
      - refused
    * - SAVE
      - refused
-     - refused
+     - to SAVING, close marker
      - refused
      - refused
    * - RESTORE
      - refused
-     - refused
+     - restore starts
      - refused
      - refused
 
-SAVE and RESTORE are refused in this release because the save and restore engines are
-not built. FLUSH ignores the context field.
+FLUSH ignores the context field. A SAVE, RESTORE or DISABLE can also be refused by the
+rules of `Save and restore`_.
 
 A close marker enters the ray stream at the input behind every ray accepted before it,
 so it can never overtake a ray already inside the block. When it reaches the batch
@@ -314,7 +309,9 @@ it.
 
 An aborting context returns to DISABLED and sets IRQ_STATUS.ABORT_DONE for it when all
 of these hold in one cycle: its close marker has been taken by the input, it holds no
-slot (CTX_OCC is 0), and dispatch holds none of its rays. A ray of the context that was
+slot (CTX_OCC is 0), dispatch holds none of its rays, and no restore into it is still
+draining. A context that turned to ABORTING through a save error completes with
+SAVE_ERROR instead (see `Save and restore`_). A ray of the context that was
 accepted at the input but has no slot yet when the abort arrives is discarded. Rays of
 the context that are inside the block are dropped at dispatch, and the open batch is
 closed by the standing cause (see `Batches`_), so an abort always completes with the
@@ -423,32 +420,130 @@ code (001) differ from those of the first (000).
 Save and restore
 ----------------
 
-The save and restore engines are not built in this release and their commands are
-refused. Their registers exist and read as described. The rules below are part of the
-specification for when they land.
+Save and restore move a context's rays between the block and memory through the
+128-bit AXI4 master, so that software can preempt a context and resume it later,
+possibly under another context number. One save and one restore can run at the same
+time, each in its own engine.
 
-A save record is 48 bytes in three 16-byte beats, at SAVE_ADDR + 48 × n for record n.
-Beat 0 holds TDATA [127:0], beat 1 TDATA [255:128], and beat 2 holds TUSER [25:0] in
-bits [25:0] with the other bits zero. Writes use INCR bursts of up to 16 beats that
-never cross a 4 KB boundary, with one AXI ID.
+Records
+~~~~~~~
 
-* SAVE of an ACTIVE context sends a close marker and moves it to SAVING. Its rays are
-  diverted and written as records. The save completes when the context holds no slot,
-  its marker has been taken by the input, dispatch holds none of its rays, the save
-  writer holds no data and every write response has arrived. Only then does the
-  context return to DISABLED and set SAVE_DONE. SAVE_RECORDS then gives the number of
-  records written, and it stays stable until the next save starts.
-* A write error response turns the saving context to ABORTING. No new burst is issued,
-  the remaining rays are dropped, and SAVE_ERROR is set when nothing is outstanding.
-* RESTORE reads RESTORE_COUNT records from RESTORE_ADDR into the input, with their
-  context field replaced by the target context, which must be ACTIVE. Records are
-  admitted in order. An error response on any beat of a record discards that record
-  and every later one of the restore. RESTORE_RECORDS gives the number admitted, so
-  software can resume from that record, and RESTORE_ERROR is set once nothing is
-  outstanding.
-* A command for an engine that is busy or still has responses due is refused. A save
-  of a context that a restore is filling is refused, and an abort of it stops the
-  restore.
+A saved ray is a 48-byte record of three 16-byte beats, at SAVE_ADDR + 48 × n for
+record n of a save.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Beat
+     - Contents
+   * - 0
+     - TDATA [127:0]
+   * - 1
+     - TDATA [255:128]
+   * - 2
+     - Bits [25:0] hold the ray's TUSER as it was received, bits [127:26] are 0
+
+On restore, bits [127:26] of beat 2 are ignored and the context field of the TUSER is
+replaced by the restore's target context.
+
+Bursts
+~~~~~~
+
+Both engines use INCR bursts of 16-byte beats (AxSIZE 4, AxBURST INCR) with AxID 0,
+AxCACHE ``4'b0011`` and AxPROT 0. A burst has at most 16 beats and never crosses a
+4 KB boundary. Each engine keeps at most four bursts outstanding, where a write burst
+is outstanding from its AW handshake to its B response and a read burst from its AR
+handshake to its last R beat. Responses come back in order because all use one ID.
+WSTRB is all ones. OKAY and EXOKAY responses are successes, SLVERR and DECERR are
+errors. BID, RID and RLAST are not checked.
+
+The save writer issues an AW only when every W beat of the burst is in its buffer, so
+WVALID never drops inside a burst. The first W beat of a burst is offered no earlier
+than its AW. Bursts are cut at 16 beats and at 4 KB boundaries, and a burst shorter
+than that is written only when the context has drained (see below), so the final
+burst of a save is as short as it needs to be. With AWREADY and WREADY high the
+writer takes one W beat per cycle, so dispatch can divert one ray every three cycles.
+
+The restore reader issues an AR only when its buffer has room for every beat of the
+burst, counting the beats of the bursts still outstanding, so RREADY is high in every
+cycle outside reset and never waits on the ray input, a free slot or the write
+channel. The buffer holds at least 12 beats. When memory answers at full rate the
+reader offers one record every three cycles to the input.
+
+Save
+~~~~
+
+SAVE of an ACTIVE context moves it to SAVING and sends a close marker. From then on
+dispatch diverts the context's rays to the save writer instead of the output, and rays
+of the context that still arrive at the input are admitted and saved too. Software
+should stop the shaders sending the context's rays before it saves it. SAVE clears
+SAVE_RECORDS, which then counts the records whose bursts have been acknowledged with
+OKAY.
+
+The context has drained when its close marker has been taken by the input, it holds no
+slot (CTX_OCC is 0) and dispatch holds none of its rays. The save completes in the first
+cycle in which the context has drained, the save writer holds no data and no write
+response is due. The context then returns to DISABLED and SAVE_DONE is set for it.
+SAVE_RECORDS gives the number of records written and stays stable until the next save
+starts.
+
+A write error response ends the save early. The context turns to ABORTING in the
+cycle after the response, the writer issues no new burst, still sends the W beats of
+every burst already issued and discards the rest of its data and every ray diverted
+to it later. Dispatch drops the context's remaining rays and frees their slots. Once
+the context has drained and no write response is due, the context returns to DISABLED
+and SAVE_ERROR is set. ABORT_DONE is not set for it. SAVE_RECORDS then holds the
+number of records acknowledged with OKAY before the first error.
+
+Restore
+~~~~~~~
+
+RESTORE into an ACTIVE context reads RESTORE_COUNT records from RESTORE_ADDR in order
+and feeds them to the input's restore port, which shares the input with the stream
+round robin. A record is offered to the input once its three beats have arrived, with
+its context field replaced by the target context. RESTORE clears RESTORE_RECORDS,
+which then counts the records taken by the input. Because the target stays ACTIVE for
+the whole restore, every record taken is admitted. The restore completes when every
+record has been taken, and then sets RESTORE_DONE. A RESTORE with RESTORE_COUNT 0
+completes in the cycle after the command.
+
+An error response on any beat of a record discards that record and every later one of
+the restore. The reader issues no new burst, keeps RREADY high until the last beat of
+every outstanding burst has arrived, and discards those beats. Records that arrived
+whole before the error are still offered to the input. Once nothing is outstanding and
+those records have been taken, RESTORE_ERROR is set, and RESTORE_RECORDS gives the
+number admitted, so software can resume the restore from that record.
+
+ABORT of the restore's target stops the restore. The reader issues no new burst,
+discards the records in its buffer and drains and discards the beats still due. The
+context completes its abort (and sets ABORT_DONE) only once the reader is idle again.
+A stopped restore sets neither RESTORE_DONE nor RESTORE_ERROR, and RESTORE_RECORDS
+gives the records taken before the abort.
+
+Commands and the engines
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The save engine is busy from an accepted SAVE until SAVE_DONE or SAVE_ERROR, and the
+restore engine from an accepted RESTORE until RESTORE_DONE, RESTORE_ERROR or the end
+of a stopped restore. STATUS shows both. These commands are refused with CMD_ERROR:
+
+* SAVE while the save engine is busy, or of a context that is not ACTIVE, or of the
+  restore's target while a restore runs,
+* RESTORE while the restore engine is busy, or into a context that is not ACTIVE,
+* DISABLE of the restore's target while a restore runs.
+
+SAVE_ADDR, RESTORE_ADDR and RESTORE_COUNT are read when the command is accepted, so
+software may rewrite them while the engine runs. A save area that does not fit below
+4 GB wraps at the top of the address space, which software must avoid.
+
+Reset
+~~~~~
+
+A reset in the middle of a save or restore abandons it. The block forgets every
+outstanding burst and drives every AXI4 valid and ready low, so the memory system
+must be reset together with the block. Records already written stay in memory, and
+SAVE_RECORDS and RESTORE_RECORDS read 0.
 
 Registers
 ---------
@@ -513,11 +608,11 @@ return 0 with no error. Unused bits read 0 and are ignored on writes.
    * - 0x030
      - SAVE_RECORDS
      - RO
-     - [15:0] records written by the last save, reset 0
+     - [15:0] records of the last save acknowledged with OKAY, reset 0
    * - 0x034
      - RESTORE_RECORDS
      - RO
-     - [15:0] records admitted by the last restore, reset 0
+     - [15:0] records of the last restore taken by the input, reset 0
    * - 0x040
      - STATUS
      - RO
@@ -613,7 +708,7 @@ return 0 with no error. Unused bits read 0 and are ignored on writes.
    * - 0x234
      - CNT_RAYS_SAVED
      - RO
-     - Records written by saves
+     - Save records whose last beat has been transferred on the write channel
    * - 0x238
      - CNT_RAYS_RESTORED
      - RO
