@@ -162,6 +162,18 @@ package ath_pkg;
   localparam int unsigned RECORD_BEATS = 3;
   localparam int unsigned RECORD_BYTES = 48;
   localparam int unsigned RECORD_COUNT_W = 16;
+  localparam int unsigned AXI_BURST_MAX = 16;  // beats
+  localparam int unsigned AXI_OUTSTANDING = 4;  // bursts per engine
+  localparam int unsigned AXI_BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int unsigned AXI_PAGE_BYTES = 4096;
+  localparam logic [2:0] AXI_SIZE_BEAT = 3'd4;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [3:0] AXI_CACHE_MODIFIABLE = 4'b0011;
+  localparam logic [2:0] AXI_PROT_DATA = 3'b000;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
 
   // Register map (byte addresses, 12-bit APB address)
   localparam int unsigned APB_ADDR_W = 12;
