@@ -3,17 +3,25 @@ Formal verification
 
 We prove three things with SymbiYosys: that a merge cell and the merge tree turn sorted
 runs into one sorted run that holds exactly the elements they were given, that both
-keep producing output, and that the ingest free list never hands out a slot twice or
-miscounts its slots. Yosys reads the RTL and the harnesses with ``read_slang``, so the
-RTL is elaborated with ``SYNTHESIS`` defined and its own concurrent assertions are not
-part of the proofs. The harnesses and ``.sby`` files are in ``dv/formal``.
-``make formal`` runs every task and fails unless sby reports PASS for each one, so a
-failure, an error, a time-out or an unknown result all fail it.
+keep producing output, and that the ingest free list never hands out a slot twice, never
+loses one and never miscounts its slots. Yosys reads the RTL and the harnesses with
+``read_slang``, so the RTL is elaborated with ``SYNTHESIS`` defined and its own
+concurrent assertions are not part of the proofs. The harnesses and ``.sby`` files are
+in ``dv/formal``. ``make formal`` runs every task and fails unless sby reports PASS for
+each one, so a failure, an error, a time-out or an unknown result all fail it.
 
-Each proved rule is also written as a concurrent assertion in a Verilator testbench
+Every cell proof, the tree's sortedness and the free-list proofs at 16 slots are
+unbounded. abc pdr proves the small ones on its own. The others are proved by
+k-induction (smtbmc with Yices), which needs the properties to be inductive,
+so the harnesses add helper invariants on the internal state. A helper is an assertion
+like any other and is proved together with the properties, so it can never make a proof
+pass that would otherwise fail. The helpers are named ``h_*`` and are enabled by the
+harness parameter ``HELPERS``.
+
+Each proved property is also written as a concurrent assertion in a Verilator testbench
 with random stimulus (``sim_merge.sv`` for the cell and the tree, ``sim_freelist.sv``),
 run by ``make formal-sim`` on three seeds. The input rules that the proofs assume are
-assertions there, on the stimulus.
+assertions there, on the stimulus. The helpers are not in the simulations.
 
 Merge cell and tree
 -------------------
@@ -41,11 +49,12 @@ The inputs are constrained by these assumptions:
    * - ``m_marker_last``
      - An empty-run marker has last set.
    * - ``m_token_unique``
-     - A token tag appears on a data element only on the token's own leaf and only
-       while that token is idle.
+     - A token tag appears on a data element only on the token's leaf and only while
+       that token is idle.
    * - ``m_leaf_valid``, ``m_root_ready``
-     - Progress tasks only: every leaf is valid, and the root is ready at least every
-       second cycle.
+     - Progress tasks only: every leaf is valid, and the root is never low on ready for
+       ``READY_GAP`` cycles in a row (2 for the cell, 1 for the tree, so the tree root
+       is always ready).
 
 Element counts cannot be kept for every group in a small model, so the harness counts
 one group, chosen freely at reset. Group numbers wrap at 8 (cell) or 16 (tree), and
@@ -86,26 +95,79 @@ leaf 6 a token with key 5 in the same group, the root must give leaf 2's token f
    * - ``p_tie_left_first``, ``p_tie_right_later``
      - The second token leaves before the first only when its key is strictly lower.
    * - ``p_progress``
-     - With every leaf valid and the root ready at least every second cycle, the root
-       never goes more cycles without a transfer than the bound below, counted from
-       reset.
+     - With every leaf valid and the root ready as above, the root never goes more
+       cycles without a transfer than the bound, counted from reset. The bound is 3
+       cycles for the cell and 6 for the tree.
+
+The tree bound of 6 is set by the fill latency after reset. The bmc of the tree fails
+with a bound of 5 (at step 7) and passes with 6.
+
+Induction helpers
+~~~~~~~~~~~~~~~~~
+
+The merge helpers are stated for every cell of the tree, on the numbering of
+``ath_merge`` (link 0 is the root, cell n reads links 2n+1 and 2n+2 and drives link n).
+The harness remembers the last transfer and the group number of every link, and the
+monitor already does this for the root and the leaves. For each cell, the latest element
+it chose is either in its output register or the last transfer on its output link, and
+the group is open while that element did not carry last.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Helpers
+     - Invariant of every cell
+   * - ``h_order``, ``h_marker_last``, ``h_no_dead``, ``h_dead_marker``,
+       ``h_one_marker``, ``h_done_open``
+     - The input buffers fill from the head, markers have last set, the cell is never
+       waiting on two ended runs or on a marker behind an ended run, and a side is only
+       marked done while the group is open.
+   * - ``h_tail``, ``h_group``, ``h_drained``
+     - The newest buffer entry is the last transfer on the input link, the head belongs
+       to the group being chosen (the next one if that side is done), and an empty side
+       that is not done has an open input run.
+   * - ``h_compare``, ``h_run_order``, ``h_head_above``, ``h_drained_key``,
+       ``h_out_sorted``, ``h_out_marker``
+     - The registered compares match the buffered keys, buffered runs are in order, no
+       element waiting in the group is below the latest choice, and the output register
+       is sorted against its link.
+   * - ``h_count``, ``h_data``, ``h_passed``, ``h_out_data``
+     - The inputs that reached the counted group have sent exactly the elements of that
+       group still in the cell plus those the output has sent. Once the output has passed
+       the group, its count is the sum of the input counts until an input comes round to
+       the group again. Each link keeps its own count, so the invariant stays local to
+       the cell.
+   * - ``h_token_place``, ``h_token_copies_0/1``, ``h_token_done_0/1``
+     - A token that entered sits in exactly one place on its own path, with its key and
+       group, and a token that left waits for its group to close at the root.
+   * - ``h_right_chosen``, ``h_right_ahead``, ``h_tie_order``
+     - Once the cell where the two token paths meet has chosen the second token, its
+       latest choice is not below that token, everything still to come from its left side
+       in that group is strictly above it, and above that cell the tokens keep their
+       order.
+
+The count and token helpers prove the cell. On the tree they gave no proof (see below).
 
 Free list
 ---------
 
-``fv_freelist.sv`` drives ``ath_freelist`` at its full size of 2,048 slots with the
-behavioural RAM models of ``syn/fakeram_models.v``. The harness counts the slots handed
-out and not yet freed, and follows one slot chosen at reset. Dispatch may free only
-when it holds a slot, and may free the followed slot only while it holds it.
+``ath_freelist`` has a slot-count parameter ``SLOTS`` (default ``N_SLOTS``, 2,048). It
+must be a power of two and at least 16. Words of three slots are kept, and the bank
+depth of the FIFO macros follows from the slot count (256 at the default size, 2 at 16
+slots), so the default build is unchanged. We checked this with a Yosys equivalence
+proof (``equiv_simple`` and ``equiv_induct``) of the new RTL against the previous one
+at the default size, and ``make test-ath_ingest`` and ``make lint`` pass.
 
-The free list hands out slots 0 to 2,047 from its seed counter first, so from the true
-reset a bounded proof never gets past the seed phase. We therefore start the proof from
-the state after 2,046 allocations with no free: the proof script changes the reset
-values of ``seed_r`` (to 2,046) and ``count_r`` (to 2) in the netlist, and the harness
-starts holding 2,046 slots. That state is reachable, so every trace checked is a real
-one. Within the depth, freed slots pass through the bypass, the gather registers, the
-RAM FIFO and the pop cache, and the cover ``c_macro_read`` shows the followed slot read
-back from a RAM at step 15.
+The unbounded proof runs at 16 slots from the true reset, so it covers the seed phase
+and every interleaving of allocations and frees after it. At 16 slots the FIFO is two
+words deep per bank and is reached once the pop cache is full. ``rtl/ath_spram.sv``
+has no macro tiling for that size under ``SYNTHESIS``, so the proof reads
+``fv_spram.sv`` instead, a copy of its simulation model.
+
+``fv_freelist.sv`` counts the slots handed out and not yet freed, and follows one slot
+chosen at reset. Dispatch may free only when it holds a slot, and may free the followed
+slot only while it holds it.
 
 .. list-table::
    :header-rows: 1
@@ -114,86 +176,199 @@ back from a RAM at step 15.
    * - Property
      - Statement
    * - ``p_conserved``
-     - The free count plus the slots held outside always equals 2,048.
+     - The free count plus the slots held outside always equals the slot count.
    * - ``p_no_empty_alloc``
      - No allocation is offered while the free count is zero.
    * - ``p_no_duplicate``
      - The followed slot is never handed out while it is held outside.
    * - ``p_alloc_held``
      - An offered slot stays offered and unchanged until it is taken.
+   * - ``p_offered``
+     - While the free count is not zero, the list is never without an offer for more
+       than 3 cycles in a row.
+   * - ``p_word_room``, ``p_cache_room``, ``p_fifo_room``
+     - A free is never refused: the gathered word never overwrites one still waiting
+       for its macro, the pop cache never overflows and the FIFO never holds more words
+       than the macros.
 
-The simulation follows every slot, not one, and at the end frees every slot and then
-allocates all 2,048 again, which shows that none was lost.
+The helpers tie the internal state together. ``h_stored`` states that the free count
+is the number of slots in the seed range, the pop cache, the gather registers, the word
+register, the FIFO and the read pipeline. ``h_copies`` states that the followed slot is
+stored exactly once while it is free and nowhere while it is held, so no slot is lost. A FIFO
+word is counted when its macro position lies within ``words_r`` of the read pointer,
+and a word whose write was issued at the last edge is read from the word register
+because the macro takes it one cycle later. Further helpers pin the FIFO pointers, the
+cache pointers and the macro accesses issued at the last edge.
+
+The full-size check drives 2,048 slots with the macro models of
+``syn/fakeram_models.v``. From the true reset a bounded check never gets past the seed
+phase, so it starts from the state after 2,046 allocations with no free: the proof
+script changes the reset values of ``seed_r`` (to 2,046) and ``count_r`` (to 2) in
+the netlist, and the harness starts holding 2,046 slots. That state is reachable, so
+every trace checked is a real one. The cover ``c_macro_read`` shows the followed slot
+read back from a macro at step 15.
+
+The simulation follows every slot, not one, at 2,048 and at 16 slots, and at the end
+frees every slot and then allocates them all again, which shows that none was lost.
 
 Results
 -------
 
+Times are wall-clock seconds of one ``make -j4 formal BUILD=build_formal`` run, which
+took about three minutes (193 s) while other jobs were running on the machine.
+
 .. list-table::
    :header-rows: 1
-   :widths: 20 28 16 14 22
+   :widths: 20 26 16 12 12 14
 
    * - Task
      - Properties
      - Engine
      - Depth
      - Result
+     - Time (s)
    * - ``merge_cell runs``
      - held, sorted, marker alone
      - abc pdr
      - unbounded
      - PASS
+     - 9
    * - ``merge_cell perm``
      - counts, tokens, ties
-     - abc bmc3
-     - 10
+     - smtbmc k-induction
+     - unbounded (k = 3)
      - PASS
+     - 21
    * - ``merge_cell progress``
      - at most 3 cycles without output
      - abc pdr
      - unbounded
-     - PASS (2 fails)
-   * - ``merge_tree safety``
-     - every safety property
+     - PASS
+     - 4
+   * - ``merge_tree runs``
+     - held, sorted, marker alone
+     - smtbmc k-induction
+     - unbounded (k = 3)
+     - PASS
+     - 31
+   * - ``merge_tree counts``
+     - counts, marker groups, group lead
      - abc bmc3
      - 10
      - PASS
-   * - ``merge_tree progress``
-     - at most 7 cycles without output
+     - 17
+   * - ``merge_tree tokens``
+     - tokens, ties
      - abc bmc3
-     - 16
-     - PASS (6 fails)
+     - 10
+     - PASS
+     - 74
+   * - ``merge_tree progress``
+     - at most 6 cycles without output
+     - abc bmc3
+     - 20
+     - PASS
+     - 7
+   * - ``freelist prove``
+     - conservation, no duplicate, room for every free, at 16 slots
+     - smtbmc k-induction
+     - unbounded (k = 2)
+     - PASS
+     - 138
+   * - ``freelist offer``
+     - at most 3 cycles without an offer, at 16 slots
+     - smtbmc k-induction
+     - unbounded (k = 5)
+     - PASS
+     - 6
    * - ``freelist bmc``
-     - every free-list property
+     - every free-list property at 2,048 slots
      - abc bmc3
      - 16
      - PASS
+     - 116
 
 Cover tasks (smtbmc with Bitwuzla) show that the assumptions allow traffic: for the
 cell and the tree, a group of three or more elements, a group that ends in a marker, two
 tokens with equal keys leaving left first, the second token leaving before the first,
 and a stall at the root and a leaf together. The progress harnesses are covered in the
-same way. The tree reaches its first group of three at step 9, so its safety depth of
-10 checks little more than the first group. ``make formal`` runs the tasks one after
-another and took about six minutes here, the longest task (the tree covers) about 85 s.
+same way (with a leaf stall alone for the tree, whose root is then always ready), and
+the free list reads the followed slot back from a macro. The covers took 6 and 5 s
+(cell), 160 and 113 s (tree) and 11 s (free list).
+
+Each new or changed proof was run on a scratch copy of the RTL with one planted fault.
+An unbounded proof with a short induction depth fails on such a fault with a
+counterexample to induction (sby reports UNKNOWN, which fails ``make formal``), so we
+also ran the simulation twin on the same fault to show a real failing trace.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 26 22
+
+   * - Fault
+     - Task
+     - Proof
+     - Simulation
+   * - ``ath_merge_cell`` sends ties to the right (``take_left`` needs a strictly lower
+       key)
+     - ``merge_cell perm``
+     - UNKNOWN, ``h_right_ahead``
+     - ``p_tie_right_later`` fails
+   * - ``ath_merge_cell`` ends the group with the left run while the right side still
+       has data
+     - ``merge_cell perm``
+     - UNKNOWN, ``h_group`` and ``p_kept``
+     - ``p_group_count`` fails
+   * - ``ath_merge_cell`` takes the larger key
+     - ``merge_tree runs``
+     - UNKNOWN, ``h_head_above``
+     - the RTL's ``a_out_sorted`` fails in cell 3
+   * - ``ath_merge`` swaps the left and right inputs of every cell
+     - ``merge_tree tokens``
+     - FAIL, ``p_tie_left_first`` at step 7
+     -
+   * - ``ath_merge_cell`` never passes on a pair of markers
+     - ``merge_tree progress``
+     - FAIL, ``p_progress`` at step 8
+     -
+   * - ``ath_merge_cell`` ends the group early, as above
+     - ``merge_tree counts``
+     - FAIL, ``p_group_count`` at step 7
+     -
+   * - ``ath_freelist`` bypass writes the first gathered slot twice
+     - ``freelist prove``
+     - UNKNOWN, ``h_copies``
+     - ``p_no_duplicate`` fails at 16 slots
+   * - ``ath_freelist`` issues a read only with two words in the FIFO
+     - ``freelist offer``
+     - UNKNOWN, ``p_offered``
+     - ``p_offered`` fails at 16 slots
 
 What is not proved
 ------------------
 
-- The counted permutation and the ties are bounded for the cell (depth 10), and every
-  tree property is bounded. abc pdr did not converge on them within ten minutes, and
-  deeper bmc takes longer than the few minutes each task is allowed. Deeper checking of
-  these rules comes from the simulation runs only.
+- The tree counts, tokens and ties are bounded at depth 10, which covers little more
+  than the first group. The cell proves them unbounded, and deeper checking of the tree
+  comes from the simulation. For the counts, abc pdr did not converge within 14
+  minutes. k-induction at depth 3 ran 8 minutes without a result with one count over
+  the whole tree, and 29 minutes with a count per link (``h_count`` as it is now). For
+  the tokens, k-induction with the token helpers (depth 2, then depth 3 with
+  ``h_right_chosen`` added) ended in a counterexample to induction at the cell where
+  the token paths meet, after 12 minutes. The token invariants are stated cell by cell, and the tree needs one more
+  that bounds the keys still below that cell by the second token's key.
+- Tree progress is bounded at depth 20. abc pdr did not converge within 14 minutes,
+  and k-induction with the cell helpers at depth 8 (the bound plus two) did not finish
+  its base case within 12 minutes. The wait is counted from reset and includes the
+  fill latency, so induction needs a depth above the bound.
 - Counts are compared modulo 16 or 32. A loss of exactly that many elements in a group
   would not show in the count, although the tokens would catch it.
 - Reset is applied only at the start of a proof, never in mid-traffic.
 - Only 4-bit keys and 3-bit tags are proved. The full 35-bit compare is left to
   simulation.
-- The free list is proved only from the state after 2,046 allocations and only to
-  depth 16. Interleavings of frees with the first 2,046 allocations are not covered,
-  and neither is the property that every free slot is eventually handed out again.
+- The free list is proved unbounded only at 16 slots. At 2,048 slots it is checked to
+  depth 16 from the state after 2,046 allocations. The property that every free slot is
+  eventually handed out again is covered only through ``p_offered`` (an offer within 3
+  cycles whenever a slot is free) and ``h_copies``, not as a liveness property of each
+  slot.
 - The free list's use inside ``ath_ingest`` (quotas and the slot write) is not part of
   the proof.
-
-The free list has no size parameter. A parameter for its slot count (with the slot,
-count and RAM widths derived from it) would let the proof start from the true reset at
-16 slots, and we would then try it unbounded.

@@ -1,4 +1,4 @@
-// Free slot list. After reset a seed counter hands out slots 0 to 2047 in order. Freed slots
+// Free slot list. After reset a seed counter hands out slots 0 to SLOTS - 1 in order. Freed slots
 // gather in flip-flops three at a time and go as one word into a FIFO kept in three single-port
 // macros, word n in macro n mod 3, and a small pop cache is refilled a word at a time from it.
 // A read always wins its macro and a word write that meets it waits one cycle, which is safe
@@ -6,21 +6,28 @@
 // macros and go straight into the pop cache.
 module ath_freelist
   import ath_pkg::*;
-(
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  logic                i_free_valid,
-    input  slot_t               i_free_slot,
-    output logic                o_alloc_valid,
-    input  logic                i_alloc_ready,
-    output slot_t               o_alloc_slot,
-    output logic  [COUNT_W-1:0] o_count
+#(
+    parameter  int unsigned SLOTS      = N_SLOTS,
+    localparam int unsigned SLOT_ID_W  = $clog2(SLOTS),
+    localparam int unsigned FREE_CNT_W = SLOT_ID_W + 1
+) (
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_free_valid,
+    input  logic [ SLOT_ID_W-1:0] i_free_slot,
+    output logic                  o_alloc_valid,
+    input  logic                  i_alloc_ready,
+    output logic [ SLOT_ID_W-1:0] o_alloc_slot,
+    output logic [FREE_CNT_W-1:0] o_count
 );
 
   localparam int unsigned WORD_SLOTS = 3;
   localparam int unsigned N_BANKS = 3;
-  localparam int unsigned BANK_DEPTH = 256;
-  localparam int unsigned BANK_W = 34;
+  localparam int unsigned FIFO_WORDS = (SLOTS + WORD_SLOTS - 1) / WORD_SLOTS;
+  localparam int unsigned BANK_DEPTH = 2 ** $clog2((FIFO_WORDS + N_BANKS - 1) / N_BANKS);
+  localparam int unsigned WORD_W = WORD_SLOTS * SLOT_ID_W;
+  // Words are padded to an even width, which gives the 256 x 34 macro of the default build
+  localparam int unsigned BANK_W = WORD_W + WORD_W % 2;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam int unsigned BANK_SEL_W = 2;
   localparam int unsigned WORDS_W = $clog2(N_BANKS * BANK_DEPTH + 1);
@@ -33,26 +40,33 @@ module ath_freelist
   localparam int unsigned READ_STAGES = 2;
   localparam int unsigned PEND_W = 5;
 
-  typedef logic [WORD_SLOTS-1:0][SLOT_W-1:0] word_t;
+  typedef logic [SLOT_ID_W-1:0] slot_id_t;
+  typedef logic [WORD_SLOTS-1:0][SLOT_ID_W-1:0] word_t;
   typedef logic [BANK_SEL_W-1:0] bank_sel_t;
   typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
 
+  // The seed phase ends on the top bit of the seed counter and the bank pointers wrap freely,
+  // so the slot count must be a power of two. Below 16 slots the banks would need no address.
+  if (SLOTS != 2 ** SLOT_ID_W || SLOTS < 16) begin : g_bad_slots
+    $error("ath_freelist: SLOTS must be a power of two and at least 16");
+  end
+
   // Seed counter
-  logic [COUNT_W-1:0] seed_r;
+  logic [FREE_CNT_W-1:0] seed_r;
   logic seeding;
 
   // Free count
-  logic [COUNT_W-1:0] count_r;
+  logic [FREE_CNT_W-1:0] count_r;
 
   // Pop cache
-  slot_t cache_r[CACHE_DEPTH];
+  slot_id_t cache_r[CACHE_DEPTH];
   logic [CACHE_PTR_W-1:0] cache_rd_r;
   logic [CACHE_PTR_W-1:0] cache_wr_r;
   logic [CACHE_CNT_W-1:0] cache_cnt_r;
   logic [CACHE_CNT_W-1:0] cache_cnt_nxt;
 
   // Push side
-  slot_t gather_r[GATHER_DEPTH];
+  slot_id_t gather_r[GATHER_DEPTH];
   logic [GATHER_CNT_W-1:0] gather_cnt_r;
   word_t word_r;
   logic word_valid_r;
@@ -80,13 +94,13 @@ module ath_freelist
   logic bypass;
   logic gather_push;
   logic [FILL_CNT_W-1:0] fill_cnt;
-  slot_t fill_slot[WORD_SLOTS];
+  slot_id_t fill_slot[WORD_SLOTS];
   word_t rd_word;
 
   // Pop side
-  assign seeding = !seed_r[SLOT_W];
+  assign seeding = !seed_r[SLOT_ID_W];
   assign o_alloc_valid = seeding || (cache_cnt_r != '0);
-  assign o_alloc_slot = seeding ? seed_r[SLOT_W-1:0] : cache_r[cache_rd_r];
+  assign o_alloc_slot = seeding ? seed_r[SLOT_ID_W-1:0] : cache_r[cache_rd_r];
   assign pop = o_alloc_valid && i_alloc_ready;
   assign pop_cache = pop && !seeding;
   assign o_count = count_r;
@@ -102,7 +116,7 @@ module ath_freelist
   assign word_done = gather_push && (gather_cnt_r == GATHER_CNT_W'(GATHER_DEPTH));
 
   // Cache fill
-  assign rd_word = word_t'(bank_rdata[rd_sel_r[READ_STAGES-1]][WORD_SLOTS*SLOT_W-1:0]);
+  assign rd_word = word_t'(bank_rdata[rd_sel_r[READ_STAGES-1]][WORD_W-1:0]);
 
   always_comb begin
     fill_cnt = '0;
@@ -125,7 +139,7 @@ module ath_freelist
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seed_r <= '0;
-      count_r <= COUNT_W'(N_SLOTS);
+      count_r <= FREE_CNT_W'(SLOTS);
       cache_rd_r <= '0;
       cache_wr_r <= '0;
       cache_cnt_r <= '0;
@@ -143,7 +157,7 @@ module ath_freelist
       if (pop && seeding) begin
         seed_r <= seed_r + 1'b1;
       end
-      count_r <= count_r + COUNT_W'(i_free_valid) - COUNT_W'(pop);
+      count_r <= count_r + FREE_CNT_W'(i_free_valid) - FREE_CNT_W'(pop);
 
       if (pop_cache) begin
         cache_rd_r <= cache_rd_r + 1'b1;
@@ -210,7 +224,7 @@ module ath_freelist
   // Macros
   // The write data comes straight from the word register, which holds still for the cycle
   // after the write is issued because the next word needs at least two more frees.
-  assign bank_wdata = {{(BANK_W - WORD_SLOTS * SLOT_W) {1'b0}}, word_r};
+  assign bank_wdata = BANK_W'(word_r);
 
   for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_bank
     ath_spram #(
@@ -228,19 +242,19 @@ module ath_freelist
 
 `ifndef SYNTHESIS
 
-  logic [COUNT_W-1:0] held_slots;
+  logic [FREE_CNT_W-1:0] held_slots;
 
   always_comb begin
-    held_slots = seeding ? COUNT_W'(N_SLOTS) - seed_r : '0;
-    held_slots += COUNT_W'(WORD_SLOTS) * (COUNT_W'(words_r) + COUNT_W'(word_valid_r)
-        + COUNT_W'(rd_pipe_r[0]) + COUNT_W'(rd_pipe_r[1]));
-    held_slots += COUNT_W'(gather_cnt_r) + COUNT_W'(cache_cnt_r);
+    held_slots = seeding ? FREE_CNT_W'(SLOTS) - seed_r : '0;
+    held_slots += FREE_CNT_W'(WORD_SLOTS) * (FREE_CNT_W'(words_r) + FREE_CNT_W'(word_valid_r)
+        + FREE_CNT_W'(rd_pipe_r[0]) + FREE_CNT_W'(rd_pipe_r[1]));
+    held_slots += FREE_CNT_W'(gather_cnt_r) + FREE_CNT_W'(cache_cnt_r);
   end
 
   a_count_matches_contents :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_slots == count_r);
   a_count_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(N_SLOTS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FREE_CNT_W'(SLOTS));
   a_cache_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (32'(cache_cnt_r) + 32'(fill_cnt)) <= CACHE_DEPTH + 32'(pop_cache));
@@ -255,7 +269,7 @@ module ath_freelist
   assert property (@(posedge i_clk) disable iff (!i_rst_n) word_valid_r && !wr_issue |=> wr_issue);
   a_no_free_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_free_valid |-> (count_r != COUNT_W'(N_SLOTS)) || pop);
+      i_free_valid |-> (count_r != FREE_CNT_W'(SLOTS)) || pop);
   a_alloc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_alloc_valid && !i_alloc_ready |=> o_alloc_valid && $stable(

@@ -3,18 +3,23 @@
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_SRC := dv/formal
 
-# Proof tasks as <sby file>/<task>
+# Proof tasks as <sby file>/<task>, longest first so that make -j4 finishes early
 FORMAL_TASKS := \
-	merge_cell/runs merge_cell/perm merge_cell/progress merge_cell/cover merge_cell/cover_progress \
-	merge_tree/safety merge_tree/progress merge_tree/cover merge_tree/cover_progress \
-	freelist/bmc freelist/cover
+	merge_tree/counts merge_tree/tokens merge_tree/cover merge_tree/cover_progress merge_tree/runs \
+	merge_tree/progress \
+	freelist/prove freelist/bmc freelist/offer freelist/cover \
+	merge_cell/perm merge_cell/runs merge_cell/progress merge_cell/cover merge_cell/cover_progress
 
 FORMAL_SIM_SEEDS ?= 1 2 3
 
 # Merge proofs at 4-bit keys, as in the .sby files. The progress bounds are the ones proved.
 FORMAL_SIM_MERGE_PARAMS := -GKEY_W=4 -GTAG_W=3
-FORMAL_SIM_CELL_PARAMS := -GWAYS=2 -GGROUP_W=3 -GCOUNT_W=4 -GWAIT_BOUND=3
-FORMAL_SIM_TREE_PARAMS := -GWAYS=8 -GGROUP_W=4 -GCOUNT_W=5 -GWAIT_BOUND=7
+FORMAL_SIM_CELL_PARAMS := -GWAYS=2 -GGROUP_W=3 -GCOUNT_W=4 -GWAIT_BOUND=3 -GREADY_GAP=2
+FORMAL_SIM_TREE_PARAMS := -GWAYS=8 -GGROUP_W=4 -GCOUNT_W=5 -GWAIT_BOUND=6 -GREADY_GAP=1
+
+# Free-list sizes of the proofs, with the proved wait for an offer
+FORMAL_SIM_FREELIST_PARAMS := -GOFFER_BOUND=3
+FORMAL_SIM_FREELIST_SMALL_PARAMS := -GSLOTS=16 -GOFFER_BOUND=3
 
 FORMAL_MERGE_RTL := rtl/ath_merge_cell.sv rtl/ath_merge.sv
 FORMAL_FREELIST_RTL := rtl/ath_pkg.sv rtl/ath_spram.sv rtl/ath_freelist.sv
@@ -63,10 +68,16 @@ $(FORMAL_DIR)/sim_merge_tree/Vsim: $(FORMAL_MERGE_RTL) $(FORMAL_SRC)/merge_monit
 
 $(FORMAL_DIR)/sim_freelist/Vsim: $(FORMAL_FREELIST_RTL) $(FORMAL_SRC)/sim_freelist.sv
 	@mkdir -p $(@D)
-	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(@D) --top-module sim_freelist $^ -o Vsim \
-		> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(@D) --top-module sim_freelist $(FORMAL_SIM_FREELIST_PARAMS) \
+		$^ -o Vsim > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
-formal-sim: $(FORMAL_DIR)/sim_merge_cell/Vsim $(FORMAL_DIR)/sim_merge_tree/Vsim $(FORMAL_DIR)/sim_freelist/Vsim
+$(FORMAL_DIR)/sim_freelist_small/Vsim: $(FORMAL_FREELIST_RTL) $(FORMAL_SRC)/sim_freelist.sv
+	@mkdir -p $(@D)
+	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(@D) --top-module sim_freelist $(FORMAL_SIM_FREELIST_SMALL_PARAMS) \
+		$^ -o Vsim > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+formal-sim: $(FORMAL_DIR)/sim_merge_cell/Vsim $(FORMAL_DIR)/sim_merge_tree/Vsim $(FORMAL_DIR)/sim_freelist/Vsim \
+		$(FORMAL_DIR)/sim_freelist_small/Vsim
 	@for sim in $^; do \
 	  for seed in $(FORMAL_SIM_SEEDS); do \
 	    $$sim +verilator+rand+reset+2 +verilator+seed+$$seed > $$(dirname $$sim)/seed$$seed.log 2>&1 \

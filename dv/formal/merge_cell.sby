@@ -1,6 +1,5 @@
-# Merge cell at 4-bit keys and 3-bit tags
-# runs and progress are unbounded. perm (counts, tokens and ties) is bounded at depth 10
-# because abc pdr does not converge on it within ten minutes.
+# Merge cell at 4-bit keys and 3-bit tags, every task unbounded
+# perm is proved by k-induction with the cell invariants of fv_merge.sv (HELPERS).
 [tasks]
 runs safety
 perm safety
@@ -10,8 +9,8 @@ cover_progress live
 
 [options]
 runs: mode prove
-perm: mode bmc
-perm: depth 10
+perm: mode prove
+perm: depth 3
 progress: mode prove
 cover: mode cover
 cover: depth 24
@@ -20,14 +19,14 @@ cover_progress: depth 24
 
 [engines]
 runs: abc pdr
-perm: abc bmc3
+perm: smtbmc yices
 progress: abc pdr
 cover: smtbmc bitwuzla
 cover_progress: smtbmc bitwuzla
 
 [script]
 runs: read_slang --top fv_merge -G WAYS=2 -G COUNTS=0 -G TOKENS=0 ath_merge_cell.sv merge_monitor.sv fv_merge.sv
-perm: read_slang --top fv_merge -G WAYS=2 -G RUNS=0 ath_merge_cell.sv merge_monitor.sv fv_merge.sv
+perm: read_slang --top fv_merge -G WAYS=2 -G RUNS=0 -G HELPERS=1 ath_merge_cell.sv merge_monitor.sv fv_merge.sv
 cover: read_slang --top fv_merge -G WAYS=2 ath_merge_cell.sv merge_monitor.sv fv_merge.sv
 live: read_slang --top fv_merge -G WAYS=2 -G RUNS=0 -G COUNTS=0 -G TOKENS=0 -G PROGRESS=1 -G READY_GAP=2 -G WAIT_BOUND=3 ath_merge_cell.sv merge_monitor.sv fv_merge.sv
 prep -top fv_merge

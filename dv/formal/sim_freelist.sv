@@ -2,7 +2,11 @@
 module sim_freelist
   import ath_pkg::*;
 #(
-    parameter int unsigned CYCLES = 100000
+    parameter  int unsigned SLOTS       = N_SLOTS,
+    parameter  int unsigned OFFER_BOUND = 3,
+    parameter  int unsigned CYCLES      = 100000,
+    localparam int unsigned SLOT_ID_W   = $clog2(SLOTS),
+    localparam int unsigned FREE_CNT_W  = SLOT_ID_W + 1
 );
 
   logic clk = 1'b0;
@@ -11,16 +15,17 @@ module sim_freelist
   logic refill = 1'b0;
 
   logic free_valid;
-  slot_t free_slot;
+  logic [SLOT_ID_W-1:0] free_slot;
   logic alloc_ready;
   logic alloc_valid;
-  slot_t alloc_slot;
-  logic [COUNT_W-1:0] free_count;
+  logic [SLOT_ID_W-1:0] alloc_slot;
+  logic [FREE_CNT_W-1:0] free_count;
   logic alloc;
 
-  logic [N_SLOTS-1:0] held_map;
+  logic [SLOTS-1:0] held_map;
   int unsigned held;
-  slot_t held_list[$];
+  logic [SLOT_ID_W-1:0] held_list[$];
+  int unsigned offer_wait = 0;
   int unsigned allocs = 0;
   int unsigned frees = 0;
 
@@ -28,7 +33,9 @@ module sim_freelist
 
   assign alloc = alloc_valid && alloc_ready;
 
-  ath_freelist u_dut (
+  ath_freelist #(
+      .SLOTS(SLOTS)
+  ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_free_valid (free_valid),
@@ -71,13 +78,22 @@ module sim_freelist
     end
   end
 
+  // Cycles without an offer while slots are free
+  always_ff @(posedge clk) begin
+    if (!rst_n || alloc_valid || free_count == '0) begin
+      offer_wait <= 0;
+    end else begin
+      offer_wait <= offer_wait + 1;
+    end
+  end
+
   // Input rules
   m_free_held :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> held_map[free_slot]);
 
   // Conservation
   p_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) + held == N_SLOTS);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) + held == SLOTS);
   p_no_empty_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free_count != '0);
   p_no_duplicate :
@@ -85,6 +101,19 @@ module sim_freelist
   p_alloc_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_valid && !alloc_ready |=> alloc_valid && $stable(alloc_slot));
+  p_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_wait <= OFFER_BOUND);
+
+  // Room for every free
+  p_word_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_dut.word_done |-> !u_dut.word_valid_r || u_dut.wr_issue);
+  p_cache_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(u_dut.cache_cnt_r) + 32'(u_dut.fill_cnt) <= u_dut.CACHE_DEPTH + 32'(u_dut.pop_cache));
+  p_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(u_dut.words_r) <= u_dut.N_BANKS * u_dut.BANK_DEPTH);
 
   // Random traffic, then every slot freed and allocated again to show none was lost
   initial begin
@@ -99,8 +128,8 @@ module sim_freelist
     @(posedge clk);
     wait (free_count == '0);
     repeat (2) @(posedge clk);
-    $display("sim_freelist: %0d allocations, %0d frees, %0d slots held at the end", allocs, frees, held);
-    if (held != N_SLOTS || held_map != '1) begin
+    $display("sim_freelist SLOTS=%0d: %0d allocations, %0d frees, %0d slots held at the end", SLOTS, allocs, frees, held);
+    if (held != SLOTS || held_map != '1) begin
       $fatal(1, "sim_freelist: a slot was lost");
     end
     $finish;

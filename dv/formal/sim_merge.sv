@@ -6,6 +6,7 @@ module sim_merge #(
     parameter  int unsigned GROUP_W    = 3,
     parameter  int unsigned COUNT_W    = 4,
     parameter  int unsigned WAIT_BOUND = 4,
+    parameter  int unsigned READY_GAP  = 2,
     parameter  int unsigned CYCLES     = 200000,
     localparam int unsigned LEAF_W     = $clog2(WAYS)
 );
@@ -247,10 +248,10 @@ module sim_merge #(
     end
   end
 
-  // Root sink, never low for two cycles in a row while progress is checked
+  // Root sink, never low for READY_GAP cycles in a row while progress is checked
   always_ff @(posedge clk) begin
     if (progress) begin
-      root_ready <= !root_ready || ($urandom_range(1) == 0);
+      root_ready <= (READY_GAP < 2) || !root_ready || ($urandom_range(1) == 0);
     end else begin
       root_ready <= $urandom_range(3) != 0;
     end
