@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Draws the mutant lines once with shuf and writes dv/mutants/mutants.tsv.
 # The mutants are deliberate test bugs, applied to a copy of the RTL by run.sh.
-# Later draws only add rows: existing ids are kept and new ones appended.
+# Later draws only add rows: existing ids are kept and new ones appended. With
+# SINCE=REV only lines added or changed since that git revision are candidates.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -34,8 +35,11 @@ unit_of() {
   base=$(basename "$1" .sv)
   base=${base#ath_}
   base=${base%%_*}
-  # The free list is part of ingest
+  # The free list is part of ingest; the save and restore engines have their own tests
   [[ $base == freelist ]] && base=ingest
+  case $(basename "$1" .sv) in
+    ath_ctx_save | ath_ctx_restore) base=$(basename "$1" .sv) && base=${base#ath_} ;;
+  esac
   echo "ath_$base"
 }
 
@@ -46,7 +50,16 @@ for file in rtl/ath_*.sv; do
   case $file in
     rtl/ath_pkg.sv | rtl/ath_rsu.sv | rtl/ath_fifo.sv | rtl/ath_reg_slice.sv | rtl/ath_spram.sv) continue ;;
   esac
-  awk -v file="$file" '
+  # Lines changed since SINCE: "all" for a file that did not exist then
+  changed=all
+  if [[ -n ${SINCE:-} ]] && git cat-file -e "$SINCE:$file" 2>/dev/null; then
+    changed=$(git diff -U0 "$SINCE" -- "$file" |
+      sed -n 's/^@@ -[0-9,]* +\([0-9]*\)\(,\([0-9]*\)\)\{0,1\} @@.*/\1 \3/p' |
+      awk '{ n = ($2 == "") ? 1 : $2; for (i = 0; i < n; i++) printf "%d ", $1 + i }')
+    [[ -z $changed ]] && continue
+  fi
+  awk -v file="$file" -v changed=" $changed " '
+    changed != " all " && index(changed, " " NR " ") == 0 { next }
     /`ifndef SYNTHESIS/ { stop = 1 }
     stop { next }
     /^[[:space:]]*\/\// { next }
