@@ -64,7 +64,14 @@ clean:
 
 # Synthesis of the full block with the OpenROAD flow, timed after floorplan (outside CI)
 # FLOW_HOME comes from the environment of the flow installation
+SYNTH_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(CURDIR)/$(BUILD)/syn FLOW_VARIANT=full
+
+# The port path check and the storage report both run, so one failure does not hide the other
 synth:
 	@test -n "$(FLOW_HOME)" && test -d "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-		WORK_HOME=$(CURDIR)/$(BUILD)/syn FLOW_VARIANT=full floorplan
+	$(SYNTH_FLOW) floorplan
+	@status=0; \
+	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/port_paths.tcl RUN_LOG_NAME_STEM=port_paths || status=1; \
+	python3 syn/report.py $(BUILD)/syn/reports/asap7/ath_rsu/full || status=1; \
+	exit $$status

@@ -1,0 +1,224 @@
+#!/usr/bin/env python3
+"""Storage and timing summary of a make synth run."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+SLOTS = 2048
+BITS_PER_SLOT_LIMIT = 360
+
+# ASAP7 sequential cells: DFF*, SDF* and ASYNC_DFF* are flip-flops, DHL* and DLL* latches.
+# We count one bit per flip-flop cell, so the multi-bit cells of the clustering option
+# (DFFHQNV2X and the like) are refused rather than miscounted.
+FLOP_PATTERN = re.compile(r"^(ASYNC_)?(DFF|SDF)")
+MULTIBIT_PATTERN = re.compile(r"^DFFHQN(H\d)?V\dX")
+LATCH_PATTERN = re.compile(r"^(DHL|DLL)")
+MACRO_PATTERN = re.compile(r"^fakeram\d*_(\d+)x(\d+)$")
+
+# "count area name" rows of yosys stat, where area is "-" when unknown
+STAT_ROW = re.compile(r"^\s+(\d+)\s+(?:-|[0-9.eE+-]+) (\s*)(\S+)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+def split_sections(text):
+    sections = {}
+    name = None
+    for line in text.splitlines():
+        header = re.match(r"^=== (.+) ===$", line.strip())
+        if header:
+            name = header.group(1).lstrip("\\")
+            sections[name] = []
+        elif name is not None:
+            sections[name].append(line)
+    return sections
+
+
+def parse_counts(lines):
+    """Cell and submodule counts of one stat table, keyed by type name."""
+    cells = {}
+    submodules = {}
+    group = None
+    for line in lines:
+        row = STAT_ROW.match(line)
+        if not row:
+            continue
+        count, indent, name = int(row.group(1)), row.group(2), row.group(3)
+        if not indent:
+            group = name
+        elif group == "cells":
+            cells[name.lstrip("\\")] = count
+        elif group == "submodules":
+            submodules[name.lstrip("\\")] = count
+    return cells, submodules
+
+
+def module_totals(name, modules, cache):
+    """Cell counts of a module including its submodules."""
+    if name in cache:
+        return cache[name]
+    if name not in modules:
+        raise ReportError(f"synth_stat.txt: no section for module {name}")
+    cells, submodules = modules[name]
+    totals = dict(cells)
+    for sub, count in submodules.items():
+        for cell, sub_count in module_totals(sub, modules, cache).items():
+            totals[cell] = totals.get(cell, 0) + count * sub_count
+    cache[name] = totals
+    return totals
+
+
+def count_matching(cells, pattern):
+    return sum(count for cell, count in cells.items() if pattern.match(cell))
+
+
+def parse_synth_stat(path, top):
+    sections = split_sections(read_text(path))
+    hierarchy = sections.pop("design hierarchy", None)
+    modules = {name: parse_counts(lines) for name, lines in sections.items()}
+    if top not in modules:
+        raise ReportError(f"{path.name}: no section for top module {top}")
+
+    cache = {}
+    totals = module_totals(top, modules, cache)
+    if not totals:
+        raise ReportError(f"{path.name}: no cells counted for {top}")
+
+    # The hierarchy section repeats the block totals, so a parse slip shows up as a mismatch
+    if hierarchy is not None:
+        listed, _ = parse_counts(hierarchy)
+        if listed != totals:
+            raise ReportError(f"{path.name}: module sums disagree with the design hierarchy totals")
+
+    # Units are grouped by their instance under the top, because the flow flattens small
+    # modules into their parent and a flattened unit shows up only through its children.
+    units = {}
+    for sub, count in sorted(modules[top][1].items()):
+        _, _, path = sub.partition("$")
+        parts = path.split(".")
+        unit = parts[1] if len(parts) > 1 and parts[0] == top else sub
+        flops = count * count_matching(module_totals(sub, modules, cache), FLOP_PATTERN)
+        units[unit] = units.get(unit, 0) + flops
+    units[f"{top} top level"] = count_matching(modules[top][0], FLOP_PATTERN)
+    return totals, units
+
+
+def section_lines(text, title):
+    """Lines of one report_metrics section, whose heading ends with the title."""
+    lines = text.splitlines()
+    for index, line in enumerate(lines):
+        if line.strip().endswith(title) and index + 1 < len(lines) and lines[index + 1].startswith("---"):
+            body = []
+            for following in lines[index + 2:]:
+                if following.startswith("==="):
+                    break
+                body.append(following)
+            return body
+    raise ReportError(f"floorplan report: no {title} section")
+
+
+def to_number(text, path, what):
+    try:
+        return float(text)
+    except ValueError:
+        raise ReportError(f"{path.name}: {what} '{text}' is not a number") from None
+
+
+def parse_floorplan(path):
+    text = read_text(path)
+
+    slack = None
+    for line in section_lines(text, "report_worst_slack"):
+        found = re.match(r"^worst slack max (\S+)", line.strip())
+        if found:
+            slack = to_number(found.group(1), path, "worst setup slack")
+    if slack is None:
+        raise ReportError(f"{path.name}: no worst setup slack")
+
+    fmax = None
+    for line in section_lines(text, "report_clock_min_period"):
+        found = re.search(r"period_min = (\S+) fmax = (\S+)", line)
+        if found:
+            fmax = to_number(found.group(2), path, "fmax")
+    if fmax is None:
+        raise ReportError(f"{path.name}: no clock minimum period")
+    return slack, fmax
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("reports", type=Path, help="flow reports folder of the run")
+    parser.add_argument("--top", default="ath_rsu")
+    args = parser.parse_args()
+
+    try:
+        totals, units = parse_synth_stat(args.reports / "synth_stat.txt", args.top)
+        slack, fmax = parse_floorplan(args.reports / "2_floorplan_final.rpt")
+    except (ReportError, OSError) as error:
+        print(f"synth report: {error}")
+        return 1
+
+    # Cells yosys left unmapped (names such as $_DFF_P_) would escape the counts
+    unmapped = sorted(cell for cell in totals if cell.startswith("$"))
+    if unmapped:
+        print(f"synth report: unmapped cells in synth_stat.txt: {', '.join(unmapped)}")
+        return 1
+    multibit = sorted(cell for cell in totals if MULTIBIT_PATTERN.match(cell))
+    if multibit:
+        print(f"synth report: multi-bit flip-flops are not counted: {', '.join(multibit)}")
+        return 1
+
+    # Macros by type
+    macros = []
+    for cell, count in sorted(totals.items()):
+        shape = MACRO_PATTERN.match(cell)
+        if shape:
+            words, width = int(shape.group(1)), int(shape.group(2))
+            macros.append((cell, count, words * width))
+    if not macros:
+        print("synth report: no fakeram macros in synth_stat.txt")
+        return 1
+
+    flops = count_matching(totals, FLOP_PATTERN)
+    latches = count_matching(totals, LATCH_PATTERN)
+    standard_cells = sum(totals.values()) - sum(count for _, count, _ in macros)
+    macro_bits = sum(count * bits for _, count, bits in macros)
+    storage_bits = macro_bits + flops + latches
+    bits_per_slot = storage_bits / SLOTS
+
+    print(f"{'Standard cells':<28}{standard_cells:>10,}")
+    print(f"{'Flip-flops':<28}{flops:>10,}")
+    print(f"{'Latches':<28}{latches:>10,}")
+    print()
+    print(f"{'Macro':<28}{'Count':>10}{'Bits each':>12}{'Bits':>12}")
+    for cell, count, bits in macros:
+        print(f"{cell:<28}{count:>10}{bits:>12,}{count * bits:>12,}")
+    print(f"{'All macros':<28}{sum(c for _, c, _ in macros):>10}{'':>12}{macro_bits:>12,}")
+    print()
+    print(f"{'Unit':<28}{'Flip-flops':>10}")
+    for name, unit_flops in units.items():
+        print(f"{name:<28}{unit_flops:>10,}")
+    print()
+    print(f"{'Storage bits':<28}{storage_bits:>10,}")
+    print(f"{'Bits per slot':<28}{bits_per_slot:>10.1f}  (limit {BITS_PER_SLOT_LIMIT}, {SLOTS} slots)")
+    print(f"{'Worst setup slack':<28}{slack:>10.1f}  ps after floorplan")
+    print(f"{'Clock':<28}{fmax:>10.1f}  MHz after floorplan")
+
+    if bits_per_slot > BITS_PER_SLOT_LIMIT:
+        print(f"synth report: FAIL, {bits_per_slot:.1f} bits per slot is above {BITS_PER_SLOT_LIMIT}")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
