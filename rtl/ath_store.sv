@@ -1,8 +1,9 @@
 // Payload store: four single-port banks interleaved on slot[1:0]. A read request is
-// registered, owns its bank in the next cycle and has its bank output registered before
-// the bank and forwarding muxes, so data returns exactly three cycles after the request.
-// A write that finds its bank busy waits in that bank's one-entry skid, which drains ahead
-// of any newer write to the bank and is forwarded to a read that finds it still waiting.
+// registered and owns its bank in the next cycle. In the cycle after that, the bank and
+// forwarding muxes pick the macro output or a waiting skid entry into one read register,
+// so data returns exactly three cycles after the request. A write that finds its bank busy
+// waits in that bank's one-entry skid, which drains ahead of any newer write to the bank and
+// is forwarded to a read that finds it still waiting.
 module ath_store
   import ath_pkg::*;
 (
@@ -34,10 +35,9 @@ module ath_store
   bank_t access_bank_r;
   logic access_hit_r;
   logic out_valid_r;
-  bank_t out_bank_r;
-  logic out_hit_r;
-  payload_t fwd_data_r;
-  payload_t bank_data_r[N_BANKS];
+
+  // Read register
+  payload_t rd_data_r;
 
   // Skid entries
   logic [N_BANKS-1:0] skid_valid_r;
@@ -146,7 +146,7 @@ module ath_store
 
   // Macro access stage
   // The skid of the bank being read cannot drain or refill this cycle, so a hit found now
-  // still holds the right data in the next cycle, when it is copied.
+  // still holds the right data in the next cycle, when it reaches the read register.
   assign rd_hit = skid_valid_r[rd_bank_r] && (skid_addr_r[rd_bank_r] == rd_addr_r);
 
   always_ff @(posedge i_clk) begin
@@ -167,25 +167,16 @@ module ath_store
   end
 
   // Data stage
-  // The macro output goes straight into a register. It holds until the next read of its
-  // bank, so every bank register can load every cycle.
-  always_ff @(posedge i_clk) begin
-    bank_data_r <= macro_rdata;
-  end
-
+  // The macro data arrives about 0.22 ns after the clock, which leaves room for both muxes
+  // ahead of the read register.
   always_ff @(posedge i_clk) begin
     if (access_valid_r) begin
-      out_bank_r <= access_bank_r;
-      out_hit_r  <= access_hit_r;
-    end
-    if (access_valid_r && access_hit_r) begin
-      fwd_data_r <= skid_data_r[access_bank_r];
+      rd_data_r <= access_hit_r ? skid_data_r[access_bank_r] : macro_rdata[access_bank_r];
     end
   end
 
-  // Output mux
   assign o_rd_valid = out_valid_r;
-  assign o_rd_data  = out_hit_r ? fwd_data_r : bank_data_r[out_bank_r];
+  assign o_rd_data  = rd_data_r;
 
 `ifndef SYNTHESIS
 

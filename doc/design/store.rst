@@ -8,9 +8,10 @@ writes, and a read always gets its bank.
 Read path
 ---------
 
-A read request is registered first, and the bank is read in the following cycle. Each
-bank output goes straight into a 282-bit register before the bank select and forwarding
-muxes, because the macro data only arrives about 0.22 ns after the clock.
+A read request is registered first, and the bank is read in the following cycle. In
+the cycle after that, the bank select and forwarding muxes pick the macro output or the
+skid entry and load one 282-bit read register. The muxes fit ahead of the register
+because the macro data arrives about 0.22 ns after the clock.
 
 .. list-table::
    :header-rows: 1
@@ -23,7 +24,7 @@ muxes, because the macro data only arrives about 0.22 ns after the clock.
    * - t+1
      - Bank ``s[1:0]`` is read. The skid entry of that bank is compared with ``s[10:2]``
    * - t+2
-     - Macro data is registered. On a skid hit the skid data is copied to the forwarding register
+     - The macro data, or the skid data on a hit, is loaded into the read register
    * - t+3
      - ``o_rd_valid`` is high and ``o_rd_data`` holds the payload
 
@@ -52,7 +53,7 @@ A read returns the latest write of its slot accepted in or before the cycle of t
 request. A write accepted later is never seen. If that write is still in the skid when
 the bank is read (cycle t+1), the read is served from the skid. The skid of a bank that is
 being read cannot drain or refill in that cycle, so the skid still holds the same data in
-t+2, when it is copied to the forwarding register. This covers a skid that drains into the
+t+2, when it is loaded into the read register. This covers a skid that drains into the
 macro while the read is in flight. A write of another slot that meets a read in its bank
 simply waits in the skid and does not disturb the read.
 
@@ -62,10 +63,9 @@ like any ray in flight. The macro contents are kept.
 Size
 ----
 
-Yosys counts 2,604 flip-flops: 1,168 in the skid entries, 1,128 in the per-bank output
-registers, 282 in the forwarding register and the rest in control. A single output
-register behind the bank mux would save about 850, at the cost of a mux between the macro
-and its first register.
+Counted from the code, the store has 1,467 flip-flops: 1,168 in the skid entries, 282 in
+the read register and 17 in the read pipeline. A register on each bank output ahead of
+the muxes would take 1,131 more.
 
 The unit testbench runs random reads and writes against a golden array and an occupancy
 model of the skid rule. It checks ready in every cycle, the data and the fixed latency of
