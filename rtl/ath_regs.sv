@@ -1,8 +1,7 @@
 // APB4 register file: configuration, context commands, status, interrupts and counters.
-// Every access completes in its access phase with no wait state. A write is merged byte by
-// byte with the old value under PSTRB and checked before anything changes, so a refused write
-// has no effect beyond PSLVERR. We keep a registered sum of the four quota minimums so the
-// quota check is one add and one compare.
+// We decode in the first access cycle, apply a write at its end and answer from flip-flops in
+// the second, so every access has one wait state. A write is merged under PSTRB and checked
+// before anything changes. A registered sum of the quota minimums keeps that check short.
 module ath_regs
   import ath_pkg::*;
 (
@@ -144,14 +143,15 @@ module ath_regs
   cmd_e cmd_r;
   logic [CTX_W-1:0] cmd_ctx_r;
 
-  // Access phase
-  logic access;
+  // First access cycle
+  logic pready_r;
+  logic access_first;
   logic write_access;
   logic read_access;
 
-  assign access = i_rst_n && i_psel && i_penable;
-  assign write_access = access && i_pwrite;
-  assign read_access = access && !i_pwrite;
+  assign access_first = i_psel && i_penable && !pready_r;
+  assign write_access = access_first && i_pwrite;
+  assign read_access = access_first && !i_pwrite;
 
   // Address decode
   logic hit_id;
@@ -348,9 +348,26 @@ module ath_regs
     if (hit_cnt) read_data = cnt_r[cnt_sel];
   end
 
-  assign o_prdata  = read_access ? read_data : '0;
-  assign o_pready  = i_rst_n;
-  assign o_pslverr = access && (i_pwrite ? write_error : !mapped);
+  // Response registers
+  logic pslverr_r;
+  logic [APB_DATA_W-1:0] prdata_r;
+
+  // PRDATA reads zero outside a read response
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pready_r  <= 1'b0;
+      pslverr_r <= 1'b0;
+      prdata_r  <= '0;
+    end else begin
+      pready_r  <= access_first;
+      pslverr_r <= access_first && (i_pwrite ? write_error : !mapped);
+      prdata_r  <= read_access ? read_data : '0;
+    end
+  end
+
+  assign o_prdata  = prdata_r;
+  assign o_pready  = pready_r;
+  assign o_pslverr = pslverr_r;
 
   // Global configuration
   always_ff @(posedge i_clk) begin
@@ -519,18 +536,27 @@ module ath_regs
   assign unused_pprot = ^i_pprot;
 
 `ifndef SYNTHESIS
-  a_pready_high :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready);
+  a_one_wait_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access_first |=> o_pready);
 
-  a_pslverr_in_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> i_psel && i_penable);
+  a_pready_after_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> $past(access_first));
+
+  a_pready_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable);
+
+  a_pslverr_with_pready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
+
+  a_prdata_idle_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_pready |-> o_prdata == '0);
 
   a_cmd_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_valid |=> !o_cmd_valid);
 
   a_cmd_from_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_valid |-> $past(
-      write_access && hit_cmd && !o_pslverr
+      write_ok && hit_cmd
   ));
 
   // An explicit previous value, because $past of an unpacked array element misbehaves in

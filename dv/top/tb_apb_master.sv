@@ -31,8 +31,18 @@ module tb_apb_master
     logic [APB_DATA_W-1:0] mask;
   } request_t;
 
+  // Cycle numbers count rising edges, so a cycle is named by the edge that ends it.
+  // first_access_cycle is the first access cycle of the latest transfer, where the block
+  // decodes it, and last_access_cycle the cycle with PREADY high.
   longint cycle = 0;
+  longint first_access_cycle = 0;
   longint last_access_cycle = 0;
+  int unsigned last_waits = 0;
+
+  // Random idle cycles between transfers: up to idle_max, in idle_percent of the gaps
+  int unsigned idle_percent = 0;
+  int unsigned idle_max = 3;
+
   request_t requests[$];
   int unsigned issued = 0;
   int unsigned completed = 0;
@@ -63,7 +73,7 @@ module tb_apb_master
   endtask
 
   request_t request;
-  int waits;
+  int unsigned waits;
   bit error;
 
   initial begin
@@ -75,6 +85,10 @@ module tb_apb_master
       if (!request.immediate) begin
         @(posedge clk);
         #(SKEW);
+        if (idle_percent != 0 && ($urandom % 100) < idle_percent) begin
+          repeat ($urandom_range(1, idle_max)) @(posedge clk);
+          #(SKEW);
+        end
       end
       psel = 1'b1;
       penable = 1'b0;
@@ -84,21 +98,25 @@ module tb_apb_master
       pstrb = request.write ? request.strb : 4'b0000;
       pprot = 3'($urandom);
 
-      // Access phase until PREADY
+      // Access phase, held until PREADY
       @(posedge clk);
       #(SKEW);
       penable = 1'b1;
+      first_access_cycle = cycle + 1;
       waits = 0;
       forever begin
         @(negedge clk);
-        if (rst_n === 1'b1 && pready === 1'b1) break;
         if ($isunknown(pready) && rst_n === 1'b1)
           $fatal(1, "apb: PREADY is X at cycle %0d", cycle);
+        if (rst_n === 1'b1 && pready === 1'b1) break;
         waits++;
         if (waits > READY_LIMIT)
           $fatal(1, "apb: no PREADY within %0d cycles for address 0x%03h", READY_LIMIT,
                  request.addr);
       end
+      last_waits = waits;
+
+      // Response, valid with PREADY
       if ($isunknown(pslverr)) $fatal(1, "apb: PSLVERR is X at address 0x%03h", request.addr);
       error = pslverr;
       result = prdata;
@@ -133,10 +151,11 @@ module tb_apb_master
 
   // Read and compare the bits under mask
   task automatic read_check(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] expected,
-                            input logic [APB_DATA_W-1:0] mask = '1, input bit expect_error = 0);
+                            input logic [APB_DATA_W-1:0] mask = '1, input bit expect_error = 0,
+                            input bit immediate = 0);
     request_t request;
     logic [APB_DATA_W-1:0] unused;
-    request = '{1'b0, 1'b0, expect_error, addr, expected, 4'h0, mask};
+    request = '{1'b0, immediate, expect_error, addr, expected, 4'h0, mask};
     access(request, unused);
   endtask
 

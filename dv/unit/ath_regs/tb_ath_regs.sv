@@ -78,6 +78,7 @@ module tb_ath_regs;
 
   events_t ev;
   events_t access_events;
+  logic stub_cmd_error;
 
   ath_regs u_dut (
       .i_clk             (clk),
@@ -136,7 +137,7 @@ module tb_ath_regs;
       .i_ev_restore_done (ev.restore_done),
       .i_ev_save_error   (ev.save_error),
       .i_ev_restore_error(ev.restore_error),
-      .i_ev_cmd_error    (ev.cmd_error)
+      .i_ev_cmd_error    (ev.cmd_error || stub_cmd_error)
   );
 
   // Clock and watchdog
@@ -187,6 +188,10 @@ module tb_ath_regs;
   logic m_cmd_valid;
   int m_cmd_opcode;
   int m_cmd_ctx;
+  logic m_pready;
+  logic m_pslverr;
+  logic [31:0] m_prdata;
+  bit m_reset_seen;
   bit model_on = 1'b1;
   int model_checks = 0;
 
@@ -211,6 +216,9 @@ module tb_ath_regs;
     m_cmd_valid = 0;
     m_cmd_opcode = 0;
     m_cmd_ctx = 0;
+    m_pready = 0;
+    m_pslverr = 0;
+    m_prdata = 0;
   endtask
 
   function automatic logic [31:0] lane_mask(input logic [3:0] strobe);
@@ -448,7 +456,9 @@ module tb_ath_regs;
 
   // Outputs against the model
   task automatic model_compare();
-    model_check(pready === 1'b1, "PREADY high");
+    model_check(pready === m_pready, $sformatf("PREADY %b, model %b", pready, m_pready));
+    model_check(pslverr === m_pslverr, $sformatf("PSLVERR %b, model %b", pslverr, m_pslverr));
+    model_check(prdata === m_prdata, $sformatf("PRDATA %08h, model %08h", prdata, m_prdata));
     model_check(32'(threshold) === m_threshold, "o_threshold");
     model_check(32'(timeout) === m_timeout, "o_timeout");
     model_check(32'(watermark) === m_watermark, "o_watermark");
@@ -471,13 +481,16 @@ module tb_ath_regs;
       model_check(cmd === opcode_to_cmd(m_cmd_opcode), "o_cmd");
       model_check(32'(cmd_ctx) === m_cmd_ctx, "o_cmd_ctx");
     end
-    if (!(psel && penable)) model_check(pslverr === 1'b0, "PSLVERR outside an access");
   endtask
 
+  // The outputs are checked at an edge with reset low only when the edge before also had it
+  // low, because they settle at the first edge of a reset.
   always @(posedge clk) begin
     if (!rst_n) begin
-      model_check(pready === 1'b0 && cmd_valid === 1'b0 || cycle < 2,
-                  "ready and valid low in reset");
+      model_check(!m_reset_seen || (pready === 1'b0 && pslverr === 1'b0 && prdata === '0 &&
+                                    cmd_valid === 1'b0 && irq === 1'b0),
+                  "PREADY, PSLVERR, PRDATA, command and interrupt low in reset");
+      m_reset_seen = 1;
       model_reset();
     end else if (model_on) begin
       logic [31:0] value;
@@ -489,36 +502,32 @@ module tb_ath_regs;
       bit clear_counters;
       bit irq_next;
 
+      m_reset_seen = 0;
       model_compare();
       irq_next = |(m_irq_status & m_irq_enable);
       m_cmd_valid = 0;
       clear_counters = 0;
 
-      // Access phase
-      if (psel && penable) begin
+      // First access cycle: decode, apply a write, and answer in the next cycle
+      if (psel && penable && !m_pready) begin
         kind = model_lookup(paddr, value, mask);
         if (pwrite) begin
           error = model_write_error(paddr, pwdata, pstrb, stored);
-          model_check(pslverr === error, $sformatf(
-                      "write %03h data %08h strobe %b: PSLVERR %b, model %b",
-                      paddr,
-                      pwdata,
-                      pstrb,
-                      pslverr,
-                      error
-                      ));
           if (!error) begin
             if (paddr == REG_CTRL && stored[0]) clear_counters = 1;
             model_apply_write(paddr, stored);
           end
+          m_prdata = 0;
         end else begin
           error = (kind == K_UNMAPPED);
-          model_check(pslverr === error, $sformatf("read %03h: PSLVERR %b", paddr, pslverr));
-          if (!error) begin
-            model_check(prdata === value, $sformatf(
-                        "read %03h: %08h, model %08h", paddr, prdata, value));
-          end
+          m_prdata = error ? 32'd0 : value;
         end
+        m_pready  = 1;
+        m_pslverr = error;
+      end else begin
+        m_pready  = 0;
+        m_pslverr = 0;
+        m_prdata  = 0;
       end
 
       // Events
@@ -541,7 +550,7 @@ module tb_ath_regs;
       set_bits[8] = ev.restore_done;
       set_bits[9] = ev.save_error;
       set_bits[10] = ev.restore_error;
-      set_bits[11] = ev.cmd_error;
+      set_bits[11] = ev.cmd_error || stub_cmd_error;
       set_bits[12] = ev.drop_in;
       set_bits[13] = ev.nan;
       m_irq_status |= set_bits;
@@ -555,10 +564,14 @@ module tb_ath_regs;
   logic [31:0] last_rdata;
   bit last_error;
   bit last_model_error;
+  logic last_irq;
   logic [31:0] model_stored;
+  int wait_states_checked = 0;
 
   // One transfer. Inputs change at the falling edge so the design and the model sample them
-  // cleanly at the rising edge; access_events are driven during the access phase.
+  // cleanly at the rising edge. The slave has exactly one wait state, PREADY low in the first
+  // access cycle and high in the second, and access_events go with the first access cycle,
+  // where the slave decodes.
   task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
                               input logic [3:0] strobe);
     bit drive_events = (access_events != '0);
@@ -570,18 +583,26 @@ module tb_ath_regs;
     pwdata = write ? data : 32'($urandom);
     pstrb = write ? strobe : 4'd0;
     pprot = 3'($urandom);
+    #2;
+    check(pready === 1'b0 && pslverr === 1'b0, "PREADY and PSLVERR low in the setup phase");
     @(negedge clk);
     penable = 1'b1;
     if (drive_events) ev = access_events;
     #2;
+    if (write) last_model_error = model_write_error(addr, data, strobe, model_stored);
+    check(pready === 1'b0 && pslverr === 1'b0 && prdata === '0,
+          "PREADY, PSLVERR and PRDATA low in the first access cycle");
+    @(negedge clk);
+    if (drive_events) ev = '0;
+    #2;
+    check(pready === 1'b1, "PREADY high in the second access cycle");
+    wait_states_checked++;
     last_rdata = prdata;
     last_error = pslverr;
-    if (write) last_model_error = model_write_error(addr, data, strobe, model_stored);
-    check(pready === 1'b1, "PREADY in access phase");
+    last_irq = irq;
     @(posedge clk);
     psel <= 1'b0;
     penable <= 1'b0;
-    if (drive_events) ev <= '0;
     access_events = '0;
   endtask
 
@@ -653,15 +674,27 @@ module tb_ath_regs;
 
   // Command monitor
   int   cmd_pulses = 0;
+  int   cmd_off_ready = 0;
   cmd_e cmd_seen;
   int   cmd_ctx_seen;
-  int   cmd_cycle;
   always @(posedge clk) begin
     if (rst_n && cmd_valid) begin
       cmd_pulses++;
       cmd_seen = cmd;
       cmd_ctx_seen = cmd_ctx;
-      cmd_cycle = cycle;
+      if (!(pready && psel && penable && pwrite && paddr == REG_CMD)) cmd_off_ready++;
+    end
+  end
+
+  // Context unit stand-in: a state change shows in the cycle after the command, and a refused
+  // command raises CMD_ERROR one cycle after that
+  bit ctx_stub_on = 0;
+  always @(posedge clk) begin
+    stub_cmd_error <= 1'b0;
+    if (ctx_stub_on && rst_n && cmd_valid) begin
+      if (cmd == CMD_ENABLE) ctx_state[cmd_ctx] <= CTX_ACTIVE;
+      else if (cmd == CMD_DISABLE) ctx_state[cmd_ctx] <= CTX_DISABLED;
+      else stub_cmd_error <= 1'b1;
     end
   end
 
@@ -1168,25 +1201,20 @@ module tb_ath_regs;
     #1;
     check(irq == 1'b1, "o_irq high one cycle after the status bit");
 
-    // Low in the cycle after the enable drops
+    // Low in the cycle after the enable drops. The write lands at the end of the first access
+    // cycle, so the PREADY cycle is the one in which the enable has dropped.
     apb_write(REG_IRQ_ENABLE, 32'h0000_0000);
-    #1;
-    check(irq == 1'b1, "o_irq still high in the cycle the enable drops");
-    @(posedge clk);
+    check(last_irq == 1'b1, "o_irq still high in the cycle the enable drops");
     #1;
     check(irq == 1'b0, "o_irq low one cycle after the enable drops");
     apb_write(REG_IRQ_ENABLE, 32'h0000_3FFF);
-    #1;
-    check(irq == 1'b0, "o_irq low in the cycle the enable rises");
-    @(posedge clk);
+    check(last_irq == 1'b0, "o_irq low in the cycle the enable rises");
     #1;
     check(irq == 1'b1, "o_irq high one cycle after the enable rises");
 
     // Low in the cycle after the clear takes the status to zero
     apb_write(REG_IRQ_STATUS, 32'h0000_2000);
-    #1;
-    check(irq == 1'b1, "o_irq still high in the cycle the status clears");
-    @(posedge clk);
+    check(last_irq == 1'b1, "o_irq still high in the cycle the status clears");
     #1;
     check(irq == 1'b0, "o_irq low one cycle after the status clears");
     apb_write(REG_IRQ_ENABLE, 32'h0000_0000);
@@ -1208,17 +1236,18 @@ module tb_ath_regs;
         bit legal = (opcode >= 1 && opcode <= 6);
         pulses_before = cmd_pulses;
         apb_write(REG_CMD, 32'hFFFF_F0F0 | 32'(opcode) | 32'(c << 8), 4'hF, !legal);
-        // The access ends at this edge; the pulse is in the next cycle
+        // The pulse came with PREADY, in the last cycle of the access
         #1;
-        check(cmd_valid == legal, $sformatf("o_cmd_valid for opcode %0d", opcode));
+        check(cmd_pulses == pulses_before + (legal ? 1 : 0), $sformatf(
+              "one command per write of opcode %0d", opcode));
         if (legal) begin
-          check(cmd == expect_cmd[opcode] && cmd_ctx == 2'(c), $sformatf(
+          check(cmd_seen == expect_cmd[opcode] && cmd_ctx_seen == c, $sformatf(
                 "o_cmd for opcode %0d context %0d", opcode, c));
         end
+        check(cmd_valid == 1'b0, "o_cmd_valid lasts one cycle");
         @(posedge clk);
         #1;
-        check(cmd_valid == 1'b0, "o_cmd_valid lasts one cycle");
-        check(cmd_pulses == pulses_before + (legal ? 1 : 0), "one command per write");
+        check(cmd_pulses == pulses_before + (legal ? 1 : 0), "no second command");
       end
     end
 
@@ -1241,6 +1270,41 @@ module tb_ath_regs;
     #1;
     check(cmd_pulses == pulses_before + 2 && cmd_seen == CMD_DISABLE && cmd_ctx_seen == 2,
           "two commands in a row");
+    check(cmd_off_ready == 0, $sformatf("%0d command pulses outside the PREADY cycle of a CMD write",
+                                        cmd_off_ready));
+  endtask
+
+  // A command's effect on STATUS and CMD_ERROR shows in the very next access
+  task automatic test_command_readback();
+    apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    ctx_stub_on = 1;
+    apb_write(REG_CMD, 32'h0000_0201);
+    apb_read(REG_STATUS, 32'(CTX_ACTIVE) << 4);
+    apb_write(REG_CMD, 32'h0000_0105);
+    apb_read(REG_IRQ_STATUS, 32'(1) << IRQ_CMD_ERROR);
+    apb_write(REG_IRQ_STATUS, 32'(1) << IRQ_CMD_ERROR);
+    apb_write(REG_CMD, 32'h0000_0202);
+    apb_read(CTX_BLOCK[2] + REG_CTX_CFG, 32'h0);
+    apb_read(REG_IRQ_STATUS, 32'h0);
+    ctx_stub_on = 0;
+    drive_status_defaults();
+    @(posedge clk);
+  endtask
+
+  // The slave samples a read in the first access cycle, so a change in the second is not seen
+  task automatic test_wait_state();
+    free_count <= 12'd100;
+    @(posedge clk);
+    fork
+      apb_read(REG_FREE_COUNT, 32'd100);
+      begin
+        @(posedge clk iff (psel && penable));
+        free_count <= 12'd200;
+      end
+    join
+    apb_read(REG_FREE_COUNT, 32'd200);
+    drive_status_defaults();
+    @(posedge clk);
   endtask
 
   // Random accesses and events against the model
@@ -1362,6 +1426,28 @@ module tb_ath_regs;
     reset_dut(2);
     apb_write(REG_PREFIX, 32'd7);
     apb_read(REG_PREFIX, 32'd7);
+
+    // A read held in its access phase through reset is answered once, after reset
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = REG_THRESHOLD;
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    #2;
+    check(pready === 1'b0 && prdata === '0, "PREADY low in the first access cycle after reset");
+    @(negedge clk);
+    #2;
+    check(pready === 1'b1 && pslverr === 1'b0 && prdata === 32'd1024,
+          "read held through reset answered after it");
+    @(posedge clk);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    @(posedge clk);
   endtask
 
   initial begin
@@ -1376,6 +1462,7 @@ module tb_ath_regs;
     pprot = '0;
     ev = '0;
     access_events = '0;
+    stub_cmd_error = 1'b0;
     drive_status_defaults();
     reset_dut(4);
 
@@ -1387,12 +1474,15 @@ module tb_ath_regs;
     test_counters();
     test_irq();
     test_commands();
+    test_command_readback();
+    test_wait_state();
     test_random(RANDOM_ACCESSES);
     test_reset_mid_traffic();
     idle(4);
 
     check(model_checks > 100_000, $sformatf("model compared %0d values", model_checks));
-    $display("model comparisons: %0d", model_checks);
+    $display("model comparisons: %0d, wait states checked: %0d", model_checks,
+             wait_states_checked);
     $display("ath_regs: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "ath_regs unit test failed");
     $finish;
