@@ -1,8 +1,8 @@
-// Per-context state machine and close marker queue. Each software command is judged against the
-// context's state in the cycle it arrives, and flush, abort and save send a close marker that
-// waits in a small queue until ingest takes it. An aborting context returns to disabled once its
-// marker has gone, it holds no slot and dispatch holds none of its rays. The save and restore
-// engines are not built yet, so their commands are refused and the AXI4 master stays idle.
+// Per-context state machine, close marker queue and the two AXI4 engines. Each software command
+// is judged against the state before the cycle it arrives in, and flush, abort and save send a
+// close marker that waits in a small queue until ingest takes it. A saving context hands its
+// rays to the save writer and returns to disabled once it has drained and the writer is idle,
+// while the restore reader feeds saved records back to ingest for an active context.
 module ath_ctx
   import ath_pkg::*;
 (
@@ -24,6 +24,8 @@ module ath_ctx
     input logic i_mark_ready,
     output mark_cause_e o_mark_cause,
     output logic [CTX_W-1:0] o_mark_ctx,
+    input logic i_mark_passed,
+    input logic [CTX_W-1:0] i_mark_passed_ctx,
     // restored rays
     output logic o_restore_valid,
     input logic i_restore_ready,
@@ -90,28 +92,46 @@ module ath_ctx
     logic [CTX_W-1:0] ctx;
   } mark_t;
 
-  // Engine hooks
-  // No save or restore engine in this release: neither takes a command and neither finishes.
-  logic save_engine_ready;
-  logic restore_engine_ready;
-  logic [N_CTX-1:0] save_engine_done;
-  logic [N_CTX-1:0] save_engine_failed;
-
-  assign save_engine_ready = 1'b0;
-  assign restore_engine_ready = 1'b0;
-  assign save_engine_done = '0;
-  assign save_engine_failed = '0;
-
   // State
   ctx_state_e state_r[N_CTX];
   ctx_state_e state_nxt[N_CTX];
   logic [N_CTX-1:0] mark_waiting_r;
   logic [N_CTX-1:0] mark_waiting_nxt;
+  logic [N_CTX-1:0] mark_inside_r;
+  logic [N_CTX-1:0] mark_inside_nxt;
   logic flush_waiting_r;
   logic flush_waiting_nxt;
   logic [N_CTX-1:0] ev_abort_done_r;
   logic [N_CTX-1:0] ev_abort_done_nxt;
   logic cmd_error;
+
+  // Save engine state
+  logic save_busy_r;
+  logic save_busy_nxt;
+  logic save_failed_r;
+  logic save_failed_nxt;
+  logic [CTX_W-1:0] save_ctx_r;
+  logic save_start;
+  logic [N_CTX-1:0] ev_save_done_r;
+  logic [N_CTX-1:0] ev_save_done_nxt;
+  logic ev_save_error_r;
+  logic ev_save_error_nxt;
+
+  // Restore engine state
+  logic [CTX_W-1:0] restore_ctx_r;
+  logic restore_running;
+  logic restore_start;
+  logic restore_stop;
+
+  // Engine status
+  logic writer_idle;
+  logic writer_error;
+  logic writer_failed;
+  logic writer_ray_ready;
+  logic reader_busy;
+  logic reader_done;
+  logic reader_error;
+  logic reader_ray_valid;
 
   // Marker queue
   logic mark_push;
@@ -142,45 +162,80 @@ module ath_ctx
   assign o_mark_ctx = mark_pop_data.ctx;
   assign mark_pop = o_mark_valid && i_mark_ready;
 
-  // Abort completion
+  // Drain and completion conditions
+  // The reader is busy from the cycle after its start. That is the earliest cycle another
+  // command can arrive in, so its busy flag alone covers the whole restore.
+  assign restore_running = reader_busy;
+
+  logic [N_CTX-1:0] drained;
+  logic [N_CTX-1:0] restore_into;
+  logic [N_CTX-1:0] failed_save;
   logic [N_CTX-1:0] abort_complete;
 
   for (genvar c = 0; c < N_CTX; c++) begin : g_complete
-    assign abort_complete[c] = (state_r[c] == CTX_ABORTING) && !mark_waiting_r[c] &&
-        (i_occupancy[c] == '0) && !i_dispatch_busy[c];
+    assign drained[c] = !mark_waiting_r[c] && !mark_inside_r[c] && (i_occupancy[c] == '0) &&
+        !i_dispatch_busy[c];
+    assign restore_into[c] = restore_running && (restore_ctx_r == CTX_W'(c));
+    assign failed_save[c] = save_failed_r && (save_ctx_r == CTX_W'(c));
+    assign abort_complete[c] = (state_r[c] == CTX_ABORTING) && drained[c] && !restore_into[c] &&
+        (!failed_save[c] || writer_idle);
   end
+
+  // The engine reads as busy until its done or error event has reached IRQ_STATUS, so software
+  // never sees the engine free before it sees why
+  logic save_engine_busy;
+
+  assign save_engine_busy = save_busy_r || (ev_save_done_r != '0) || ev_save_error_r;
 
   // Command decision and transitions
   ctx_state_e cmd_state;
+  logic cmd_restore_target;
   logic flush_popped;
 
   assign cmd_state = state_r[i_cmd_ctx];
+  assign cmd_restore_target = restore_into[i_cmd_ctx];
   assign flush_popped = mark_pop && (mark_pop_data.cause == MARK_FLUSH);
 
   always_comb begin
     state_nxt = state_r;
     ev_abort_done_nxt = '0;
+    ev_save_done_nxt = '0;
+    ev_save_error_nxt = 1'b0;
+    save_busy_nxt = save_busy_r;
+    save_failed_nxt = save_failed_r;
+    save_start = 1'b0;
+    restore_start = 1'b0;
+    restore_stop = 1'b0;
     cmd_error = 1'b0;
     mark_push = 1'b0;
     mark_push_data = '{cause: MARK_FLUSH, ctx: '0};
 
-    // Completions
+    // Completions and write errors
     for (int c = 0; c < N_CTX; c++) begin
       if (abort_complete[c]) begin
         state_nxt[c] = CTX_DISABLED;
-        ev_abort_done_nxt[c] = 1'b1;
+        if (failed_save[c]) begin
+          ev_save_error_nxt = 1'b1;
+          save_busy_nxt = 1'b0;
+          save_failed_nxt = 1'b0;
+        end else begin
+          ev_abort_done_nxt[c] = 1'b1;
+        end
       end
       if (state_r[c] == CTX_SAVING) begin
-        if (save_engine_failed[c]) begin
+        if (writer_error) begin
           state_nxt[c] = CTX_ABORTING;
-        end else if (save_engine_done[c]) begin
+          save_failed_nxt = 1'b1;
+        end else if (drained[c] && writer_idle) begin
           state_nxt[c] = CTX_DISABLED;
+          ev_save_done_nxt[c] = 1'b1;
+          save_busy_nxt = 1'b0;
         end
       end
     end
 
-    // Commands see the state before this cycle's completions, and none of them changes an
-    // aborting or saving context, so the two never collide
+    // Commands see the state before this cycle's changes. None of them changes an aborting or
+    // saving context, and SAVE needs an idle save engine, so they never collide with the above.
     if (i_cmd_valid) begin
       case (i_cmd)
         CMD_ENABLE: begin
@@ -191,7 +246,7 @@ module ath_ctx
           end
         end
         CMD_DISABLE: begin
-          if (cmd_state == CTX_ACTIVE) begin
+          if (cmd_state == CTX_ACTIVE && !cmd_restore_target) begin
             state_nxt[i_cmd_ctx] = CTX_DISABLED;
           end else if (cmd_state != CTX_DISABLED) begin
             cmd_error = 1'b1;
@@ -209,21 +264,26 @@ module ath_ctx
             state_nxt[i_cmd_ctx] = CTX_ABORTING;
             mark_push = 1'b1;
             mark_push_data = '{cause: MARK_ABORT, ctx: i_cmd_ctx};
+            restore_stop = cmd_restore_target;
           end else if (cmd_state != CTX_ABORTING) begin
             cmd_error = 1'b1;
           end
         end
         CMD_SAVE: begin
-          if (cmd_state == CTX_ACTIVE && save_engine_ready) begin
+          if (cmd_state == CTX_ACTIVE && !save_engine_busy && !cmd_restore_target) begin
             state_nxt[i_cmd_ctx] = CTX_SAVING;
             mark_push = 1'b1;
             mark_push_data = '{cause: MARK_SAVE, ctx: i_cmd_ctx};
+            save_start = 1'b1;
+            save_busy_nxt = 1'b1;
           end else begin
             cmd_error = 1'b1;
           end
         end
         CMD_RESTORE: begin
-          if (!(cmd_state == CTX_ACTIVE && restore_engine_ready)) begin
+          if (cmd_state == CTX_ACTIVE && !restore_running) begin
+            restore_start = 1'b1;
+          end else begin
             cmd_error = 1'b1;
           end
         end
@@ -233,14 +293,21 @@ module ath_ctx
   end
 
   // Waiting markers
+  // An abort or save marker counts as gone only once it leaves the input for the key pipeline,
+  // because a ray accepted before it may still wait at the input head for a slot.
   always_comb begin
     mark_waiting_nxt  = mark_waiting_r;
+    mark_inside_nxt   = mark_inside_r;
     flush_waiting_nxt = flush_waiting_r;
+    if (i_mark_passed) begin
+      mark_inside_nxt[i_mark_passed_ctx] = 1'b0;
+    end
     if (mark_pop) begin
       if (mark_pop_data.cause == MARK_FLUSH) begin
         flush_waiting_nxt = 1'b0;
       end else begin
         mark_waiting_nxt[mark_pop_data.ctx] = 1'b0;
+        mark_inside_nxt[mark_pop_data.ctx]  = 1'b1;
       end
     end
     if (mark_push) begin
@@ -256,83 +323,117 @@ module ath_ctx
     if (!i_rst_n) begin
       state_r <= '{default: CTX_DISABLED};
       mark_waiting_r <= '0;
+      mark_inside_r <= '0;
       flush_waiting_r <= 1'b0;
       ev_abort_done_r <= '0;
+      ev_save_done_r <= '0;
+      ev_save_error_r <= 1'b0;
+      save_busy_r <= 1'b0;
+      save_failed_r <= 1'b0;
+      save_ctx_r <= '0;
+      restore_ctx_r <= '0;
     end else begin
       state_r <= state_nxt;
       mark_waiting_r <= mark_waiting_nxt;
+      mark_inside_r <= mark_inside_nxt;
       flush_waiting_r <= flush_waiting_nxt;
       ev_abort_done_r <= ev_abort_done_nxt;
+      ev_save_done_r <= ev_save_done_nxt;
+      ev_save_error_r <= ev_save_error_nxt;
+      save_busy_r <= save_busy_nxt;
+      save_failed_r <= save_failed_nxt;
+      if (save_start) begin
+        save_ctx_r <= i_cmd_ctx;
+      end
+      if (restore_start) begin
+        restore_ctx_r <= i_cmd_ctx;
+      end
     end
   end
 
   assign o_ctx_state = state_r;
   assign o_ev_abort_done = ev_abort_done_r;
+  assign o_ev_save_done = ev_save_done_r;
+  assign o_ev_save_error = ev_save_error_r;
   // The refusal goes out in the arrival cycle, so a register read right after the command
   // write already finds CMD_ERROR set
   assign o_ev_cmd_error = i_rst_n && cmd_error;
+  assign o_save_busy = save_engine_busy;
+  assign o_restore_busy = restore_running;
 
-  // Save and restore side, idle
-  // BREADY and RREADY stay high so any stray response is drained.
-  assign o_restore_valid = 1'b0;
-  assign o_restore_data = '0;
-  assign o_save_ready = i_rst_n;
-  assign o_save_busy = 1'b0;
-  assign o_restore_busy = 1'b0;
-  assign o_save_records = '0;
-  assign o_restore_records = '0;
-  assign o_ev_save_done = '0;
-  assign o_ev_restore_done = 1'b0;
-  assign o_ev_save_error = 1'b0;
-  assign o_ev_restore_error = 1'b0;
-  assign o_ev_saved = 1'b0;
+  // Save writer
+  ath_ctx_save u_save (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (save_start),
+      .i_addr       (i_save_addr),
+      .i_drained    (save_busy_r && drained[save_ctx_r]),
+      .o_idle       (writer_idle),
+      .o_error      (writer_error),
+      .o_failed     (writer_failed),
+      .o_records    (o_save_records),
+      .o_ev_saved   (o_ev_saved),
+      .i_ray_valid  (i_save_valid),
+      .o_ray_ready  (writer_ray_ready),
+      .i_ray_data   (i_save_data),
+      .o_axi_awvalid(o_axi_awvalid),
+      .i_axi_awready(i_axi_awready),
+      .o_axi_awid   (o_axi_awid),
+      .o_axi_awaddr (o_axi_awaddr),
+      .o_axi_awlen  (o_axi_awlen),
+      .o_axi_awsize (o_axi_awsize),
+      .o_axi_awburst(o_axi_awburst),
+      .o_axi_awcache(o_axi_awcache),
+      .o_axi_awprot (o_axi_awprot),
+      .o_axi_wvalid (o_axi_wvalid),
+      .i_axi_wready (i_axi_wready),
+      .o_axi_wdata  (o_axi_wdata),
+      .o_axi_wstrb  (o_axi_wstrb),
+      .o_axi_wlast  (o_axi_wlast),
+      .i_axi_bvalid (i_axi_bvalid),
+      .o_axi_bready (o_axi_bready),
+      .i_axi_bid    (i_axi_bid),
+      .i_axi_bresp  (i_axi_bresp)
+  );
 
-  // AXI4 master, idle
-  assign o_axi_awvalid = 1'b0;
-  assign o_axi_awid = '0;
-  assign o_axi_awaddr = '0;
-  assign o_axi_awlen = '0;
-  assign o_axi_awsize = '0;
-  assign o_axi_awburst = '0;
-  assign o_axi_awcache = '0;
-  assign o_axi_awprot = '0;
-  assign o_axi_wvalid = 1'b0;
-  assign o_axi_wdata = '0;
-  assign o_axi_wstrb = '0;
-  assign o_axi_wlast = 1'b0;
-  assign o_axi_bready = i_rst_n;
-  assign o_axi_arvalid = 1'b0;
-  assign o_axi_arid = '0;
-  assign o_axi_araddr = '0;
-  assign o_axi_arlen = '0;
-  assign o_axi_arsize = '0;
-  assign o_axi_arburst = '0;
-  assign o_axi_arcache = '0;
-  assign o_axi_arprot = '0;
-  assign o_axi_rready = i_rst_n;
+  assign o_save_ready = i_rst_n && writer_ray_ready;
 
-  // Inputs of the engines still to come
-  logic unused_engine_inputs;
-  assign unused_engine_inputs = ^{
-      i_save_addr,
-      i_restore_addr,
-      i_restore_count,
-      i_restore_ready,
-      i_save_valid,
-      i_save_data,
-      i_axi_awready,
-      i_axi_wready,
-      i_axi_bvalid,
-      i_axi_bid,
-      i_axi_bresp,
-      i_axi_arready,
-      i_axi_rvalid,
-      i_axi_rid,
-      i_axi_rdata,
-      i_axi_rresp,
-      i_axi_rlast,
-      mark_count
-  };
+  // Restore reader
+  ath_ctx_restore u_restore (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (restore_start),
+      .i_addr       (i_restore_addr),
+      .i_count      (i_restore_count),
+      .i_ctx        (i_cmd_ctx),
+      .i_stop       (restore_stop),
+      .o_busy       (reader_busy),
+      .o_ev_done    (reader_done),
+      .o_ev_error   (reader_error),
+      .o_records    (o_restore_records),
+      .o_ray_valid  (reader_ray_valid),
+      .i_ray_ready  (i_restore_ready),
+      .o_ray_data   (o_restore_data),
+      .o_axi_arvalid(o_axi_arvalid),
+      .i_axi_arready(i_axi_arready),
+      .o_axi_arid   (o_axi_arid),
+      .o_axi_araddr (o_axi_araddr),
+      .o_axi_arlen  (o_axi_arlen),
+      .o_axi_arsize (o_axi_arsize),
+      .o_axi_arburst(o_axi_arburst),
+      .o_axi_arcache(o_axi_arcache),
+      .o_axi_arprot (o_axi_arprot),
+      .i_axi_rvalid (i_axi_rvalid),
+      .o_axi_rready (o_axi_rready),
+      .i_axi_rid    (i_axi_rid),
+      .i_axi_rdata  (i_axi_rdata),
+      .i_axi_rresp  (i_axi_rresp),
+      .i_axi_rlast  (i_axi_rlast)
+  );
+
+  assign o_restore_valid = i_rst_n && reader_ray_valid;
+  assign o_ev_restore_done = reader_done;
+  assign o_ev_restore_error = reader_error;
 
 `ifndef SYNTHESIS
   a_mark_stable :
@@ -350,22 +451,89 @@ module ath_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       mark_push && (mark_push_data.cause == MARK_FLUSH) |-> !flush_waiting_r || flush_popped);
 
-  a_no_saving :
+  a_mark_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(mark_count) == $countones(
+      mark_waiting_r
+  ) + 32'(flush_waiting_r));
+
+  // Save engine ownership
+  logic [N_CTX-1:0] saving;
+  for (genvar c = 0; c < N_CTX; c++) begin : g_saving
+    assign saving[c] = (state_r[c] == CTX_SAVING);
+  end
+
+  a_save_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !save_engine_ready |-> !mark_push || (mark_push_data.cause != MARK_SAVE));
+      save_busy_r |-> (save_failed_r ?
+          (saving == '0 && state_r[save_ctx_r] == CTX_ABORTING) :
+          (saving == (N_CTX'(1) << save_ctx_r))));
+
+  a_save_idle_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !save_busy_r |-> saving == '0 && !save_failed_r);
+
+  a_save_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) save_start |-> !save_engine_busy);
+
+  a_mark_passed_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mark_passed |-> mark_inside_r[i_mark_passed_ctx]);
+
+  a_restore_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restore_start |-> !restore_running);
+
+  a_restore_target_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      restore_running |->
+          state_r[restore_ctx_r] == CTX_ACTIVE || state_r[restore_ctx_r] == CTX_ABORTING);
+
+  // Engine contracts
+  logic restore_start_prev_r;
+  logic save_failed_prev_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restore_start_prev_r <= 1'b0;
+      save_failed_prev_r   <= 1'b0;
+    end else begin
+      restore_start_prev_r <= restore_start;
+      save_failed_prev_r   <= save_failed_r;
+    end
+  end
+
+  a_writer_error_while_saving :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      writer_error |-> save_busy_r && !save_failed_r && state_r[save_ctx_r] == CTX_SAVING);
+
+  a_writer_failed_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) save_failed_r |-> writer_failed);
+
+  a_reader_busy_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restore_start_prev_r |-> reader_busy);
+
+  a_reader_end_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reader_done || reader_error |-> reader_busy);
+
+  a_save_error_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ev_save_error |->
+          save_failed_prev_r && !save_failed_r && state_r[save_ctx_r] == CTX_DISABLED);
 
   // An explicit previous state, because $past of an unpacked array element misbehaves in
   // Verilator
   for (genvar c = 0; c < N_CTX; c++) begin : g_state_check
     ctx_state_e state_prev_r;
     logic mark_waiting_prev_r;
+    logic failed_save_prev_r;
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         state_prev_r <= CTX_DISABLED;
         mark_waiting_prev_r <= 1'b0;
+        failed_save_prev_r <= 1'b0;
       end else begin
         state_prev_r <= state_r[c];
-        mark_waiting_prev_r <= mark_waiting_r[c];
+        mark_waiting_prev_r <= mark_waiting_r[c] || mark_inside_r[c];
+        failed_save_prev_r <= failed_save[c];
       end
     end
 
@@ -375,19 +543,35 @@ module ath_ctx
         (state_prev_r == CTX_DISABLED && state_r[c] == CTX_ACTIVE) ||
         (state_prev_r == CTX_ACTIVE && state_r[c] != CTX_ACTIVE) ||
         (state_prev_r == CTX_ABORTING && state_r[c] == CTX_DISABLED) ||
-        (state_prev_r == CTX_SAVING && state_r[c] != CTX_ACTIVE));
+        (state_prev_r == CTX_SAVING && state_r[c] == CTX_DISABLED) ||
+        (state_prev_r == CTX_SAVING && state_r[c] == CTX_ABORTING && failed_save[c]));
 
     a_done_from_aborting :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_ev_abort_done[c] |-> state_prev_r == CTX_ABORTING && state_r[c] == CTX_DISABLED);
+        o_ev_abort_done[c] |->
+            state_prev_r == CTX_ABORTING && state_r[c] == CTX_DISABLED && !failed_save_prev_r);
+
+    a_save_done_from_saving :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_ev_save_done[c] |-> state_prev_r == CTX_SAVING && state_r[c] == CTX_DISABLED);
+
+    a_save_error_from_aborting :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_ev_save_error && save_ctx_r == CTX_W'(c) |->
+            state_prev_r == CTX_ABORTING && state_r[c] == CTX_DISABLED && failed_save_prev_r);
 
     a_marker_gone_before_done :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_ev_abort_done[c] |-> !mark_waiting_prev_r);
+        o_ev_abort_done[c] || o_ev_save_done[c] |-> !mark_waiting_prev_r);
 
     a_waiting_needs_state :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        mark_waiting_r[c] |-> state_r[c] == CTX_ABORTING || state_r[c] == CTX_SAVING);
+        mark_waiting_r[c] || mark_inside_r[c] |->
+            state_r[c] == CTX_ABORTING || state_r[c] == CTX_SAVING);
+
+    a_marker_in_one_place :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(mark_waiting_r[c] && mark_inside_r[c]));
   end
 `endif
 

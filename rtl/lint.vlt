@@ -5,6 +5,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/ath_pkg.sv"
 lint_off -rule DECLFILENAME -file "*syn/fakeram_models.v"
 // These nets feed only assertions, which the synthesis build leaves out
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_ctx.sv" -match "*'mark_push_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_ctx.sv" -match "*'mark_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_ctx.sv" -match "*'writer_failed'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_batch.sv" -match "*'byp_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_dispatch.sv" -match "*'i_store_rd_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_dispatch.sv" -match "*'beat_push_ready'*"
