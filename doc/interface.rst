@@ -15,16 +15,26 @@ The block has one clock (``i_clk``, 384 MHz) and one synchronous, active-low res
 (``i_rst_n``). There is no second clock domain, so a reset always resets the whole
 block.
 
-Reset clears every control register, counter and FIFO pointer, and every register
-field goes to its reset value. Slot and key memories are not cleared, because they are
-never read before they are written. Every ray in flight at reset is lost, and the
-testbench models reset with the block.
+``i_rst_n`` is registered once, and the whole block takes its reset from that
+flip-flop, one cycle after the port. Reset clears every control register, counter and
+FIFO pointer, and every register field goes to its reset value. Slot and key memories are
+not cleared, because they are never read before they are written. Every ray in flight at
+reset is lost, and the testbench models reset with the block.
 
-While ``i_rst_n`` is low, ``o_ray_tready``, ``o_pkt_tvalid``, ``o_apb_pready``,
-``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_arvalid``, ``o_axi_bready`` and
-``o_axi_rready`` are low, so no port accepts or offers a transfer while the logic
-behind it is in reset. ``o_irq`` is low. In the first cycle with ``i_rst_n`` high the
-ray input can accept a ray and the APB slave completes an access.
+From the first rising edge with ``i_rst_n`` low, ``o_ray_tready``, ``o_pkt_tvalid``,
+``o_apb_pready``, ``o_apb_pslverr``, ``o_irq`` and every AXI4 valid and ready output
+(``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_arvalid``, ``o_axi_bready``,
+``o_axi_rready``) are low. They stay low through the first cycle after reset, the first
+cycle with ``i_rst_n`` high, and the ports work from the second cycle after reset. For
+example, with ``i_rst_n`` sampled low at edges 1 to 4 and high from edge 5, the ports are
+low from edge 1 to edge 5 and the first transfer can happen at edge 6.
+
+A transfer at the first edge with ``i_rst_n`` low still takes place at the port, because
+the block itself is reset only at the next edge, and whatever it carried in is lost to
+the reset. The block is still in reset in the first cycle after reset, so nothing is
+counted in that cycle. A ray offered then counts no input stall. An APB access whose
+access phase starts in that cycle is decoded in the second cycle and completes in the
+third.
 
 Ports
 -----
@@ -125,6 +135,34 @@ Ports
 Both streams follow AXI4-Stream rules. A transfer happens in a cycle with valid and
 ready both high, the data is held while valid is high and ready is low, and the block
 never waits for ready before raising valid. The ray input has no TLAST.
+
+Port timing
+~~~~~~~~~~~
+
+No combinational path runs from an input port to an output port, ``i_rst_n`` included.
+Every input ends at flip-flops or memory write ports, so each port has its whole budget
+of the clock period. ``make elab`` checks this on the synthesis view.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Outputs
+     - Source
+   * - ``o_apb_prdata``, ``o_axi_awaddr``, ``o_axi_awlen``, ``o_axi_wdata``,
+       ``o_axi_wlast``, ``o_axi_araddr``, ``o_axi_arlen``
+     - Straight from flip-flops
+   * - ``o_axi_awid``, ``o_axi_awsize``, ``o_axi_awburst``, ``o_axi_awcache``,
+       ``o_axi_awprot``, ``o_axi_wstrb`` and the matching ``o_axi_ar*`` fields
+     - Constants
+   * - ``o_pkt_tvalid``, ``o_pkt_tdata``, ``o_pkt_tuser``, ``o_pkt_tlast``
+     - Logic from flip-flops only: the read mux of the dispatch output buffer, with
+       ``o_pkt_tvalid`` gated by the reset flip-flop
+   * - ``o_ray_tready``
+     - Logic from flip-flops only: input buffer room and the input arbiter, gated by the
+       reset flip-flop
+   * - ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq``, every AXI4 valid and ready
+     - Logic from flip-flops only: one flip-flop gated by the reset flip-flop
 
 Ray format
 ----------
@@ -308,8 +346,8 @@ command order. A FLUSH issued while an earlier flush marker still waits is merge
 it.
 
 An aborting context returns to DISABLED and sets IRQ_STATUS.ABORT_DONE for it when all
-of these hold in one cycle: its close marker has been taken by the input, it holds no
-slot (CTX_OCC is 0), dispatch holds none of its rays, and no restore into it is still
+of these hold in one cycle: its close marker has passed the input into the key
+pipeline, it holds no slot (CTX_OCC is 0), dispatch holds none of its rays, and no restore into it is still
 draining. A context that turned to ABORTING through a save error completes with
 SAVE_ERROR instead (see `Save and restore`_). A ray of the context that was
 accepted at the input but has no slot yet when the abort arrives is discarded. Rays of
@@ -481,8 +519,11 @@ should stop the shaders sending the context's rays before it saves it. SAVE clea
 SAVE_RECORDS, which then counts the records whose bursts have been acknowledged with
 OKAY.
 
-The context has drained when its close marker has been taken by the input, it holds no
-slot (CTX_OCC is 0) and dispatch holds none of its rays. The save completes in the first
+The context has drained when its close marker has passed the input into the key
+pipeline, it holds no slot (CTX_OCC is 0) and dispatch holds none of its rays. The
+marker passes only after every ray accepted before it has been admitted or discarded,
+so a ray of the context that waits at the input for a slot when SAVE arrives is saved
+too. The save completes in the first
 cycle in which the context has drained, the save writer holds no data and no write
 response is due. The context then returns to DISABLED and SAVE_DONE is set for it.
 SAVE_RECORDS gives the number of records written and stays stable until the next save
@@ -524,9 +565,10 @@ gives the records taken before the abort.
 Commands and the engines
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The save engine is busy from an accepted SAVE until SAVE_DONE or SAVE_ERROR, and the
-restore engine from an accepted RESTORE until RESTORE_DONE, RESTORE_ERROR or the end
-of a stopped restore. STATUS shows both. These commands are refused with CMD_ERROR:
+The save engine is busy from an accepted SAVE until SAVE_DONE or SAVE_ERROR is set in
+IRQ_STATUS, and the restore engine from an accepted RESTORE until RESTORE_DONE or
+RESTORE_ERROR is set, or a stopped restore has drained. STATUS shows both, and an engine
+never reads as free before the bit that ends its operation can be read. These commands are refused with CMD_ERROR:
 
 * SAVE while the save engine is busy, or of a context that is not ACTIVE, or of the
   restore's target while a restore runs,
@@ -548,12 +590,16 @@ SAVE_RECORDS and RESTORE_RECORDS read 0.
 Registers
 ---------
 
-Registers are 32 bits wide at 12-bit byte addresses. The APB slave has no wait states:
-PREADY is high (outside reset) and an access completes in its access phase. A byte lane
-whose PSTRB bit is 0 keeps its old value, and the legality checks apply to the merged
-value. PSLVERR is set, and nothing changes, for an access to an unmapped address, a
-write to a read-only register, and a write of an illegal value. Reads of CMD and CTRL
-return 0 with no error. Unused bits read 0 and are ignored on writes.
+Registers are 32 bits wide at 12-bit byte addresses. Every APB access has exactly one
+wait state. PREADY is low in the first access cycle and high in the second, so an access
+takes three cycles with its setup phase. The slave decodes an access in its first access
+cycle, where a write takes effect and a read samples its register, and PRDATA and PSLVERR
+come from flip-flops together with PREADY.
+
+A byte lane whose PSTRB bit is 0 keeps its old value, and the legality checks apply to
+the merged value. PSLVERR is set, and nothing changes, for an access to an unmapped
+address, a write to a read-only register, and a write of an illegal value. Reads of CMD
+and CTRL return 0 with no error. Unused bits read 0 and are ignored on writes.
 
 .. list-table::
    :header-rows: 1

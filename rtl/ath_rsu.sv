@@ -92,6 +92,7 @@ module ath_rsu
   logic mark_ready;
   mark_cause_e mark_cause;
   logic [CTX_W-1:0] mark_ctx;
+  logic mark_passed;
   logic restore_valid;
   logic restore_ready;
   payload_t restore_data;
@@ -184,27 +185,36 @@ module ath_rsu
   logic ev_saved;
 
   // Port handshakes held off in reset
+  logic rst_n_r;
   logic ray_ready;
   logic pkt_valid;
   logic apb_ready;
   logic apb_error;
+  logic irq;
   logic axi_awvalid;
   logic axi_wvalid;
   logic axi_bready;
   logic axi_arvalid;
   logic axi_rready;
 
-  // The random state of the first reset cycle must never show as a handshake, so
-  // every ready and valid of the ports is gated with the reset itself.
-  assign o_ray_tready  = i_rst_n && ray_ready;
-  assign o_pkt_tvalid  = i_rst_n && pkt_valid;
-  assign o_apb_pready  = i_rst_n && apb_ready;
-  assign o_apb_pslverr = i_rst_n && apb_error;
-  assign o_axi_awvalid = i_rst_n && axi_awvalid;
-  assign o_axi_wvalid  = i_rst_n && axi_wvalid;
-  assign o_axi_bready  = i_rst_n && axi_bready;
-  assign o_axi_arvalid = i_rst_n && axi_arvalid;
-  assign o_axi_rready  = i_rst_n && axi_rready;
+  // i_rst_n goes into this one flip-flop only, so no output port follows an input port
+  // combinationally. The units take their reset from it too, one cycle after the port, and
+  // every ready, valid and o_irq is gated with it. The ports stay quiet from the first edge
+  // with i_rst_n low through the first cycle after reset.
+  always_ff @(posedge i_clk) begin
+    rst_n_r <= i_rst_n;
+  end
+
+  assign o_ray_tready  = rst_n_r && ray_ready;
+  assign o_pkt_tvalid  = rst_n_r && pkt_valid;
+  assign o_apb_pready  = rst_n_r && apb_ready;
+  assign o_apb_pslverr = rst_n_r && apb_error;
+  assign o_irq         = rst_n_r && irq;
+  assign o_axi_awvalid = rst_n_r && axi_awvalid;
+  assign o_axi_wvalid  = rst_n_r && axi_wvalid;
+  assign o_axi_bready  = rst_n_r && axi_bready;
+  assign o_axi_arvalid = rst_n_r && axi_arvalid;
+  assign o_axi_rready  = rst_n_r && axi_rready;
 
   // Stream packing
   assign ray_in_data   = payload_t'({i_ray_tuser, i_ray_tdata});
@@ -213,7 +223,7 @@ module ath_rsu
 
   ath_regs u_regs (
       .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_rst_n           (rst_n_r),
       .i_psel            (i_apb_psel),
       .i_penable         (i_apb_penable),
       .i_pwrite          (i_apb_pwrite),
@@ -224,7 +234,7 @@ module ath_rsu
       .o_prdata          (o_apb_prdata),
       .o_pready          (apb_ready),
       .o_pslverr         (apb_error),
-      .o_irq             (o_irq),
+      .o_irq             (irq),
       .o_bypass          (cfg_bypass),
       .o_ctx_exp         (cfg_ctx_exp),
       .o_ctx_base        (cfg_ctx_base),
@@ -271,9 +281,13 @@ module ath_rsu
       .i_ev_cmd_error    (ev_cmd_error)
   );
 
+  // An abort or save marker leaving the input for the key pipeline
+  assign mark_passed = kg_in_valid && kg_in_ready && kg_in_data.marker &&
+      (kg_in_data.cause != MARK_FLUSH);
+
   ath_ctx u_ctx (
       .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_rst_n           (rst_n_r),
       .i_cmd_valid       (cmd_valid),
       .i_cmd             (cmd),
       .i_cmd_ctx         (cmd_ctx),
@@ -287,6 +301,8 @@ module ath_rsu
       .i_mark_ready      (mark_ready),
       .o_mark_cause      (mark_cause),
       .o_mark_ctx        (mark_ctx),
+      .i_mark_passed     (mark_passed),
+      .i_mark_passed_ctx (kg_in_data.ctx),
       .o_restore_valid   (restore_valid),
       .i_restore_ready   (restore_ready),
       .o_restore_data    (restore_data),
@@ -341,7 +357,7 @@ module ath_rsu
 
   ath_ingest u_ingest (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n_r),
       .i_ray_valid     (i_ray_tvalid),
       .o_ray_ready     (ray_ready),
       .i_ray_data      (ray_in_data),
@@ -377,7 +393,7 @@ module ath_rsu
 
   ath_keygen u_keygen (
       .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_rst_n   (rst_n_r),
       .i_valid   (kg_in_valid),
       .o_ready   (kg_in_ready),
       .i_data    (kg_in_data),
@@ -390,7 +406,7 @@ module ath_rsu
 
   ath_store u_store (
       .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_rst_n   (rst_n_r),
       .i_wr_valid(store_wr_valid),
       .o_wr_ready(store_wr_ready),
       .i_wr_slot (store_wr_slot),
@@ -403,7 +419,7 @@ module ath_rsu
 
   ath_batch u_batch (
       .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_rst_n           (rst_n_r),
       .i_kg_valid        (kg_out_valid),
       .o_kg_ready        (kg_out_ready),
       .i_kg_data         (kg_out_data),
@@ -436,7 +452,7 @@ module ath_rsu
 
   ath_rungen u_rungen (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n_r),
       .i_valid(batch_sort_valid),
       .o_ready(batch_sort_ready),
       .i_data (batch_sort_data),
@@ -447,7 +463,7 @@ module ath_rsu
 
   ath_runmem u_runmem (
       .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_rst_n           (rst_n_r),
       .i_fill_valid      (run_valid),
       .o_fill_ready      (run_ready),
       .i_fill_data       (run_data),
@@ -482,7 +498,7 @@ module ath_rsu
       .TAG_W(SLOT_W)
   ) u_merge (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n_r),
       .i_leaf_valid(leaf_valid),
       .o_leaf_ready(leaf_ready),
       .i_leaf_key  (leaf_key),
@@ -499,7 +515,7 @@ module ath_rsu
 
   ath_dispatch u_dispatch (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n_r),
       .i_sort_valid    (sorted_valid),
       .o_sort_ready    (sorted_ready),
       .i_sort_data     (sorted_data),
@@ -541,11 +557,13 @@ module ath_rsu
   end
 
   a_slot_conservation :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
       occupied_sum + (COUNT_W + 2)'(free_count) == (COUNT_W + 2)'(N_SLOTS));
 
-  a_ray_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_ray_tready && !o_pkt_tvalid);
+  a_ports_quiet_in_reset :
+  assert property (@(posedge i_clk) !rst_n_r |-> !o_ray_tready && !o_pkt_tvalid &&
+      !o_apb_pready && !o_apb_pslverr && !o_irq && !o_axi_awvalid && !o_axi_wvalid &&
+      !o_axi_bready && !o_axi_arvalid && !o_axi_rready);
 `endif
 
 endmodule
