@@ -1,4 +1,4 @@
-// AXI4 slave memory with latency and error injection
+// AXI4 slave memory with random readies, latency, error injection and protocol checks
 `timescale 1ps / 1ps
 
 module tb_axi_memory
@@ -15,6 +15,8 @@ module tb_axi_memory
     input  logic [           7:0] awlen,
     input  logic [           2:0] awsize,
     input  logic [           1:0] awburst,
+    input  logic [           3:0] awcache,
+    input  logic [           2:0] awprot,
     input  logic                  wvalid,
     output logic                  wready,
     input  logic [AXI_DATA_W-1:0] wdata,
@@ -31,6 +33,8 @@ module tb_axi_memory
     input  logic [           7:0] arlen,
     input  logic [           2:0] arsize,
     input  logic [           1:0] arburst,
+    input  logic [           3:0] arcache,
+    input  logic [           2:0] arprot,
     output logic                  rvalid,
     input  logic                  rready,
     output logic [  AXI_ID_W-1:0] rid,
@@ -39,34 +43,109 @@ module tb_axi_memory
     output logic                  rlast
 );
 
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
-
   typedef struct {
     logic [AXI_ID_W-1:0] id;
-    logic [AXI_ADDR_W-1:0] addr;
+    longint unsigned addr;
     int unsigned beats;
-    bit error;
+    int unsigned done_beats;
+    int unsigned index;
+    logic [1:0] resp;
+    longint start_cycle;
     longint due;
   } burst_t;
 
-  // Memory in 16-byte lines
-  logic [AXI_DATA_W-1:0] memory[longint unsigned];
+  // One entry per burst, in handshake order, for tests and the scoreboard
+  typedef struct {
+    longint unsigned addr;
+    int unsigned beats;
+    logic [1:0] resp;
+    longint start_cycle;
+    longint end_cycle;
+  } burst_log_t;
 
   // Settings
-  int unsigned latency = 20;
-  bit error_write[int unsigned];
-  bit error_read[int unsigned];
+  int unsigned latency_min = 20;
+  int unsigned latency_max = 20;
+  int unsigned aw_ready_percent = 100;
+  int unsigned w_ready_percent = 100;
+  int unsigned ar_ready_percent = 100;
+  int unsigned r_gap_percent = 0;
+  bit serialize = 0;
   bit expect_idle = 1;
+  bit verbose = 0;
 
-  longint cycle = 0;
+  // Counters since reset_counts()
   int unsigned write_bursts = 0;
   int unsigned read_bursts = 0;
-  burst_t aw_queue[$];
+  int unsigned write_beats = 0;
+  int unsigned read_beats = 0;
+  int unsigned max_write_outstanding = 0;
+  int unsigned max_read_outstanding = 0;
+  burst_log_t write_log[$];
+  burst_log_t read_log[$];
+
+  // Live transaction state, cleared by reset
+  int unsigned write_outstanding = 0;
+  int unsigned read_outstanding = 0;
+
+  // Memory in 16-byte lines, kept over reset
+  logic [AXI_DATA_W-1:0] memory[longint unsigned];
+
+  logic [1:0] error_write[int unsigned];
+  logic [1:0] error_read[int unsigned];
+
+  longint cycle = 0;
+  bit was_reset = 0;
+  int unsigned reset_cycles = 0;
+  int unsigned run_cycles = 0;
+
+  burst_t w_queue[$];
   burst_t b_queue[$];
   burst_t r_queue[$];
-  int unsigned r_beat = 0;
-  bit w_error = 0;
+  bit r_gap_drawn = 0;
+  bit read_turn = 0;
+
+  function void inject_write_error(int unsigned burst, logic [1:0] resp);
+    error_write[burst] = resp;
+  endfunction
+
+  function void inject_read_error(int unsigned beat, logic [1:0] resp);
+    error_read[beat] = resp;
+  endfunction
+
+  function void clear_errors();
+    error_write.delete();
+    error_read.delete();
+  endfunction
+
+  function void reset_counts();
+    write_bursts = 0;
+    read_bursts = 0;
+    write_beats = 0;
+    read_beats = 0;
+    max_write_outstanding = write_outstanding;
+    max_read_outstanding = read_outstanding;
+    write_log.delete();
+    read_log.delete();
+  endfunction
+
+  function void write_line(longint unsigned addr, logic [127:0] data);
+    memory[addr>>4] = data;
+  endfunction
+
+  function logic [127:0] read_line(longint unsigned addr);
+    return memory.exists(addr >> 4) ? memory[addr>>4] : '0;
+  endfunction
+
+  function automatic int unsigned draw_latency();
+    if (latency_max <= latency_min) return latency_min;
+    return $urandom_range(latency_min, latency_max);
+  endfunction
+
+  function automatic bit chance(input int unsigned percent);
+    if (percent >= 100) return 1;
+    return ($urandom % 100) < percent;
+  endfunction
 
   initial begin
     awready = 1'b0;
@@ -82,124 +161,276 @@ module tb_axi_memory
     rlast   = 1'b0;
   end
 
-  bit aw_fire, w_fire, b_fire, ar_fire, r_fire;
-  logic [AXI_DATA_W-1:0] w_data_s;
-  logic [AXI_STRB_W-1:0] w_strb_s;
-  logic w_last_s;
-  burst_t incoming;
-  bit was_reset = 0;
-
   always @(posedge clk) cycle++;
 
+  // Channel payloads as sampled in the previous cycle
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic [3:0] cache;
+    logic [2:0] prot;
+  } address_t;
+
+  address_t aw_now, ar_now, aw_held, ar_held;
+  logic [AXI_DATA_W+AXI_STRB_W:0] w_now, w_held;
+  bit aw_waiting, w_waiting, ar_waiting;
+  bit aw_fire, w_fire, b_fire, ar_fire, r_fire;
+  longint event_cycle;
+
+  function automatic void check_address(input string channel, input address_t a);
+    if (a.len >= AXI_BURST_MAX)
+      $fatal(1, "axi: %sLEN %0d above %0d beats at cycle %0d", channel, a.len, AXI_BURST_MAX,
+             event_cycle);
+    if (a.size != AXI_SIZE_BEAT || a.burst != AXI_BURST_INCR)
+      $fatal(1, "axi: %s size %0d burst %0d at cycle %0d, expected INCR of 16-byte beats", channel,
+             a.size, a.burst, event_cycle);
+    if (a.id != 0 || a.cache != AXI_CACHE_MODIFIABLE || a.prot != AXI_PROT_DATA)
+      $fatal(1, "axi: %s ID %0d cache %04b prot %03b at cycle %0d", channel, a.id, a.cache, a.prot,
+             event_cycle);
+    if (a.addr[3:0] != 0)
+      $fatal(1, "axi: %s address 0x%08h not beat aligned at cycle %0d", channel, a.addr,
+             event_cycle);
+    if (int'(a.addr[11:0]) + AXI_BEAT_BYTES * (int'(a.len) + 1) > AXI_PAGE_BYTES)
+      $fatal(1, "axi: %s burst at 0x%08h of %0d beats crosses 4 KB at cycle %0d", channel, a.addr,
+             a.len + 1, event_cycle);
+  endfunction
+
+  function automatic void log_line(input string text);
+    if (verbose) $display("axi: cycle %0d %s", event_cycle, text);
+  endfunction
+
+  // Sample at the falling edge, act just after the rising edge
   initial begin
     forever begin
       @(negedge clk);
-      if (rst_n === 1'b1 && was_reset) begin
-        if (expect_idle && (awvalid !== 1'b0 || arvalid !== 1'b0 || wvalid !== 1'b0))
-          $fatal(1, "axi: master not idle at cycle %0d (awvalid %b wvalid %b arvalid %b)", cycle,
-                 awvalid, wvalid, arvalid);
-        if ($isunknown({awvalid, wvalid, arvalid, bready, rready}))
-          $fatal(1, "axi: X on a master handshake signal at cycle %0d", cycle);
-      end
+      event_cycle = cycle + 1;
+      aw_now = {awid, awaddr, awlen, awsize, awburst, awcache, awprot};
+      ar_now = {arid, araddr, arlen, arsize, arburst, arcache, arprot};
+      w_now = {wlast, wstrb, wdata};
+
       if (rst_n === 1'b0) begin
         was_reset = 1;
-        if ({awvalid, wvalid, arvalid, bready, rready} !== 5'b0)
-          $fatal(1, "axi: master handshake signal high during reset at cycle %0d", cycle);
+        reset_cycles++;
+        run_cycles = 0;
+        // The block's flip-flops are not reset yet in the first reset cycle
+        if (reset_cycles > 1 && {awvalid, wvalid, arvalid, bready, rready} !== 5'b0)
+          $fatal(1, "axi: master valid or ready high during reset at cycle %0d", event_cycle);
+      end else if (was_reset) begin
+        reset_cycles = 0;
+        run_cycles++;
+        if ($isunknown({awvalid, wvalid, arvalid, bready, rready}))
+          $fatal(1, "axi: X on a master handshake at cycle %0d", event_cycle);
+
+        if (expect_idle) begin
+          if (awvalid || wvalid || arvalid)
+            $fatal(1, "axi: master not idle at cycle %0d (awvalid %b wvalid %b arvalid %b)",
+                   event_cycle, awvalid, wvalid, arvalid);
+        end
+
+        // Valid held and payload stable until the handshake
+        if (aw_waiting && (awvalid !== 1'b1 || aw_now !== aw_held))
+          $fatal(1, "axi: AW dropped or changed before its handshake at cycle %0d", event_cycle);
+        if (w_waiting && (wvalid !== 1'b1 || w_now !== w_held))
+          $fatal(1, "axi: W dropped or changed before its handshake at cycle %0d", event_cycle);
+        if (ar_waiting && (arvalid !== 1'b1 || ar_now !== ar_held))
+          $fatal(1, "axi: AR dropped or changed before its handshake at cycle %0d", event_cycle);
+
+        if (awvalid && $isunknown(aw_now))
+          $fatal(1, "axi: X on AW payload at cycle %0d", event_cycle);
+        if (arvalid && $isunknown(ar_now))
+          $fatal(1, "axi: X on AR payload at cycle %0d", event_cycle);
+        if (wvalid && $isunknown(w_now)) $fatal(1, "axi: X on W payload at cycle %0d", event_cycle);
+        if (awvalid) check_address("AW", aw_now);
+        if (arvalid) check_address("AR", ar_now);
+        if (wvalid && wstrb !== '1)
+          $fatal(1, "axi: WSTRB %04h is not all ones at cycle %0d", wstrb, event_cycle);
+        if (wvalid && w_queue.size() == 0 && !awvalid)
+          $fatal(1, "axi: W beat offered before its AW at cycle %0d", event_cycle);
+
+        // Responses are never held back after the first cycle out of reset
+        if (run_cycles > 1 && bvalid && bready !== 1'b1)
+          $fatal(1, "axi: BREADY low with a write response offered at cycle %0d", event_cycle);
+        if (run_cycles > 1 && rvalid && rready !== 1'b1)
+          $fatal(1, "axi: RREADY low with read data offered at cycle %0d", event_cycle);
       end
-      aw_fire = rst_n && awvalid && awready;
-      w_fire = rst_n && wvalid && wready;
-      b_fire = rst_n && bvalid && bready;
-      ar_fire = rst_n && arvalid && arready;
-      r_fire = rst_n && rvalid && rready;
-      if (aw_fire) begin
-        incoming.id = awid;
-        incoming.addr = awaddr;
-        incoming.beats = awlen + 1;
-        incoming.error = error_write.exists(write_bursts);
-        incoming.due = 0;
-        if (awburst != 2'b01 || awsize != 3'd4)
-          $fatal(1, "axi: write burst type %0d size %0d, expected INCR of 16 bytes", awburst, awsize);
-        if ((awaddr & 12'hFFF) + 16 * (awlen + 1) > 4096)
-          $fatal(1, "axi: write burst at 0x%08h of %0d beats crosses 4 KB", awaddr, awlen + 1);
-      end
-      w_data_s = wdata;
-      w_strb_s = wstrb;
-      w_last_s = wlast;
+
+      aw_fire = rst_n === 1'b1 && awvalid === 1'b1 && awready;
+      w_fire = rst_n === 1'b1 && wvalid === 1'b1 && wready;
+      b_fire = rst_n === 1'b1 && bvalid && bready === 1'b1;
+      ar_fire = rst_n === 1'b1 && arvalid === 1'b1 && arready;
+      r_fire = rst_n === 1'b1 && rvalid && rready === 1'b1;
+      aw_waiting = rst_n === 1'b1 && awvalid === 1'b1 && !awready;
+      w_waiting = rst_n === 1'b1 && wvalid === 1'b1 && !wready;
+      ar_waiting = rst_n === 1'b1 && arvalid === 1'b1 && !arready;
+      aw_held = aw_now;
+      w_held = w_now;
+      ar_held = ar_now;
+
       @(posedge clk);
       #(SKEW);
       if (rst_n !== 1'b1) begin
-        aw_queue.delete();
+        w_queue.delete();
         b_queue.delete();
         r_queue.delete();
-        r_beat = 0;
+        write_outstanding = 0;
+        read_outstanding = 0;
+        r_gap_drawn = 0;
+        aw_waiting = 0;
+        w_waiting = 0;
+        ar_waiting = 0;
         awready = 1'b0;
         wready = 1'b0;
         bvalid = 1'b0;
         arready = 1'b0;
         rvalid = 1'b0;
+        rlast = 1'b0;
         continue;
       end
 
-      // Write address and data
+      // Write address
       if (aw_fire) begin
-        aw_queue.push_back(incoming);
+        burst_t burst;
+        burst.id = aw_held.id;
+        burst.addr = longint'(aw_held.addr);
+        burst.beats = aw_held.len + 1;
+        burst.done_beats = 0;
+        burst.index = write_bursts;
+        burst.resp = error_write.exists(write_bursts) ? error_write[write_bursts] : AXI_RESP_OKAY;
+        burst.start_cycle = event_cycle;
+        burst.due = 0;
+        w_queue.push_back(burst);
         write_bursts++;
+        write_outstanding++;
+        if (write_outstanding > max_write_outstanding) max_write_outstanding = write_outstanding;
+        if (write_outstanding > AXI_OUTSTANDING)
+          $fatal(1, "axi: %0d write bursts outstanding at cycle %0d, at most %0d", write_outstanding,
+                 event_cycle, AXI_OUTSTANDING);
+        log_line($sformatf("AW 0x%08h len %0d", burst.addr, burst.beats));
       end
+
+      // Write data
       if (w_fire) begin
-        if (aw_queue.size() == 0) $fatal(1, "axi: write data before its address");
-        for (int b = 0; b < AXI_STRB_W; b++)
-          if (w_strb_s[b]) memory[aw_queue[0].addr>>4][8*b+:8] = w_data_s[8*b+:8];
-        aw_queue[0].addr += 16;
-        aw_queue[0].beats--;
-        if ((aw_queue[0].beats == 0) != w_last_s)
-          $fatal(1, "axi: WLAST at the wrong beat of a write burst");
-        if (aw_queue[0].beats == 0) begin
+        logic [AXI_DATA_W-1:0] data;
+        bit last;
+        data = w_held[AXI_DATA_W-1:0];
+        last = w_held[AXI_DATA_W+AXI_STRB_W];
+        if (w_queue.size() == 0) $fatal(1, "axi: write data before its address at cycle %0d", event_cycle);
+        memory[(w_queue[0].addr>>4)+w_queue[0].done_beats] = data;
+        w_queue[0].done_beats++;
+        write_beats++;
+        if ((w_queue[0].done_beats == w_queue[0].beats) != last)
+          $fatal(1, "axi: WLAST %0d on beat %0d of a %0d-beat burst at cycle %0d", last,
+                 w_queue[0].done_beats, w_queue[0].beats, event_cycle);
+        if (last) begin
           burst_t done;
-          done = aw_queue.pop_front();
-          done.due = cycle + latency;
+          done = w_queue.pop_front();
+          done.due = event_cycle + draw_latency();
           b_queue.push_back(done);
         end
       end
-      awready = 1'b1;
-      wready = aw_queue.size() != 0;
 
       // Write response
       if (b_fire) begin
-        void'(b_queue.pop_front());
+        burst_t done;
+        burst_log_t entry;
+        done = b_queue.pop_front();
+        entry.addr = done.addr;
+        entry.beats = done.beats;
+        entry.resp = done.resp;
+        entry.start_cycle = done.start_cycle;
+        entry.end_cycle = event_cycle;
+        write_log.push_back(entry);
+        write_outstanding--;
         bvalid = 1'b0;
+        log_line($sformatf("B 0x%08h len %0d resp %0d", done.addr, done.beats, done.resp));
       end
       if (!bvalid && b_queue.size() != 0 && b_queue[0].due <= cycle) begin
         bvalid = 1'b1;
         bid = b_queue[0].id;
-        bresp = b_queue[0].error ? RESP_SLVERR : RESP_OKAY;
+        bresp = b_queue[0].resp;
       end
 
-      // Read address and data
+      // Read address
       if (ar_fire) begin
-        burst_t request;
-        if (arburst != 2'b01 || arsize != 3'd4)
-          $fatal(1, "axi: read burst type %0d size %0d, expected INCR of 16 bytes", arburst, arsize);
-        request.id = arid;
-        request.addr = araddr;
-        request.beats = arlen + 1;
-        request.error = error_read.exists(read_bursts);
-        request.due = cycle + latency;
-        r_queue.push_back(request);
+        burst_t burst;
+        burst.id = ar_held.id;
+        burst.addr = longint'(ar_held.addr);
+        burst.beats = ar_held.len + 1;
+        burst.done_beats = 0;
+        burst.index = read_bursts;
+        burst.resp = AXI_RESP_OKAY;
+        burst.start_cycle = event_cycle;
+        burst.due = event_cycle + draw_latency();
+        r_queue.push_back(burst);
         read_bursts++;
+        read_outstanding++;
+        if (read_outstanding > max_read_outstanding) max_read_outstanding = read_outstanding;
+        if (read_outstanding > AXI_OUTSTANDING)
+          $fatal(1, "axi: %0d read bursts outstanding at cycle %0d, at most %0d", read_outstanding,
+                 event_cycle, AXI_OUTSTANDING);
+        log_line($sformatf("AR 0x%08h len %0d", burst.addr, burst.beats));
       end
-      arready = 1'b1;
+
+      // Read data
       if (r_fire) begin
-        r_queue[0].addr += 16;
-        r_queue[0].beats--;
-        if (r_queue[0].beats == 0) void'(r_queue.pop_front());
+        if (rresp != AXI_RESP_OKAY && r_queue[0].resp == AXI_RESP_OKAY) r_queue[0].resp = rresp;
+        r_queue[0].done_beats++;
+        read_beats++;
         rvalid = 1'b0;
+        r_gap_drawn = 0;
+        if (r_queue[0].done_beats == r_queue[0].beats) begin
+          burst_t done;
+          burst_log_t entry;
+          done = r_queue.pop_front();
+          entry.addr = done.addr;
+          entry.beats = done.beats;
+          entry.resp = done.resp;
+          entry.start_cycle = done.start_cycle;
+          entry.end_cycle = event_cycle;
+          read_log.push_back(entry);
+          read_outstanding--;
+          log_line($sformatf("R 0x%08h len %0d resp %0d", done.addr, done.beats, done.resp));
+        end
       end
       if (!rvalid && r_queue.size() != 0 && r_queue[0].due <= cycle) begin
-        rvalid = 1'b1;
-        rid = r_queue[0].id;
-        rdata = memory.exists(r_queue[0].addr >> 4) ? memory[r_queue[0].addr>>4] : '0;
-        rresp = r_queue[0].error ? RESP_SLVERR : RESP_OKAY;
-        rlast = r_queue[0].beats == 1;
+        // An idle cycle is drawn once per beat, so r_gap_percent 100 still makes progress
+        if (!r_gap_drawn && chance(r_gap_percent)) begin
+          r_gap_drawn = 1;
+        end else begin
+          rvalid = 1'b1;
+          rid = r_queue[0].id;
+          rdata = read_line(r_queue[0].addr + 16 * r_queue[0].done_beats);
+          rresp = error_read.exists(read_beats) ? error_read[read_beats] : AXI_RESP_OKAY;
+          rlast = r_queue[0].done_beats + 1 == r_queue[0].beats;
+        end
+      end
+
+      // Readies for the next cycle. In serialize mode one transaction runs at a time, and
+      // the channel that waited longer goes first when both offer.
+      begin
+        bit write_busy, read_busy, take_write, take_read;
+        write_busy = w_queue.size() != 0 || b_queue.size() != 0;
+        read_busy = r_queue.size() != 0;
+        take_write = 1;
+        take_read = 1;
+        if (serialize) begin
+          take_write = !write_busy && !read_busy;
+          take_read = !write_busy && !read_busy;
+          if (take_write && take_read && awvalid === 1'b1 && arvalid === 1'b1) begin
+            take_write = !read_turn;
+            take_read = read_turn;
+            read_turn = !read_turn;
+          end else if (take_write && take_read) begin
+            take_write = awvalid === 1'b1;
+            take_read = !take_write;
+          end
+        end
+        awready = take_write && chance(aw_ready_percent);
+        arready = take_read && chance(ar_ready_percent);
+        wready = w_queue.size() != 0 && chance(w_ready_percent);
       end
     end
   end

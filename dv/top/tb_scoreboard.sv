@@ -38,7 +38,27 @@ module tb_scoreboard
     input logic [           2:0] ev_close_cause,
     input logic                  sorted_valid,
     input logic                  sorted_ready,
-    input sort_elem_t            sorted_data
+    input sort_elem_t            sorted_data,
+    // AXI4 master
+    input logic                  awvalid,
+    input logic                  awready,
+    input logic [AXI_ADDR_W-1:0] awaddr,
+    input logic [           7:0] awlen,
+    input logic                  wvalid,
+    input logic                  wready,
+    input logic [AXI_DATA_W-1:0] wdata,
+    input logic                  wlast,
+    input logic                  bvalid,
+    input logic                  bready,
+    input logic [           1:0] bresp,
+    input logic                  arvalid,
+    input logic                  arready,
+    input logic [AXI_ADDR_W-1:0] araddr,
+    input logic [           7:0] arlen,
+    input logic                  rvalid,
+    input logic                  rready,
+    input logic [AXI_DATA_W-1:0] rdata,
+    input logic [           1:0] rresp
 );
 
   localparam int unsigned DRAIN_BOUND = 3500;
@@ -57,14 +77,23 @@ module tb_scoreboard
   typedef enum int {
     FATE_OUT,
     FATE_DROP,
+    FATE_SAVE,
     FATE_OPEN
   } fate_e;
 
+  // Possible fates at dispatch, as a mask
+  localparam int unsigned MAY_OUT = 1;
+  localparam int unsigned MAY_DROP = 2;
+  localparam int unsigned MAY_SAVE = 4;
+
   typedef struct {
     payload_t payload;
+    logic [TUSER_W-1:0] raw_user;
     key_t key;
     bit nan;
     bit bypass;
+    bit restored;
+    bit saved;
     admission_e admission;
     longint accept_cycle;
     int batch;
@@ -90,7 +119,16 @@ module tb_scoreboard
     int size;
     int remaining;
     longint last_cycle;
+    longint stalls_at_close;
   } batch_t;
+
+  // One save or restore, from the accepted command to its end
+  typedef struct {
+    int ctx;
+    longint start_cycle;
+    longint end_cycle;
+    bit error;
+  } save_run_t;
 
   typedef struct {
     payload_t payload;
@@ -127,6 +165,7 @@ module tb_scoreboard
   observed_t observed[$];
   batch_t batches[$];
   longint close_cycles[$];
+  longint close_stalls[$];
   int close_causes[$];
   beat_t beats[$];
   int predicted_sizes[$];
@@ -143,10 +182,57 @@ module tb_scoreboard
   int open_tlast_length;
   bit sorted_mid_batch;
 
-  // Counter mirror
+  // Counter mirror. Rays lost inside an engine around a state change may or may not count as
+  // dropped, so CNT_RAYS_DROPPED is checked within drop_slack above count_dropped.
   longint count_in, count_out, count_packets, count_full, count_dropped, count_nan;
   longint count_in_stall, count_out_stall;
   longint count_close[5];
+  longint count_saved, count_restored, drop_slack;
+
+  // Save engine
+  bit save_busy;
+  int save_ctx;
+  logic [31:0] save_base;
+  int save_aw_beats;
+  int save_w_beats;
+  int save_ok_beats;
+  int save_bursts[$];
+  bit save_error;
+  longint save_error_cycle;
+  bit save_short_burst;
+  logic [AXI_DATA_W-1:0] save_beat[RECORD_BEATS];
+  int save_records_value;
+  bit save_records_known;
+  save_run_t save_runs[$];
+  int pending_save[$];
+
+  // Restore engine
+  bit restore_busy;
+  int restore_ctx;
+  logic [31:0] restore_base;
+  int restore_total;
+  payload_t restore_records[$];
+  int restore_ar_beats;
+  int restore_r_beats;
+  int restore_arrived;
+  bit restore_error;
+  int restore_error_record;
+  bit restore_stopped;
+  longint restore_error_cycle;
+  longint restore_stop_cycle;
+  logic [AXI_DATA_W-1:0] restore_beat[RECORD_BEATS];
+  int restore_records_value;
+  bit restore_records_known;
+  int restore_records_bound;
+  int in_restore[$];
+  int in_restore_bypass[$];
+
+  // Interrupt bits that the model has seen set and software has not cleared yet
+  bit cmd_error;
+  logic [IRQ_W-1:0] irq_seen;
+  bit abort_from_save[N_CTX];
+  longint aw_valid_since, ar_valid_since;
+  bit aw_valid_prev, ar_valid_prev;
 
   // Measurements and switches
   bit bound_check = 1;
@@ -157,6 +243,9 @@ module tb_scoreboard
   longint last_starved_cycle = -1;
   longint last_in_stall_cycle = -1;
   longint max_close_to_dispatch;
+  longint max_close_to_dispatch_backpressured;
+  int batches_backpressured;
+  longint stall_total = 0;
   longint first_accept_cycle, last_output_cycle;
   longint cycle = 0;
   longint total_beats;
@@ -199,6 +288,7 @@ module tb_scoreboard
     observed.delete();
     batches.delete();
     close_cycles.delete();
+    close_stalls.delete();
     close_causes.delete();
     beats.delete();
     predicted_sizes.delete();
@@ -209,6 +299,22 @@ module tb_scoreboard
     open_tlast_seq = -1;
     sorted_mid_batch = 0;
     cmd_errors = 0;
+    cmd_error = 0;
+    irq_seen = 0;
+    save_busy = 0;
+    save_records_value = 0;
+    save_records_known = 1;
+    save_runs.delete();
+    pending_save.delete();
+    restore_busy = 0;
+    restore_records_value = 0;
+    restore_records_known = 1;
+    restore_records.delete();
+    in_restore.delete();
+    in_restore_bypass.delete();
+    for (int c = 0; c < N_CTX; c++) abort_from_save[c] = 0;
+    aw_valid_prev = 0;
+    ar_valid_prev = 0;
     clear_counters();
     closes_seen = 0;
     batches_done = 0;
@@ -224,10 +330,15 @@ module tb_scoreboard
     count_in_stall = 0;
     count_out_stall = 0;
     for (int i = 0; i < 5; i++) count_close[i] = 0;
+    count_saved = 0;
+    count_restored = 0;
+    drop_slack = 0;
   endfunction
 
   function automatic void clear_measurements();
     max_close_to_dispatch = 0;
+    max_close_to_dispatch_backpressured = 0;
+    batches_backpressured = 0;
     first_accept_cycle = -1;
     for (int c = 0; c < N_CTX; c++) max_occupancy[c] = 0;
     min_free_count = N_SLOTS;
@@ -265,12 +376,38 @@ module tb_scoreboard
     return result;
   endfunction
 
+  // Every state the context may be in around a cycle, one bit per state
+  function automatic logic [3:0] states_near(input int c, input longint when);
+    logic [3:0] states;
+    ctx_state_e earlier;
+    earlier = CTX_DISABLED;
+    states = 0;
+    foreach (history[c][i]) begin
+      if (history[c][i].cycle <= when - STATE_WINDOW) earlier = history[c][i].state;
+      else if (history[c][i].cycle < when + STATE_WINDOW) states[history[c][i].state] = 1;
+    end
+    states[earlier] = 1;
+    return states;
+  endfunction
+
+  function automatic int unsigned fate_options(input int seq, input longint when);
+    logic [3:0] states;
+    int unsigned outcomes;
+    states = states_near(int'(rays[seq].payload.user.ctx), when);
+    outcomes = 0;
+    if (states[CTX_ACTIVE]) outcomes |= MAY_OUT;
+    if (states[CTX_SAVING]) outcomes |= MAY_SAVE;
+    if (states[CTX_DISABLED] || states[CTX_ABORTING]) outcomes |= MAY_DROP;
+    return outcomes;
+  endfunction
+
   function automatic fate_e fate_at(input int seq, input longint when);
-    bit open;
-    ctx_state_e s;
-    s = state_at(int'(rays[seq].payload.user.ctx), when, open);
-    if (open) return FATE_OPEN;
-    return (s == CTX_ACTIVE) ? FATE_OUT : FATE_DROP;
+    case (fate_options(seq, when))
+      MAY_OUT: return FATE_OUT;
+      MAY_DROP: return FATE_DROP;
+      MAY_SAVE: return FATE_SAVE;
+      default: return FATE_OPEN;
+    endcase
   endfunction
 
   // Abort and disable: rays of the context still waiting for a slot may be discarded
@@ -279,11 +416,15 @@ module tb_scoreboard
     rays[seq].admission = MAYBE;
     count_in--;
     if (rays[seq].nan) count_nan--;
+    if (rays[seq].restored) count_restored--;
   endfunction
 
   function automatic void mark_unsettled(input int c);
     foreach (in_sort[i]) if (rays[in_sort[i]].payload.user.ctx == c) unsettle(in_sort[i]);
     foreach (in_bypass[i]) if (rays[in_bypass[i]].payload.user.ctx == c) unsettle(in_bypass[i]);
+    foreach (in_restore[i]) if (rays[in_restore[i]].payload.user.ctx == c) unsettle(in_restore[i]);
+    foreach (in_restore_bypass[i])
+      if (rays[in_restore_bypass[i]].payload.user.ctx == c) unsettle(in_restore_bypass[i]);
   endfunction
 
   // Software saw ABORT_DONE for context c
@@ -291,6 +432,12 @@ module tb_scoreboard
     if (state[c] != CTX_ABORTING)
       $fatal(1, "model: ABORT_DONE for context %0d, which is not aborting", c);
     set_state(c, CTX_DISABLED, cycle);
+    if (restore_busy && restore_stopped && restore_ctx == c) begin
+      restore_busy = 0;
+      if (restore_r_beats != restore_ar_beats)
+        $fatal(1, "scoreboard: ABORT_DONE of context %0d with %0d restore beats still due", c,
+               restore_ar_beats - restore_r_beats);
+    end
   endfunction
 
   // Register model
@@ -385,6 +532,8 @@ module tb_scoreboard
     if (a == REG_CMD) begin
       logic [3:0] opcode;
       int target;
+      int errors_before;
+      errors_before = cmd_errors;
       opcode = data[3:0];
       target = data[9:8];
       if (strb[1:0] != 2'b11)
@@ -395,7 +544,7 @@ module tb_scoreboard
         if (state[target] == CTX_DISABLED) set_state(target, CTX_ACTIVE, when);
         else if (state[target] != CTX_ACTIVE) cmd_errors++;
         4'd2:
-        if (state[target] == CTX_ACTIVE) begin
+        if (state[target] == CTX_ACTIVE && !(restore_busy && restore_ctx == target)) begin
           set_state(target, CTX_DISABLED, when);
           mark_unsettled(target);
         end else if (state[target] != CTX_DISABLED) cmd_errors++;
@@ -403,13 +552,28 @@ module tb_scoreboard
         4'd4:
         if (state[target] == CTX_ACTIVE) begin
           set_state(target, CTX_ABORTING, when);
+          abort_from_save[target] = 0;
           mark_unsettled(target);
+          if (restore_busy && restore_ctx == target && !restore_stopped) stop_restore(when);
         end else if (state[target] != CTX_ABORTING) cmd_errors++;
-        default: cmd_errors++;
+        4'd5:
+        if (state[target] == CTX_ACTIVE && !save_busy && !(restore_busy && restore_ctx == target))
+          start_save(target, when);
+        else cmd_errors++;
+        default:
+        if (state[target] == CTX_ACTIVE && !restore_busy) start_restore(target, when);
+        else cmd_errors++;
       endcase
+      if (cmd_errors != errors_before) cmd_error = 1;
       return 0;
     end
-    if (a == REG_IRQ_STATUS) return 0;
+    if (a == REG_IRQ_STATUS) begin
+      logic [31:0] cleared;
+      cleared = merge(0, data, strb);
+      if (cleared[IRQ_CMD_ERROR]) cmd_error = 0;
+      irq_seen &= ~cleared[IRQ_W-1:0];
+      return 0;
+    end
 
     value = merge(stored(a), data, strb);
     case (a)
@@ -494,13 +658,23 @@ module tb_scoreboard
         data = ID_VALUE;
         mask = '1;
       end
-      REG_SAVE_RECORDS, REG_RESTORE_RECORDS: mask = '1;
+      REG_SAVE_RECORDS: begin
+        data = 32'(save_records_value);
+        mask = save_records_known ? '1 : 32'hFFFF_0000;
+      end
+      REG_RESTORE_RECORDS: begin
+        data = 32'(restore_records_value);
+        mask = restore_records_known ? '1 : 32'hFFFF_0000;
+      end
       REG_THRESHOLD, REG_TIMEOUT, REG_WATERMARK, REG_PREFIX, REG_SAVE_ADDR, REG_RESTORE_ADDR,
       REG_RESTORE_COUNT, REG_IRQ_ENABLE: begin
         data = stored(a);
         mask = '1;
       end
-      REG_IRQ_STATUS: mask = ~((32'd1 << IRQ_W) - 1);
+      REG_IRQ_STATUS: begin
+        data = 32'(cmd_error) << IRQ_CMD_ERROR;
+        mask = ~((32'd1 << IRQ_W) - 1) | (32'd1 << IRQ_CMD_ERROR);
+      end
       REG_FREE_COUNT: mask = ~32'hFFF;
       REG_STATUS: mask = 32'hFFFF_E000;
       default: ;
@@ -521,20 +695,23 @@ module tb_scoreboard
   function automatic void ray_accepted(input payload_t payload, input longint when);
     ray_t ray;
     int c;
-    bit open;
-    ctx_state_e s;
+    logic [3:0] states;
     c = payload.user.ctx;
-    s = state_at(c, when, open);
+    states = states_near(c, when);
     ray.payload = payload;
+    ray.raw_user = payload.user;
     ray.payload.user.flags[7:4] = 0;
     ray.key = key_of(payload, grid[c]);
     ray.nan = ray_has_nan(payload.data);
     ray.bypass = bypass[c];
+    ray.restored = 0;
+    ray.saved = 0;
     ray.accept_cycle = when;
     ray.batch = -1;
     ray.done = 0;
-    if (open) ray.admission = MAYBE;
-    else ray.admission = (s == CTX_ACTIVE) ? ADMIT : DISCARD;
+    if ((states[CTX_ACTIVE] || states[CTX_SAVING]) && (states[CTX_DISABLED] || states[CTX_ABORTING]))
+      ray.admission = MAYBE;
+    else ray.admission = (states[CTX_ACTIVE] || states[CTX_SAVING]) ? ADMIT : DISCARD;
     rays.push_back(ray);
     if (first_accept_cycle < 0) first_accept_cycle = when;
     if (ray.admission == DISCARD) begin
@@ -558,8 +735,11 @@ module tb_scoreboard
     if (admitted) begin
       count_in++;
       if (rays[seq].nan) count_nan++;
+      if (rays[seq].restored) count_restored++;
     end else begin
-      count_dropped++;
+      // A restored record may be discarded in the reader's buffer, which is not a drop
+      if (rays[seq].restored) drop_slack++;
+      else count_dropped++;
       rays[seq].done = 1;
     end
   endfunction
@@ -587,6 +767,24 @@ module tb_scoreboard
     foreach (observed[i]) begin
       if (!key_count.exists(observed[i].key)) key_count[observed[i].key] = 0;
       key_count[observed[i].key]++;
+    end
+
+    if (in_restore.size() != 0) begin
+      int used;
+      int left[$];
+      left.delete();
+      used = restore_split(size, close_cycles.size() != 0 ? close_cycles[0] : event_cycle);
+      foreach (in_restore[i]) begin
+        int seq;
+        seq = in_restore[i];
+        if (i >= used) left.push_back(seq);
+        else if (key_count.exists(rays[seq].key) && key_count[rays[seq].key] > 0) begin
+          members.push_back(seq);
+          member[seq] = 1;
+          key_count[rays[seq].key]--;
+        end else settle(seq, 0);
+      end
+      in_restore = left;
     end
 
     for (int i = 0; i < in_sort.size() && members.size() < size; i++) begin
@@ -637,6 +835,7 @@ module tb_scoreboard
     if (close_cycles.size() == 0)
       $fatal(1, "scoreboard: batch %0d reached dispatch without a close pulse", batches.size());
     batch.close_cycle = close_cycles.pop_front();
+    batch.stalls_at_close = close_stalls.pop_front();
     batch.cause = close_causes.pop_front();
     batch.size = size;
     batch.remaining = size;
@@ -663,6 +862,46 @@ module tb_scoreboard
     observed.delete();
   endfunction
 
+  // Restored rays share the input with the stream in an order the ports do not show. We take
+  // the longest run of arrived records that, with the first stream rays, gives the batch keys.
+  function automatic int restore_split(input int size, input longint close_cycle);
+    int trial[key_t];
+    int limit;
+    limit = 0;
+    while (limit < in_restore.size() && limit < size &&
+           rays[in_restore[limit]].accept_cycle < close_cycle)
+      limit++;
+    for (int used = limit; used >= 0; used--) begin
+      int taken;
+      bit fits;
+      trial.delete();
+      foreach (observed[i]) begin
+        if (!trial.exists(observed[i].key)) trial[observed[i].key] = 0;
+        trial[observed[i].key]++;
+      end
+      taken = 0;
+      fits = 1;
+      for (int i = 0; i < used && fits; i++) begin
+        key_t key;
+        key = rays[in_restore[i]].key;
+        if (trial.exists(key) && trial[key] > 0) begin
+          trial[key]--;
+          taken++;
+        end else if (rays[in_restore[i]].admission != MAYBE) fits = 0;
+      end
+      for (int i = 0; i < in_sort.size() && fits && taken < size; i++) begin
+        key_t key;
+        key = rays[in_sort[i]].key;
+        if (trial.exists(key) && trial[key] > 0) begin
+          trial[key]--;
+          taken++;
+        end else if (rays[in_sort[i]].admission == ADMIT) fits = 0;
+      end
+      if (fits && taken == size) return used;
+    end
+    return 0;
+  endfunction
+
   function automatic void ray_finished(input int seq, input longint when);
     int b;
     b = rays[seq].batch;
@@ -674,7 +913,12 @@ module tb_scoreboard
       longint latency;
       latency = batches[b].last_cycle - batches[b].close_cycle;
       batches_done++;
-      if (latency > max_close_to_dispatch) max_close_to_dispatch = latency;
+      // Batches that met output or save-writer backpressure get their own figure
+      if (stall_total != batches[b].stalls_at_close) begin
+        batches_backpressured++;
+        if (latency > max_close_to_dispatch_backpressured)
+          max_close_to_dispatch_backpressured = latency;
+      end else if (latency > max_close_to_dispatch) max_close_to_dispatch = latency;
       if (bound_check && latency > DRAIN_BOUND)
         $fatal(1, "scoreboard: batch %0d of %0d rays took %0d cycles from close to its last dispatch, bound %0d",
                b, batches[b].size, latency, DRAIN_BOUND);
@@ -711,28 +955,56 @@ module tb_scoreboard
   // Drop a skipped sorted entry; only a ray that may be dropped can be skipped
   function automatic void skip_sorted(input longint when, input int seen);
     expected_t entry;
+    int unsigned outcomes;
     entry = expected_sorted.pop_front();
-    if (fate_at(entry.seq, entry.take_cycle) == FATE_OUT)
+    outcomes = fate_options(entry.seq, entry.take_cycle);
+    if (outcomes == MAY_OUT && !rays[entry.seq].saved)
       $fatal(1, "scoreboard: output order wrong at cycle %0d: expected %s, seen %s", when,
              ray_text(entry.seq), ray_text(seen));
     if (in_packet && !packet_bypass)
       $fatal(1, "scoreboard: sorted packet continues over dropped %s at cycle %0d",
              ray_text(entry.seq), when);
     if (open_tlast_seq == entry.seq) open_tlast_seq = -1;
-    count_dropped++;
+    divert(entry.seq, outcomes);
     sorted_since_bypass++;
     sorted_mid_batch = !entry.batch_last;
     ray_finished(entry.seq, entry.take_cycle);
   endfunction
 
-  function automatic void skip_bypass(input longint when, input int seen);
+  // A ray that did not leave on the output was saved, is still to be saved, or was dropped
+  function automatic void divert(input int seq, input int unsigned outcomes);
+    if (rays[seq].saved) begin
+      if ((outcomes & MAY_SAVE) == 0)
+        $fatal(1, "scoreboard: %s was saved, but its context was not saving when dispatch took it",
+               ray_text(seq));
+    end else if ((outcomes & MAY_SAVE) != 0) pending_save.push_back(seq);
+    else begin
+      count_dropped++;
+      forget_id(seq);
+    end
+  endfunction
+
+  // A ray that left or was dropped can match no later beat or record
+  function automatic void forget_id(input int seq);
+    int id;
+    id = int'(rays[seq].payload.user.ray_id);
+    foreach (id_map[id][i])
+      if (id_map[id][i] == seq) begin
+        id_map[id].delete(i);
+        break;
+      end
+  endfunction
+
+  function automatic void skip_bypass(input longint when, input int seen, input bit restored = 0);
     int seq;
-    seq = in_bypass.pop_front();
-    if (rays[seq].admission == ADMIT && fate_at(seq, when) == FATE_OUT)
+    int unsigned outcomes;
+    seq = restored ? in_restore_bypass.pop_front() : in_bypass.pop_front();
+    outcomes = fate_options(seq, when);
+    if (rays[seq].admission == ADMIT && outcomes == MAY_OUT && !rays[seq].saved)
       $fatal(1, "scoreboard: bypass order wrong at cycle %0d: expected %s, seen %s", when,
              ray_text(seq), ray_text(seen));
-    if (rays[seq].admission == MAYBE) settle(seq, 0);
-    else count_dropped++;
+    if (rays[seq].admission == MAYBE) settle(seq, rays[seq].saved);
+    else divert(seq, rays[seq].saved ? (outcomes | MAY_SAVE) : outcomes);
     rays[seq].done = 1;
   endfunction
 
@@ -756,7 +1028,19 @@ module tb_scoreboard
         $fatal(1, "scoreboard: %s left with octant %03b in TUSER", ray_text(seq),
                beat.payload.user.flags[7:5]);
 
-      if (rays[seq].bypass) begin
+      if (rays[seq].bypass && rays[seq].restored) begin
+        int position;
+        position = -1;
+        foreach (in_restore_bypass[i])
+          if (in_restore_bypass[i] == seq) begin
+            position = i;
+            break;
+          end
+        if (position < 0) $fatal(1, "scoreboard: restored %s is not waiting in the bypass model", ray_text(seq));
+        while (in_restore_bypass[0] != seq) skip_bypass(beat.cycle, seq, 1);
+        void'(in_restore_bypass.pop_front());
+        settle(seq, 1);
+      end else if (rays[seq].bypass) begin
         int position;
         position = -1;
         foreach (in_bypass[i])
@@ -784,6 +1068,9 @@ module tb_scoreboard
                      beat.cycle, ray_text(expected_sorted[i].seq), ray_text(seq));
           break;
         end
+        if (fate_options(seq, expected_sorted[position].take_cycle) == MAY_SAVE)
+          $fatal(1, "scoreboard: %s left on the output at cycle %0d, but its context was saving when dispatch took it",
+                 ray_text(seq), beat.cycle);
         for (int i = 0; i < position; i++) skip_sorted(beat.cycle, seq);
       end
 
@@ -850,7 +1137,7 @@ module tb_scoreboard
         if (!expect_last) begin
           next = expected_sorted[0].seq;
           case (fate_at(next, expected_sorted[0].take_cycle))
-            FATE_DROP: expect_last = 1;
+            FATE_DROP, FATE_SAVE: expect_last = 1;
             FATE_OUT: expect_last = packet_breaks(packet_first, next);
             default: begin
               // Either outcome is legal here; an early end is checked if the ray does appear
@@ -896,6 +1183,10 @@ module tb_scoreboard
   longint event_cycle;
   logic [COUNT_W-1:0] occupancy_now[N_CTX];
 
+  // The block registers its reset once, so its ports follow the reset seen at the last edge
+  logic rst_edge = 1'b0;
+  always @(posedge clk) rst_edge <= rst_n;
+
   initial begin
     forever begin
       @(negedge clk);
@@ -905,7 +1196,8 @@ module tb_scoreboard
       occupancy_now[2] = occupancy_2;
       occupancy_now[3] = occupancy_3;
 
-      if (rst_n === 1'b1 && was_reset) begin
+      if (rst_n === 1'b0) was_reset = 1;
+      if (rst_n === 1'b1 && rst_edge === 1'b1 && was_reset) begin
         // Slot conservation
         occupancy_sum = 0;
         for (int c = 0; c < N_CTX; c++) occupancy_sum += occupancy_now[c];
@@ -950,6 +1242,7 @@ module tb_scoreboard
         // Close pulses
         if (ev_close === 1'b1) begin
           close_cycles.push_back(event_cycle);
+          close_stalls.push_back(stall_total);
           close_causes.push_back(int'(ev_close_cause));
           if (ev_close_cause > CLOSE_STANDING)
             $fatal(1, "scoreboard: close cause %0d is not defined", ev_close_cause);
@@ -983,6 +1276,20 @@ module tb_scoreboard
         if (pkt_tvalid === 1'b1 && pkt_tready !== 1'b1) count_out_stall++;
         process_beats();
 
+        // Save writer and restore reader
+        if ((pkt_tvalid === 1'b1 && pkt_tready !== 1'b1) || (awvalid === 1'b1 && awready !== 1'b1) ||
+            (wvalid === 1'b1 && wready !== 1'b1))
+          stall_total++;
+        if (awvalid === 1'b1 && !aw_valid_prev) aw_valid_since = event_cycle;
+        if (arvalid === 1'b1 && !ar_valid_prev) ar_valid_since = event_cycle;
+        aw_valid_prev = awvalid === 1'b1 && awready !== 1'b1;
+        ar_valid_prev = arvalid === 1'b1 && arready !== 1'b1;
+        if (awvalid === 1'b1 && awready === 1'b1) save_address(awaddr, awlen, event_cycle);
+        if (wvalid === 1'b1 && wready === 1'b1) save_beat_seen(wdata, event_cycle);
+        if (bvalid === 1'b1 && bready === 1'b1) save_response(bresp, event_cycle);
+        if (arvalid === 1'b1 && arready === 1'b1) restore_address(araddr, arlen, event_cycle);
+        if (rvalid === 1'b1 && rready === 1'b1) restore_beat_seen(rdata, rresp, event_cycle);
+
         // Register accesses, after the events of the cycle so a counter clear loses them
         if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1) begin
           if (pwrite) begin
@@ -1001,10 +1308,10 @@ module tb_scoreboard
             if (!error && ((prdata ^ data) & mask) != 0)
               $fatal(1, "scoreboard: read of 0x%03h gave 0x%08h, the model predicts 0x%08h under mask 0x%08h",
                      paddr, prdata, data, mask);
+            if (!error) engine_read({paddr[APB_ADDR_W-1:2], 2'b00}, prdata, event_cycle);
           end
         end
-      end else if (rst_n === 1'b0) begin
-        was_reset = 1;
+      end else if (rst_edge === 1'b0 && was_reset) begin
         if (ray_tready !== 1'b0 || pkt_tvalid !== 1'b0 || pready !== 1'b0)
           $fatal(1, "scoreboard: a port offers or accepts a transfer during reset at cycle %0d",
                  event_cycle);
@@ -1014,12 +1321,379 @@ module tb_scoreboard
     end
   end
 
+  // Save and restore engines
+
+  // Cycles an engine may take to see an error or a stop before it stops issuing bursts
+  localparam longint ENGINE_REACTION = 2;
+
+  function automatic logic [AXI_DATA_W-1:0] memory_line(input longint unsigned addr);
+    return tb_top.u_memory.read_line(addr & 64'hFFFF_FFFF);
+  endfunction
+
+  function automatic void start_save(input int c, input longint when);
+    save_run_t run;
+    set_state(c, CTX_SAVING, when);
+    save_busy = 1;
+    save_ctx = c;
+    save_base = save_addr;
+    save_aw_beats = 0;
+    save_w_beats = 0;
+    save_ok_beats = 0;
+    save_bursts.delete();
+    save_error = 0;
+    save_short_burst = 0;
+    save_records_value = 0;
+    save_records_known = 0;
+    run.ctx = c;
+    run.start_cycle = when;
+    run.end_cycle = -1;
+    run.error = 0;
+    save_runs.push_back(run);
+  endfunction
+
+  // The records to restore are read from memory as the command is accepted
+  function automatic void start_restore(input int c, input longint when);
+    restore_busy = 1;
+    restore_ctx = c;
+    restore_base = restore_addr;
+    restore_total = int'(restore_count[RECORD_COUNT_W-1:0]);
+    restore_records.delete();
+    for (int n = 0; n < restore_total; n++) begin
+      payload_t record;
+      longint unsigned line;
+      logic [AXI_DATA_W-1:0] user_beat;
+      line = longint'(restore_base) + RECORD_BYTES * n;
+      user_beat = memory_line(line + 2 * AXI_BEAT_BYTES);
+      record.data = {memory_line(line + AXI_BEAT_BYTES), memory_line(line)};
+      record.user = tuser_t'(user_beat[TUSER_W-1:0]);
+      record.user.ctx = CTX_W'(c);
+      restore_records.push_back(record);
+    end
+    restore_ar_beats = 0;
+    restore_r_beats = 0;
+    restore_arrived = 0;
+    restore_error = 0;
+    restore_error_record = -1;
+    restore_stopped = 0;
+    restore_records_value = 0;
+    restore_records_known = 0;
+  endfunction
+
+  function automatic void stop_restore(input longint when);
+    restore_stopped = 1;
+    restore_stop_cycle = when;
+  endfunction
+
+  function automatic void save_address(input logic [AXI_ADDR_W-1:0] addr, input logic [7:0] len,
+                                       input longint when);
+    int beats;
+    beats = int'(len) + 1;
+    if (!save_busy) $fatal(1, "scoreboard: write burst at 0x%08h at cycle %0d with no save running", addr, when);
+    if (save_error && aw_valid_since > save_error_cycle + ENGINE_REACTION)
+      $fatal(1, "scoreboard: write burst at 0x%08h offered at cycle %0d, after the write error at cycle %0d",
+             addr, aw_valid_since, save_error_cycle);
+    if (addr !== AXI_ADDR_W'(save_base + AXI_BEAT_BYTES * save_aw_beats))
+      $fatal(1, "scoreboard: write burst at 0x%08h at cycle %0d, expected 0x%08h (save area 0x%08h, beat %0d)",
+             addr, when, AXI_ADDR_W'(save_base + AXI_BEAT_BYTES * save_aw_beats), save_base,
+             save_aw_beats);
+    if (save_short_burst)
+      $fatal(1, "scoreboard: write burst at cycle %0d follows a short burst that did not end at 4 KB",
+             when);
+    if (beats < AXI_BURST_MAX && ((int'(addr[11:0]) + AXI_BEAT_BYTES * beats) % AXI_PAGE_BYTES) != 0)
+      save_short_burst = 1;
+    save_aw_beats += beats;
+    save_bursts.push_back(beats);
+  endfunction
+
+  // Saved ray: same TDATA and TUSER as received, an admitted ray of the saving context still
+  // inside. Flags [7:4] of a restored ray are not compared, because the specification does not
+  // say whether they keep the record's bits.
+  function automatic int find_saved_ray(input payload_t record);
+    int id;
+    id = int'(record.user.ray_id);
+    if (!id_map.exists(id)) return -1;
+    foreach (id_map[id][i]) begin
+      int seq;
+      seq = id_map[id][i];
+      if (rays[seq].saved || rays[seq].admission == DISCARD) continue;
+      if (rays[seq].payload.data !== record.data || record.user.ctx !== CTX_W'(save_ctx)) continue;
+      if (rays[seq].restored ? rays[seq].raw_user[21:0] === record.user[21:0] :
+          rays[seq].raw_user === record.user)
+        return seq;
+    end
+    return -1;
+  endfunction
+
+  function automatic void save_record_written(input int n, input longint when);
+    payload_t record;
+    int seq;
+    record.data = {save_beat[1], save_beat[0]};
+    record.user = tuser_t'(save_beat[2][TUSER_W-1:0]);
+    if (save_beat[2][AXI_DATA_W-1:TUSER_W] != 0)
+      $fatal(1, "scoreboard: save record %0d has bits set above TUSER in beat 2 at cycle %0d", n,
+             when);
+    count_saved++;
+    seq = find_saved_ray(record);
+    if (seq < 0)
+      $fatal(1, "scoreboard: save record %0d at 0x%08h (ID 0x%04h, context %0d) at cycle %0d matches no admitted ray of context %0d still inside: wrong content, a duplicate or a ray already output",
+             n, save_base + RECORD_BYTES * n, record.user.ray_id, record.user.ctx, when, save_ctx);
+    rays[seq].saved = 1;
+    if (rays[seq].admission == MAYBE) settle(seq, 1);
+    forget_id(seq);
+  endfunction
+
+  function automatic void save_beat_seen(input logic [AXI_DATA_W-1:0] data, input longint when);
+    if (!save_busy) $fatal(1, "scoreboard: write beat at cycle %0d with no save running", when);
+    if (save_w_beats >= save_aw_beats)
+      $fatal(1, "scoreboard: write beat %0d at cycle %0d ahead of its burst address", save_w_beats,
+             when);
+    save_beat[save_w_beats%RECORD_BEATS] = data;
+    save_w_beats++;
+    if (save_w_beats % RECORD_BEATS == 0) save_record_written(save_w_beats / RECORD_BEATS - 1, when);
+  endfunction
+
+  // The first error response turns the context to ABORTING in the next cycle
+  function automatic void save_response(input logic [1:0] resp, input longint when);
+    int beats;
+    if (!save_busy) $fatal(1, "scoreboard: write response at cycle %0d with no save running", when);
+    if (save_bursts.size() == 0)
+      $fatal(1, "scoreboard: write response at cycle %0d with no burst outstanding", when);
+    beats = save_bursts.pop_front();
+    if (resp[1]) begin
+      if (!save_error) begin
+        save_error = 1;
+        save_error_cycle = when;
+        save_runs[$].error = 1;
+        abort_from_save[save_ctx] = 1;
+        set_state(save_ctx, CTX_ABORTING, when + 1);
+        mark_unsettled(save_ctx);
+      end
+    end else if (!save_error) save_ok_beats += beats;
+  endfunction
+
+  function automatic void restore_address(input logic [AXI_ADDR_W-1:0] addr, input logic [7:0] len,
+                                          input longint when);
+    if (!restore_busy)
+      $fatal(1, "scoreboard: read burst at 0x%08h at cycle %0d with no restore running", addr, when);
+    if (restore_error && ar_valid_since > restore_error_cycle + ENGINE_REACTION)
+      $fatal(1, "scoreboard: read burst at 0x%08h offered at cycle %0d, after the read error at cycle %0d",
+             addr, ar_valid_since, restore_error_cycle);
+    if (restore_stopped && ar_valid_since > restore_stop_cycle + ENGINE_REACTION)
+      $fatal(1, "scoreboard: read burst at 0x%08h offered at cycle %0d, after the restore was stopped at cycle %0d",
+             addr, ar_valid_since, restore_stop_cycle);
+    if (addr !== AXI_ADDR_W'(restore_base + AXI_BEAT_BYTES * restore_ar_beats))
+      $fatal(1, "scoreboard: read burst at 0x%08h at cycle %0d, expected 0x%08h (restore area 0x%08h, beat %0d)",
+             addr, when, AXI_ADDR_W'(restore_base + AXI_BEAT_BYTES * restore_ar_beats),
+             restore_base, restore_ar_beats);
+    restore_ar_beats += int'(len) + 1;
+    if (restore_ar_beats > RECORD_BEATS * restore_total)
+      $fatal(1, "scoreboard: read bursts reach beat %0d at cycle %0d, past the %0d records to restore",
+             restore_ar_beats, when, restore_total);
+  endfunction
+
+  function automatic void restore_beat_seen(input logic [AXI_DATA_W-1:0] data, input logic [1:0] resp,
+                                            input longint when);
+    int index;
+    if (!restore_busy) $fatal(1, "scoreboard: read beat at cycle %0d with no restore running", when);
+    if (restore_r_beats >= restore_ar_beats)
+      $fatal(1, "scoreboard: read beat at cycle %0d with no read outstanding", when);
+    index = restore_r_beats++;
+    if (restore_error || restore_stopped) return;
+    if (resp[1]) begin
+      restore_error = 1;
+      restore_error_cycle = when;
+      restore_error_record = index / RECORD_BEATS;
+      return;
+    end
+    restore_beat[index%RECORD_BEATS] = data;
+    if (index % RECORD_BEATS == RECORD_BEATS - 1) record_arrived(index / RECORD_BEATS, when);
+  endfunction
+
+  // A whole record is offered to the input, and its target is active, so it will be admitted
+  function automatic void record_arrived(input int n, input longint when);
+    ray_t ray;
+    payload_t record;
+    int c;
+    record = restore_records[n];
+    c = restore_ctx;
+    if ({restore_beat[1], restore_beat[0]} !== record.data ||
+        restore_beat[2][TUSER_W-1:0] !== {record.user.flags, restore_beat[2][17:16], record.user.ray_id})
+      $fatal(1, "scoreboard: restore record %0d read at cycle %0d differs from memory at the RESTORE command",
+             n, when);
+    restore_arrived++;
+    ray.payload = record;
+    ray.raw_user = record.user;
+    ray.payload.user.flags[7:4] = 0;
+    ray.key = key_of(record, grid[c]);
+    ray.nan = ray_has_nan(record.data);
+    ray.bypass = bypass[c];
+    ray.restored = 1;
+    ray.saved = 0;
+    ray.admission = ADMIT;
+    ray.accept_cycle = when;
+    ray.batch = -1;
+    ray.done = 0;
+    rays.push_back(ray);
+    id_map[int'(record.user.ray_id)].push_back(rays.size() - 1);
+    if (ray.bypass) in_restore_bypass.push_back(rays.size() - 1);
+    else in_restore.push_back(rays.size() - 1);
+    count_in++;
+    count_restored++;
+    if (ray.nan) count_nan++;
+  endfunction
+
+  // Every admitted ray of a saved context has left on the output or as a record
+  function automatic void check_drained(input int c, input longint when);
+    foreach (in_sort[i])
+      if (rays[in_sort[i]].payload.user.ctx == c && rays[in_sort[i]].admission == ADMIT &&
+          !rays[in_sort[i]].saved)
+        $fatal(1, "scoreboard: SAVE_DONE seen at cycle %0d while %s is still inside", when,
+               ray_text(in_sort[i]));
+    foreach (in_bypass[i])
+      if (rays[in_bypass[i]].payload.user.ctx == c && rays[in_bypass[i]].admission == ADMIT &&
+          !rays[in_bypass[i]].saved)
+        $fatal(1, "scoreboard: SAVE_DONE seen at cycle %0d while %s is still inside", when,
+               ray_text(in_bypass[i]));
+    foreach (in_restore[i])
+      if (rays[in_restore[i]].payload.user.ctx == c && rays[in_restore[i]].admission == ADMIT &&
+          !rays[in_restore[i]].saved)
+        $fatal(1, "scoreboard: SAVE_DONE seen at cycle %0d while restored %s is still inside", when,
+               ray_text(in_restore[i]));
+    foreach (expected_sorted[i])
+      if (rays[expected_sorted[i].seq].payload.user.ctx == c && !rays[expected_sorted[i].seq].saved &&
+          fate_options(expected_sorted[i].seq, expected_sorted[i].take_cycle) != MAY_DROP)
+        $fatal(1, "scoreboard: SAVE_DONE seen at cycle %0d before %s was saved or output", when,
+               ray_text(expected_sorted[i].seq));
+    foreach (pending_save[i])
+      if (!rays[pending_save[i]].saved && rays[pending_save[i]].payload.user.ctx == c)
+        $fatal(1, "scoreboard: SAVE_DONE seen at cycle %0d before diverted %s was saved", when,
+               ray_text(pending_save[i]));
+  endfunction
+
+  function automatic void finish_save(input longint when);
+    if (save_bursts.size() != 0)
+      $fatal(1, "scoreboard: save ended at cycle %0d with %0d write responses due", when,
+             save_bursts.size());
+    if (save_w_beats != save_aw_beats)
+      $fatal(1, "scoreboard: save ended at cycle %0d after %0d of %0d write beats", when,
+             save_w_beats, save_aw_beats);
+    if (save_error) begin
+      save_records_value = save_ok_beats / RECORD_BEATS;
+    end else begin
+      check_drained(save_ctx, when);
+      if (save_w_beats % RECORD_BEATS != 0)
+        $fatal(1, "scoreboard: save ended at cycle %0d with a partial record (%0d beats)", when,
+               save_w_beats);
+      save_records_value = save_w_beats / RECORD_BEATS;
+    end
+    save_records_known = 1;
+    save_busy = 0;
+    save_runs[$].end_cycle = when;
+    set_state(save_ctx, CTX_DISABLED, when);
+  endfunction
+
+  function automatic void finish_restore(input longint when);
+    if (restore_r_beats != restore_ar_beats)
+      $fatal(1, "scoreboard: restore ended at cycle %0d with %0d read beats due", when,
+             restore_ar_beats - restore_r_beats);
+    if (restore_error) begin
+      restore_records_value = restore_error_record;
+    end else begin
+      if (restore_arrived != restore_total)
+        $fatal(1, "scoreboard: RESTORE_DONE at cycle %0d after %0d of %0d records", when,
+               restore_arrived, restore_total);
+      restore_records_value = restore_total;
+    end
+    restore_records_known = 1;
+    restore_busy = 0;
+  endfunction
+
+  // One interrupt bit read by software: legal only when the model expects that event
+  function automatic bit irq_legal(input int index, input bit value, input bit expected,
+                                   input string name, input longint when);
+    if (value && !irq_seen[index]) begin
+      if (!expected)
+        $fatal(1, "scoreboard: IRQ_STATUS.%s read as 1 at cycle %0d, the model expects no such end",
+               name, when);
+      irq_seen[index] = 1;
+      return 1;
+    end
+    if (!value && irq_seen[index])
+      $fatal(1, "scoreboard: IRQ_STATUS.%s read as 0 at cycle %0d, but it was set and not cleared",
+             name, when);
+    return 0;
+  endfunction
+
+  // Engine ends and record counts as software reads them
+  function automatic void engine_read(input logic [APB_ADDR_W-1:0] a, input logic [31:0] value,
+                                      input longint when);
+    if (a == REG_IRQ_STATUS) begin
+      for (int c = 0; c < N_CTX; c++) begin
+        if (irq_legal(IRQ_SAVE_DONE_LSB + c, value[IRQ_SAVE_DONE_LSB+c],
+                      save_busy && save_ctx == c && !save_error,
+                      $sformatf("SAVE_DONE[%0d]", c), when))
+          finish_save(when);
+        if (value[IRQ_ABORT_DONE_LSB+c] && abort_from_save[c])
+          $fatal(1, "scoreboard: ABORT_DONE[%0d] at cycle %0d after a save error of the context", c,
+                 when);
+      end
+      if (irq_legal(IRQ_SAVE_ERROR, value[IRQ_SAVE_ERROR], save_busy && save_error, "SAVE_ERROR",
+                    when))
+        finish_save(when);
+      if (irq_legal(IRQ_RESTORE_DONE, value[IRQ_RESTORE_DONE],
+                    restore_busy && !restore_error && !restore_stopped, "RESTORE_DONE", when))
+        finish_restore(when);
+      if (irq_legal(IRQ_RESTORE_ERROR, value[IRQ_RESTORE_ERROR],
+                    restore_busy && restore_error && !restore_stopped, "RESTORE_ERROR", when))
+        finish_restore(when);
+    end
+    if (a == REG_SAVE_RECORDS && !save_records_known && value[15:0] > save_ok_beats / RECORD_BEATS)
+      $fatal(1, "scoreboard: SAVE_RECORDS reads %0d at cycle %0d, only %0d records acknowledged",
+             value[15:0], when, save_ok_beats / RECORD_BEATS);
+    if (a == REG_RESTORE_RECORDS && !restore_records_known && value[15:0] > restore_arrived)
+      $fatal(1, "scoreboard: RESTORE_RECORDS reads %0d at cycle %0d, only %0d records arrived",
+             value[15:0], when, restore_arrived);
+  endfunction
+
+  // End of test, after the last IRQ_STATUS read: every engine run ended and every diverted
+  // ray was saved, unless its save failed
+  function automatic void final_engine_check();
+    if (save_busy)
+      $fatal(1, "scoreboard: the save of context %0d never reported SAVE_DONE or SAVE_ERROR",
+             save_ctx);
+    if (restore_busy && !restore_stopped)
+      $fatal(1, "scoreboard: the restore into context %0d never reported RESTORE_DONE or RESTORE_ERROR",
+             restore_ctx);
+    if (restore_busy)
+      $fatal(1, "scoreboard: the stopped restore into context %0d never ended with ABORT_DONE",
+             restore_ctx);
+    while (pending_save.size() != 0) begin
+      int seq;
+      bit failed;
+      seq = pending_save.pop_front();
+      if (rays[seq].saved) continue;
+      failed = 0;
+      foreach (save_runs[i])
+        if (save_runs[i].ctx == rays[seq].payload.user.ctx && save_runs[i].error) failed = 1;
+      if (!failed)
+        $fatal(1, "scoreboard: %s was diverted to the save writer, but no record of it was written",
+               ray_text(seq));
+      // Dropped at dispatch or discarded by the writer after the error, we cannot tell which
+      drop_slack++;
+    end
+    if (drop_slack != 0)
+      $display("scoreboard: %0d rays counted as dropped, %0d more may be", count_dropped,
+               drop_slack);
+  endfunction
+
   // Rays the model still expects on the output
   function automatic int outstanding();
     int count;
     count = 0;
     foreach (in_sort[i]) if (rays[in_sort[i]].admission == ADMIT) count++;
     foreach (in_bypass[i]) if (rays[in_bypass[i]].admission == ADMIT) count++;
+    foreach (in_restore[i]) if (rays[in_restore[i]].admission == ADMIT) count++;
+    foreach (in_restore_bypass[i]) if (rays[in_restore_bypass[i]].admission == ADMIT) count++;
     foreach (expected_sorted[i])
       if (fate_at(expected_sorted[i].seq, expected_sorted[i].take_cycle) == FATE_OUT) count++;
     return count + beats.size();
@@ -1034,6 +1708,14 @@ module tb_scoreboard
       if (rays[in_bypass[i]].admission == ADMIT &&
           fate_at(in_bypass[i], cycle) == FATE_OUT)
         $fatal(1, "scoreboard: bypass %s never left", ray_text(in_bypass[i]));
+    foreach (in_restore[i])
+      if (rays[in_restore[i]].admission == ADMIT)
+        $fatal(1, "scoreboard: restored %s was admitted and never reached a batch",
+               ray_text(in_restore[i]));
+    foreach (in_restore_bypass[i])
+      if (rays[in_restore_bypass[i]].admission == ADMIT &&
+          fate_at(in_restore_bypass[i], cycle) == FATE_OUT)
+        $fatal(1, "scoreboard: restored bypass %s never left", ray_text(in_restore_bypass[i]));
     if (beats.size() != 0)
       $fatal(1, "scoreboard: %0d output beats are unmatched", beats.size());
     foreach (expected_sorted[i])
@@ -1050,15 +1732,28 @@ module tb_scoreboard
     while (expected_sorted.size() != 0) begin
       expected_t entry;
       entry = expected_sorted.pop_front();
-      count_dropped++;
+      divert(entry.seq, fate_options(entry.seq, entry.take_cycle) & ~MAY_OUT);
       ray_finished(entry.seq, entry.take_cycle);
     end
     while (in_sort.size() != 0) settle(in_sort.pop_front(), 0);
+    while (in_restore.size() != 0) settle(in_restore.pop_front(), 0);
     while (in_bypass.size() != 0) begin
       int seq;
       seq = in_bypass.pop_front();
-      if (rays[seq].admission == MAYBE) settle(seq, 0);
-      else count_dropped++;
+      if (rays[seq].admission == MAYBE) settle(seq, rays[seq].saved);
+      else divert(seq, rays[seq].saved ? MAY_SAVE : (fate_options(seq, cycle) & ~MAY_OUT));
+    end
+    while (in_restore_bypass.size() != 0) begin
+      int seq;
+      seq = in_restore_bypass.pop_front();
+      if (rays[seq].admission == MAYBE) settle(seq, rays[seq].saved);
+      else divert(seq, rays[seq].saved ? MAY_SAVE : (fate_options(seq, cycle) & ~MAY_OUT));
+    end
+    if (batches_backpressured != 0) begin
+      string name;
+      if (!$value$plusargs("test=%s", name)) name = "test";
+      $display("MEASURE %s backpressured_batches=%0d max_close_to_dispatch_backpressured=%0d", name,
+               batches_backpressured, max_close_to_dispatch_backpressured);
     end
   endfunction
 

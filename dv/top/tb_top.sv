@@ -51,6 +51,14 @@ module tb_top;
   logic [AXI_DATA_W-1:0] wdata, rdata;
   logic [AXI_STRB_W-1:0] wstrb;
 
+  // The block's reset flip-flop starts as random as any other, so its units would run their
+  // assertions on random state at the first edge. The reset is taken as held since before time 0.
+  initial begin
+    force u_dut.rst_n_r = 1'b0;
+    @(posedge clk);
+    #1 release u_dut.rst_n_r;
+  end
+
   ath_rsu u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -154,6 +162,8 @@ module tb_top;
       .awlen  (awlen),
       .awsize (awsize),
       .awburst(awburst),
+      .awcache(awcache),
+      .awprot (awprot),
       .wvalid (wvalid),
       .wready (wready),
       .wdata  (wdata),
@@ -170,6 +180,8 @@ module tb_top;
       .arlen  (arlen),
       .arsize (arsize),
       .arburst(arburst),
+      .arcache(arcache),
+      .arprot (arprot),
       .rvalid (rvalid),
       .rready (rready),
       .rid    (rid),
@@ -209,28 +221,50 @@ module tb_top;
       .ev_close_cause(u_dut.ev_close_cause),
       .sorted_valid  (u_dut.sorted_valid),
       .sorted_ready  (u_dut.sorted_ready),
-      .sorted_data   (u_dut.sorted_data)
+      .sorted_data   (u_dut.sorted_data),
+      .awvalid       (awvalid),
+      .awready       (awready),
+      .awaddr        (awaddr),
+      .awlen         (awlen),
+      .wvalid        (wvalid),
+      .wready        (wready),
+      .wdata         (wdata),
+      .wlast         (wlast),
+      .bvalid        (bvalid),
+      .bready        (bready),
+      .bresp         (bresp),
+      .arvalid       (arvalid),
+      .arready       (arready),
+      .araddr        (araddr),
+      .arlen         (arlen),
+      .rvalid        (rvalid),
+      .rready        (rready),
+      .rdata         (rdata),
+      .rresp         (rresp)
   );
 
-  // Idle AXI master outputs and the interrupt
+  // Ports around reset: every ready and valid and o_irq low from the first rising edge with
+  // rst_n low through the first cycle after reset
+  bit reset_at_edge = 1'b0;
+  always @(posedge clk) reset_at_edge <= (rst_n !== 1'b1);
+
   initial begin
     forever begin
       @(negedge clk);
-      if (rst_n === 1'b1 && u_memory.was_reset) begin
-        if ({awid, awaddr, awlen, awsize, awburst, awcache, awprot, wdata, wstrb, wlast} !== '0 ||
-            {arid, araddr, arlen, arsize, arburst, arcache, arprot} !== '0)
-          $fatal(1, "axi: idle master drives a non-zero output at cycle %0d", cycle);
-        if (bready !== 1'b1 || rready !== 1'b1)
-          $fatal(1, "axi: idle master must hold BREADY and RREADY high, at cycle %0d", cycle);
-        if ($isunknown(irq)) $fatal(1, "o_irq is X at cycle %0d", cycle);
-      end
-      if (rst_n === 1'b0 && u_memory.was_reset && irq !== 1'b0)
-        $fatal(1, "o_irq high during reset at cycle %0d", cycle);
+      if (reset_at_edge && {ray_tready, pkt_tvalid, pready, pslverr, irq, awvalid, wvalid, bready,
+                            arvalid, rready} !== '0)
+        $fatal(1, "ports: a ready, valid or o_irq is not low at cycle %0d, after an edge in reset",
+               cycle);
+      if (rst_n === 1'b1 && u_memory.was_reset && $isunknown(irq))
+        $fatal(1, "o_irq is X at cycle %0d", cycle);
     end
   end
 
   `include "tb_top_tasks.svh"
   `include "tb_top_tests.svh"
+  `include "tb_top_tests_model.svh"
+  `include "tb_top_tests_errors.svh"
+  `include "tb_top_tests_flow.svh"
 
   initial begin
     u_memory.expect_idle = 1;
@@ -255,6 +289,28 @@ module tb_top;
       "throughput_timeout": test_throughput(0, 1000);
       "registers": test_registers();
       "cells": test_cells();
+      "save_basic": test_save_basic();
+      "restore_basic": test_restore_basic();
+      "save_slverr": test_save_slverr();
+      "restore_decerr": test_restore_decerr();
+      "save_error_first": test_save_error(0);
+      "save_error_middle": test_save_error(1);
+      "restore_error_beat": test_restore_error_beat();
+      "abort_restore": test_abort_restore();
+      "save_restore_target": test_save_restore_target();
+      "engine_busy": test_engine_busy();
+      "save_4k": test_save_4k();
+      "restore_4k": test_restore_4k();
+      "reset_mid_save": test_reset_mid_engine(0);
+      "reset_mid_restore": test_reset_mid_engine(1);
+      "round_trip": test_round_trip();
+      "save_after_last": test_save_after_last();
+      "save_ingest_stalled": test_save_ingest_stalled();
+      "save_restore_serialized": test_save_restore_serialized();
+      "save_pass2_stalled": test_save_pass2_stalled();
+      "save_records_resume": test_save_records_resume();
+      "save_dispatch_bound": test_save_dispatch_bound();
+      "restore_rate": test_restore_rate();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish(test_name);

@@ -146,19 +146,29 @@ endtask
 
 // Counters over APB against the model's counts
 task automatic check_counter(input logic [APB_ADDR_W-1:0] addr, input longint expected,
-                             input string name);
+                             input string name, input longint slack = 0);
   logic [31:0] value;
   reg_read(addr, value);
-  if (value !== 32'(expected))
-    $fatal(1, "counter %s reads %0d, the model counts %0d", name, value, expected);
+  if (value < 32'(expected) || value > 32'(expected + slack))
+    $fatal(1, "counter %s reads %0d, the model counts %0d (slack %0d)", name, value, expected,
+           slack);
 endtask
 
 task automatic check_counters();
+  logic [31:0] value;
+
+  // The scoreboard sees the engine ends in this read
+  reg_read(REG_IRQ_STATUS, value);
+  u_scoreboard.final_engine_check();
+  u_apb.read_check(REG_SAVE_RECORDS, 0, 32'h0);
+  u_apb.read_check(REG_RESTORE_RECORDS, 0, 32'h0);
+
   check_counter(REG_CNT_RAYS_IN, u_scoreboard.count_in, "CNT_RAYS_IN");
   check_counter(REG_CNT_RAYS_OUT, u_scoreboard.count_out, "CNT_RAYS_OUT");
   check_counter(REG_CNT_PACKETS, u_scoreboard.count_packets, "CNT_PACKETS");
   check_counter(REG_CNT_FULL_PACKETS, u_scoreboard.count_full, "CNT_FULL_PACKETS");
-  check_counter(REG_CNT_RAYS_DROPPED, u_scoreboard.count_dropped, "CNT_RAYS_DROPPED");
+  check_counter(REG_CNT_RAYS_DROPPED, u_scoreboard.count_dropped, "CNT_RAYS_DROPPED",
+                u_scoreboard.drop_slack);
   check_counter(REG_CNT_NAN_RAYS, u_scoreboard.count_nan, "CNT_NAN_RAYS");
   check_counter(REG_CNT_CLOSE_FILL, u_scoreboard.count_close[CLOSE_FILL], "CNT_CLOSE_FILL");
   check_counter(REG_CNT_CLOSE_MARKER, u_scoreboard.count_close[CLOSE_MARKER], "CNT_CLOSE_MARKER");
@@ -170,8 +180,8 @@ task automatic check_counters();
                 "CNT_CLOSE_STANDING");
   check_counter(REG_CNT_IN_STALL, u_scoreboard.count_in_stall, "CNT_IN_STALL");
   check_counter(REG_CNT_OUT_STALL, u_scoreboard.count_out_stall, "CNT_OUT_STALL");
-  check_counter(REG_CNT_RAYS_SAVED, 0, "CNT_RAYS_SAVED");
-  check_counter(REG_CNT_RAYS_RESTORED, 0, "CNT_RAYS_RESTORED");
+  check_counter(REG_CNT_RAYS_SAVED, u_scoreboard.count_saved, "CNT_RAYS_SAVED");
+  check_counter(REG_CNT_RAYS_RESTORED, u_scoreboard.count_restored, "CNT_RAYS_RESTORED");
 endtask
 
 // Quiescent block: all slots free, nothing held, the model empty
@@ -207,4 +217,45 @@ task automatic wait_irq_bit(input int bit_index, input longint limit);
     if (cycle - start > limit)
       $fatal(1, "IRQ_STATUS bit %0d not set within %0d cycles", bit_index, limit);
   end while (!value[bit_index]);
+endtask
+
+// Save and restore
+
+task automatic start_save(input int c, input logic [31:0] addr);
+  reg_write(REG_SAVE_ADDR, addr);
+  command(OP_SAVE, c);
+endtask
+
+task automatic start_restore(input int c, input logic [31:0] addr, input int count);
+  reg_write(REG_RESTORE_ADDR, addr);
+  reg_write(REG_RESTORE_COUNT, 32'(count));
+  command(OP_RESTORE, c);
+endtask
+
+task automatic wait_save_end(input int c, input longint limit, output bit error);
+  logic [31:0] value, seen;
+  longint start;
+  start = cycle;
+  do begin
+    reg_read(REG_IRQ_STATUS, value);
+    seen = value & ((32'd1 << (IRQ_SAVE_DONE_LSB + c)) | (32'd1 << IRQ_SAVE_ERROR));
+    if (seen == 0 && cycle - start > limit)
+      $fatal(1, "save of context %0d did not end within %0d cycles", c, limit);
+  end while (seen == 0);
+  reg_write(REG_IRQ_STATUS, seen);
+  error = seen[IRQ_SAVE_ERROR];
+endtask
+
+task automatic wait_restore_end(input longint limit, output bit error);
+  logic [31:0] value, seen;
+  longint start;
+  start = cycle;
+  do begin
+    reg_read(REG_IRQ_STATUS, value);
+    seen = value & ((32'd1 << IRQ_RESTORE_DONE) | (32'd1 << IRQ_RESTORE_ERROR));
+    if (seen == 0 && cycle - start > limit)
+      $fatal(1, "restore did not end within %0d cycles", limit);
+  end while (seen == 0);
+  reg_write(REG_IRQ_STATUS, seen);
+  error = seen[IRQ_RESTORE_ERROR];
 endtask

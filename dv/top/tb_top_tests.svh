@@ -199,8 +199,8 @@ task automatic command_after_last(input int opcode, input int c);
     if (u_source.pending.size() == 1 && ray_tvalid === 1'b1 && ray_tready === 1'b1) break;
   end
   command(opcode, c, 1);
-  if (u_apb.last_access_cycle != u_source.accept_cycle[$] + 1)
-    $fatal(1, "testbench: command landed at cycle %0d, last ray at %0d", u_apb.last_access_cycle,
+  if (u_apb.first_access_cycle != u_source.accept_cycle[$] + 1)
+    $fatal(1, "testbench: command landed at cycle %0d, last ray at %0d", u_apb.first_access_cycle,
            u_source.accept_cycle[$]);
 endtask
 
@@ -430,7 +430,8 @@ task automatic test_pressure_stall();
     $fatal(1, "pressure_stall: %0d batches closed by pressure in one stall", closes[CLOSE_PRESSURE]);
 endtask
 
-// Reset in mid-traffic, then an access on every port in the first cycle after reset
+// Reset in mid-traffic, then a ray and an APB read offered in the first cycle after reset. The
+// ports stay quiet in that cycle and take both from the second.
 task automatic test_reset_mid();
   longint release_cycle;
   logic [31:0] id_value;
@@ -445,8 +446,10 @@ task automatic test_reset_mid();
   send_random(3000);
   repeat (1500 + $urandom_range(0, 200)) @(posedge clk);
 
-  // Reset; the source forgets its backlog and the model resets with the block
-  @(posedge clk);
+  // Reset; the source forgets its backlog and the model resets with the block. Reset is raised
+  // after a falling edge because the scoreboard checks the ports at every falling edge with
+  // rst_n low, and the ports only fall at the next rising edge.
+  @(negedge clk);
   #(RESET_SKEW);
   rst_n = 1'b0;
   u_source.clear();
@@ -466,18 +469,28 @@ task automatic test_reset_mid();
   release_cycle = cycle;
   u_source.wait_idle(10);
   wait fork;
-  if (u_source.accept_cycle[$] != release_cycle + 1)
+  if (u_source.accept_cycle[$] != release_cycle + 2)
     $fatal(1, "reset_mid: first ray accepted at cycle %0d, reset released at %0d",
            u_source.accept_cycle[$], release_cycle);
-  if (u_apb.last_access_cycle != release_cycle + 1 || id_value !== ID_VALUE)
-    $fatal(1, "reset_mid: APB access ended at cycle %0d (reset released at %0d) with 0x%08h",
-           u_apb.last_access_cycle, release_cycle, id_value);
+
+  // The access phase starts in the first cycle after reset, is decoded in the second and ends
+  // with PREADY in the third
+  if (u_apb.first_access_cycle != release_cycle + 1 || u_apb.last_waits != 2 ||
+      u_apb.last_access_cycle != release_cycle + 3 || id_value !== ID_VALUE)
+    $fatal(1, "reset_mid: APB access from cycle %0d to %0d with %0d wait states (reset released at %0d) read 0x%08h",
+           u_apb.first_access_cycle, u_apb.last_access_cycle, u_apb.last_waits, release_cycle,
+           id_value);
 
   // Registers are back at reset values, the ray was discarded
   u_apb.read_check(REG_THRESHOLD, 1024);
   u_apb.read_check(REG_FREE_COUNT, N_SLOTS, 32'hFFF);
   u_apb.read_check(REG_STATUS, 0, 32'h1FFF);
   u_apb.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED, 32'h3FFF);
+
+  // The block is still in reset in the first cycle after it, so the wait of the probe there is
+  // no input stall. The model counts it, so both restart their counters here.
+  u_apb.read_check(REG_CNT_IN_STALL, 0);
+  reg_write(REG_CTRL, 1);
 
   // Traffic again
   u_scoreboard.bound_check = 1;
@@ -565,8 +578,11 @@ task automatic test_registers();
   // Illegal and refused commands
   reg_write(REG_CMD, 32'h0000_0000, 1);
   reg_write(REG_CMD, 32'h0000_0007, 1);
+  // A command's effect can be read in the access right after it, each with one wait state
   command(OP_SAVE, 0);
-  u_apb.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_CMD_ERROR, 32'h3FFF);
+  u_apb.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_CMD_ERROR, 32'h3FFF, 0, 1);
+  if (u_apb.last_waits != 1)
+    $fatal(1, "registers: %0d wait states, the slave has one", u_apb.last_waits);
   if (irq !== 1'b0) $fatal(1, "registers: o_irq high with IRQ_ENABLE 0");
   reg_write(REG_IRQ_ENABLE, 32'(1) << IRQ_CMD_ERROR);
   repeat (2) @(posedge clk);
@@ -577,8 +593,10 @@ task automatic test_registers();
   command(OP_ABORT, 1);
   command(OP_RESTORE, 1);
   command(OP_ENABLE, 1);
+  u_apb.read_check(REG_STATUS, 32'(CTX_ACTIVE) << 2, 32'h0C, 0, 1);
   command(OP_ENABLE, 1);
   command(OP_DISABLE, 1);
+  u_apb.read_check(ctx_reg(1, REG_CTX_CFG), 32'(CTX_DISABLED) << 4, 32'h30, 0, 1);
   command(OP_DISABLE, 1);
   u_apb.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_CMD_ERROR, 32'h3FFF);
   if (u_scoreboard.cmd_errors != 3)

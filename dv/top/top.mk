@@ -8,7 +8,12 @@ TOP_CASES := spec_examples corner_octant corner_far random_mix
 
 TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1024 timeout_one \
 	flush_after_last abort_after_last abort_output_held abort_pass2_stalled quota_max pressure_stall reset_mid \
-	throughput throughput_bypass throughput_timeout $(addprefix cells_,$(TOP_CASES))
+	throughput throughput_bypass throughput_timeout save_basic restore_basic save_slverr restore_decerr \
+	$(addprefix cells_,$(TOP_CASES)) \
+	save_error_first save_error_middle restore_error_beat abort_restore save_restore_target \
+	engine_busy save_4k restore_4k reset_mid_save reset_mid_restore \
+	round_trip save_after_last save_ingest_stalled save_restore_serialized save_pass2_stalled \
+	save_records_resume save_dispatch_bound restore_rate
 
 # Make targets (top-test-NAME) whose failure is reported but does not fail the run
 KNOWN_FAIL_TESTS ?=
