@@ -59,9 +59,9 @@ for file in rtl/ath_*.sv; do
     [[ -z $changed ]] && continue
   fi
   awk -v file="$file" -v changed=" $changed " '
-    changed != " all " && index(changed, " " NR " ") == 0 { next }
     /`ifndef SYNTHESIS/ { stop = 1 }
     stop { next }
+    changed != " all " && index(changed, " " NR " ") == 0 { next }
     /^[[:space:]]*\/\// { next }
     /^[[:space:]]*for \(|localparam|parameter|if \(!i_rst_n\)/ { next }
     /(assign|<=|=|if \(|case)/ && /(==|!=|&&|\|\|| >=? | < |\+ 1|- 1|1'\''b[01]| & | \| |!|~)/ {
@@ -72,7 +72,7 @@ done
 
 next_id=1
 if [[ -f $table ]]; then
-  next_id=$(($(tail -n +2 "$table" | wc -l) + 1))
+  next_id=$(($(tail -n +2 "$table" | cut -f1 | sort -n | tail -n 1) + 1))
 else
   printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\n' >"$table"
 fi
