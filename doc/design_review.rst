@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and who
 worked concrete cases through it. A second review of the plan added three cases on
-save and restore. Every fault they could show is listed below with its fix and the
-test or run that covers it. Test names are the ``+test=`` names of the top-level
+save and restore. Rows 15 and 16 came later, one from working a save through the
+input buffer while the engines were designed and one from the synthesis timing report.
+Every fault is listed below with its fix and the test or run that covers it. Test names are the ``+test=`` names of the top-level
 testbench (``make test``) or unit tests (``make test-<unit>``).
 
 .. list-table::
@@ -24,8 +25,7 @@ testbench (``make test``) or unit tests (``make test-<unit>``).
      - Flush, abort and save enter at ingest as a close marker behind the last
        accepted ray. A batch holding a ray of an aborting or saving context closes
        by the standing cause.
-     - ``flush_after_last``, ``abort_after_last``. The save case waits for the save
-       engine
+     - ``flush_after_last``, ``abort_after_last``, ``save_after_last``
    * - 2
      - A save gets SLVERR on one of four outstanding bursts, a new save starts, and
        the old responses are counted as the new one's. A restore error likewise
@@ -34,15 +34,20 @@ testbench (``make test``) or unit tests (``make test-<unit>``).
      - After an error no new bursts are issued, responses are still counted, and the
        engine completes only with nothing outstanding. A busy engine refuses
        commands. A failed save turns the context to aborting.
-     - Not yet covered: save and restore are not built
+     - ``save_error_first``, ``save_error_middle`` (four bursts outstanding),
+       ``restore_error_beat``, ``save_slverr``, ``restore_decerr``, ``test-ath_ctx_save``,
+       ``test-ath_ctx_restore``
    * - 3
      - A ray of context c waits at ingest when SAVE of c arrives, and treating c as
        not active discards a ray already presented. A save of a context being
        restored loses the rest of the restore.
      - Medium
      - Saving contexts still admit rays, which are saved. A save of a restore's
-       target is refused, and an abort stops the restore.
-     - Not yet covered: save and restore are not built
+       target is refused, and an abort stops the restore. A save completes only once
+       its marker has passed the input into the key pipeline, so a ray waiting at the
+       input head for a slot is saved, not discarded (row 15).
+     - ``save_ingest_stalled``, ``save_restore_target``, ``abort_restore``,
+       ``test-ath_ctx``
    * - 4
      - Minimums {0, 700, 700, 700} with three idle contexts. Context 0 never gets a
        slot, the open batch is empty so pressure never fires, and the stream stops.
@@ -57,14 +62,16 @@ testbench (``make test``) or unit tests (``make test-<unit>``).
      - Medium
      - A read burst is issued only when the restore buffer has room for all of its
        beats, so RREADY never waits.
-     - Not yet covered: save and restore are not built
+     - ``save_restore_serialized`` (memory serializes reads and writes, RREADY checked
+       high in every cycle by the memory model), ``test-ath_ctx_restore``
    * - 6
      - A save diverts rays at three write beats each, so sorted rays of other
        contexts wait and the 3,500-cycle bound is missed while a save runs.
      - High
      - Records go out in INCR bursts of up to 16 beats with four outstanding. The
        bound is stated with neither output backpressured.
-     - Not yet covered: save and restore are not built
+     - ``save_dispatch_bound`` prints the bound with a save running beside the figure
+       without it, ``restore_rate`` measures one W beat per cycle
    * - 7
      - One context in bypass at a quarter of the input. Bypass packets may not go in
        pass 2, the bypass FIFO fills and blocks sorted rays, and throughput falls to
@@ -107,18 +114,38 @@ testbench (``make test``) or unit tests (``make test-<unit>``).
      - Completion also needs the close marker taken by ingest, no ray of the context
        held by dispatch and, for a save, an empty save writer with every response
        received.
-     - ``test-ath_ctx`` and ``abort_output_held``. The save case waits for the save
-       engine
+     - ``test-ath_ctx``, ``abort_output_held``, ``save_pass2_stalled``,
+       ``save_basic``
    * - 13
      - A restore gets an error on one beat. Whether the records before and after it
        are admitted is not defined, so corrupt or duplicate rays can result.
      - Medium
      - The first record with an error and every later one are discarded, and
        RESTORE_RECORDS reports how many were admitted.
-     - Specified. Not yet covered: restore is not built
+     - ``restore_error_beat`` (and its resume from that record), ``restore_decerr``,
+       ``test-ath_ctx_restore``
    * - 14
      - Software cannot learn how many records a save wrote, so a restore of the
        context reads the wrong number.
      - Medium
      - SAVE_RECORDS holds the number of records written by the last save.
-     - Register present. Not yet covered: save is not built
+     - ``save_records_resume``, ``round_trip``
+   * - 15
+     - Store full and SAVE of context c while a ray of c waits at the input head for a
+       slot. Ingest has taken the close marker into its input buffer behind the ray, and
+       c holds no slot, so the save completes, c turns DISABLED and the waiting ray is
+       discarded at the head.
+     - High
+     - The marker counts as gone only once it has passed the input into the key
+       pipeline, which happens after every ray ahead of it has been admitted or
+       discarded.
+     - ``save_ingest_stalled``, ``test-ath_ctx`` (marker held inside the input)
+   * - 16
+     - ``make synth`` finds the worst path of the block from ``i_apb_paddr`` through the
+       register decode to ``o_apb_pslverr``, 36 ps inside the two port budgets before
+       any wire, and every port handshake gated combinationally with ``i_rst_n``.
+     - Medium
+     - The APB response comes from flip-flops with one wait state, the reset is
+       registered once at the top, and no input port reaches an output port.
+     - ``make elab`` and ``make synth`` (port path checks), ``registers``,
+       ``reset_mid``, ``test-ath_regs``

@@ -532,7 +532,9 @@ starts.
 A write error response ends the save early. The context turns to ABORTING in the
 cycle after the response, the writer issues no new burst, still sends the W beats of
 every burst already issued and discards the rest of its data and every ray diverted
-to it later. Dispatch drops the context's remaining rays and frees their slots. Once
+to it later. Dispatch drops the context's remaining rays and frees their slots, and
+counts them in CNT_RAYS_DROPPED. Rays that were already diverted to the writer and are
+discarded there are not counted. Once
 the context has drained and no write response is due, the context returns to DISABLED
 and SAVE_ERROR is set. ABORT_DONE is not set for it. SAVE_RECORDS then holds the
 number of records acknowledged with OKAY before the first error.
