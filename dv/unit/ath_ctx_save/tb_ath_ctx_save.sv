@@ -7,6 +7,10 @@ module tb_ath_ctx_save;
   localparam int unsigned PAGE_BEATS = AXI_PAGE_BYTES / AXI_BEAT_BYTES;
   localparam int unsigned PAD_W = AXI_DATA_W - TUSER_W;
 
+  // Writer issue latency. A ray taken in cycle c raises the open beat count in cycle c + 1, where
+  // the issue decision is made, and the AW register offers the burst in cycle c + 2.
+  localparam int ISSUE_LATENCY = 2;
+
   logic clk;
   logic rst_n;
 
@@ -139,6 +143,7 @@ module tb_ath_ctx_save;
   payload_t src_q[$];
   bit ray_taken = 1'b0;
   payload_t accepted[$];
+  int take_cycles[$];
   burst_t bursts[$];
   logic [31:0] base = '0;
   logic [31:0] running_addr = '0;
@@ -172,6 +177,12 @@ module tb_ath_ctx_save;
   int short_bursts = 0;
   int page_cut_bursts = 0;
 
+  // Issue timing of full bursts
+  bit writer_free;
+  bit writer_free_prev = 1'b0;
+  int last_free_cycle = -1;
+  int prompt_bursts = 0;
+
   // Throughput figures
   int take_count = 0;
   int first_take = -1;
@@ -189,6 +200,7 @@ module tb_ath_ctx_save;
   int cov_w_pending_at_error = 0;
   int cov_exokay = 0;
   int cov_w_before_aw_taken = 0;
+  int cov_held_bursts = 0;
 
   function automatic logic [AXI_DATA_W-1:0] record_beat(input payload_t ray, input int beat);
     case (beat)
@@ -218,8 +230,37 @@ module tb_ath_ctx_save;
     return n;
   endfunction
 
+  // A full burst is due ISSUE_LATENCY cycles after the ray holding its last beat is taken, and no
+  // earlier than one cycle after the previous AW. Its AW must then come one cycle after the first
+  // cycle, from one before the due cycle on, in which the writer is free to issue.
+  task automatic check_issue_time(input burst_t b);
+    int last_beat;
+    int record;
+    int due;
+    last_beat = int'((b.addr - base) / AXI_BEAT_BYTES) + b.len - 1;
+    record = last_beat / RECORD_BEATS;
+    if (record >= take_cycles.size()) begin
+      fail($sformatf("full burst at %h offered before record %0d was taken", b.addr, record));
+      return;
+    end
+    due = take_cycles[record] + ISSUE_LATENCY;
+    if (bursts.size() != 0 && bursts[$].offer_cycle + 1 > due) due = bursts[$].offer_cycle + 1;
+    expect_true(cycle >= due, $sformatf(
+                "full burst at %h offered in cycle %0d, due in cycle %0d", b.addr, cycle, due));
+    expect_true(last_free_cycle < due - 1, $sformatf(
+                "full burst at %h offered in cycle %0d, due in cycle %0d, writer free in cycle %0d",
+                b.addr,
+                cycle,
+                due,
+                last_free_cycle
+                ));
+    if (cycle == due) prompt_bursts++;
+    else cov_held_bursts++;
+  endtask
+
   task automatic clear_save_model();
     accepted.delete();
+    take_cycles.delete();
     bursts.delete();
     write_count.delete();
     w_burst = 0;
@@ -241,6 +282,7 @@ module tb_ath_ctx_save;
     rays_after_error = 0;
     short_bursts = 0;
     page_cut_bursts = 0;
+    prompt_bursts = 0;
     take_count = 0;
     first_take = -1;
     last_take = -1;
@@ -267,6 +309,7 @@ module tb_ath_ctx_save;
       expect_records = 0;
       expect_ev_saved = 1'b0;
       ray_taken = 1'b0;
+      writer_free_prev = 1'b0;
     end else begin
       int next_records;
       bit next_ev_saved;
@@ -342,6 +385,9 @@ module tb_ath_ctx_save;
           if (b.len == page_room(b.addr) && b.len < AXI_BURST_MAX) begin
             page_cut_bursts++;
             cov_page_cuts++;
+          end
+          if (b.len == burst_cut(b.addr) && error_cycle < 0 && !failed_before) begin
+            check_issue_time(b);
           end
           running_addr = running_addr + 32'(AXI_BEAT_BYTES * b.len);
           bursts.push_back(b);
@@ -430,6 +476,10 @@ module tb_ath_ctx_save;
         end
       end
 
+      // Whether the writer could issue a burst in this cycle
+      writer_free = !failed_before && !(axi_bvalid && axi_bready && axi_bresp[1]) &&
+          (!axi_awvalid || axi_awready) && (bursts.size() - b_next < AXI_OUTSTANDING);
+
       // B channel. BREADY is a flip-flop, so it rises one cycle after the reset.
       if (run_cycles > 0) expect_true(axi_bready === 1'b1, "BREADY high outside reset");
       run_cycles++;
@@ -464,6 +514,7 @@ module tb_ath_ctx_save;
       // Ray input
       if (ray_valid && ray_ready) begin
         accepted.push_back(ray_data);
+        take_cycles.push_back(cycle);
         ray_taken = 1'b1;
         if (model_failed) rays_after_error++;
         if (first_take >= 0 && cycle - last_take > max_take_gap && take_count >= 24) begin
@@ -495,6 +546,8 @@ module tb_ath_ctx_save;
 
       if (end_drained && drained && idle && src_q.size() == 0 && !ray_valid) save_done = 1'b1;
       drained_prev = drained;
+      if (writer_free_prev) last_free_cycle = cycle - 1;
+      writer_free_prev = writer_free;
       expect_records = next_records;
       expect_ev_saved = next_ev_saved;
       if (start) model_failed = 1'b0;
@@ -743,6 +796,7 @@ module tb_ath_ctx_save;
     expect_true(rate >= 0.33, $sformatf("%s: %.4f rays per cycle", name, rate));
     expect_true(max_take_gap <= RECORD_BEATS, $sformatf(
                 "%s: %0d cycles between rays", name, max_take_gap));
+    expect_true(prompt_bursts > 0, $sformatf("%s: no full burst issued at its due cycle", name));
   endtask
 
   task automatic case_full_rate();
@@ -775,6 +829,7 @@ module tb_ath_ctx_save;
                 "four bursts outstanding, seen %0d", cov_max_outstanding));
     expect_true(cov_exokay > 0, "EXOKAY responses counted");
     expect_true(cov_w_before_aw_taken > 0, "W beats offered before their AW was taken");
+    expect_true(cov_held_bursts > 0, "full bursts held past their due cycle");
     end_case("random_traffic", e);
   endtask
 
