@@ -547,7 +547,9 @@ and feeds them to the input's restore port, which shares the input with the stre
 round robin. A record is offered to the input once its three beats have arrived, with
 its context field replaced by the target context. RESTORE clears RESTORE_RECORDS,
 which then counts the records taken by the input. Because the target stays ACTIVE for
-the whole restore, every record taken is admitted. The restore completes when every
+the whole restore, every record taken is admitted, unless an ABORT of the target stops
+the restore, when a record taken shortly before the abort can still be discarded at the
+input like any other ray of an aborting context. The restore completes when every
 record has been taken, and then sets RESTORE_DONE. A RESTORE with RESTORE_COUNT 0
 completes in the cycle after the command.
 

@@ -429,6 +429,7 @@ module tb_scoreboard
 
   // Software saw ABORT_DONE for context c
   function automatic void note_abort_done(input int c);
+    int left[$];
     if (state[c] != CTX_ABORTING)
       $fatal(1, "model: ABORT_DONE for context %0d, which is not aborting", c);
     set_state(c, CTX_DISABLED, cycle);
@@ -438,6 +439,22 @@ module tb_scoreboard
         $fatal(1, "scoreboard: ABORT_DONE of context %0d with %0d restore beats still due", c,
                restore_ar_beats - restore_r_beats);
     end
+
+    // The context holds no slot now, so an unsettled record of it that is not in the batch on
+    // the sorted stream was discarded at the input or in the reader's buffer. Left queued, it
+    // would fill the window that restore_split gives the next restore.
+    left.delete();
+    foreach (in_restore[i]) begin
+      int seq;
+      bit sorted;
+      seq = in_restore[i];
+      sorted = 0;
+      foreach (observed[j]) if (observed[j].key == rays[seq].key) sorted = 1;
+      if (rays[seq].payload.user.ctx == c && rays[seq].admission == MAYBE && !sorted)
+        settle(seq, 0);
+      else left.push_back(seq);
+    end
+    in_restore = left;
   endfunction
 
   // Register model
