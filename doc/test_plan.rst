@@ -4,22 +4,40 @@ Atherstone-RSU test plan
 We verify the reorderer at two levels. Each unit has its own self-checking testbench
 (``dv/unit/<unit>``, run by ``make test-<unit>``) with a reference model of that unit.
 The top-level testbench (``dv/top``) is built once and runs one test per ``+test=NAME``
-(``make top-test-NAME``). Its scoreboard models the whole block and checks the ports
-and the observation points of ``doc/interface.rst`` in every cycle, so every top-level
-test checks ordering, payloads, packets, batch sizes and close causes, the slot
-invariant, register reads and the idle AXI master, whatever it was written for.
-``make test`` runs all of them with seed 1.
+(``make top-test-NAME``). ``make test`` runs all of them with seed 1.
+
+Every top-level test runs the same checkers, whatever it was written for:
+
+* The scoreboard models the whole block and checks the ports and the observation points
+  of the interface specification in every cycle: ordering, payloads, packets, batch sizes and
+  close causes, the slot invariant and every register read. It also models both engines.
+  It checks the address of every write and read burst against the save or restore area,
+  every save record against the admitted rays of the saving context, every restored ray
+  against memory as it was at the RESTORE, and the record counts, engine ends and
+  IRQ_STATUS bits that software reads.
+* The AXI4 memory model (``tb_axi_memory.sv``) checks the master side of the protocol:
+  valid held and payload stable until the handshake, no X, INCR bursts of 16-byte beats
+  with ID 0, the cache and protection values of the specification, at most 16 beats, no
+  burst across 4 KB, WSTRB all ones, no W beat before its AW, WLAST, at most four bursts
+  outstanding per direction, and BREADY or RREADY never low while a response is offered
+  from the second cycle after reset. Tests that do not use the engines leave it in its
+  idle mode, where any AWVALID, WVALID or ARVALID fails the test.
+* ``tb_top`` checks that every ready and valid output and ``o_irq`` are low in each cycle
+  that follows an edge with ``i_rst_n`` low, which includes the first cycle after reset.
 
 ``make coverage`` builds the same testbenches with Verilator line and branch coverage,
 runs every test once with the same seed and plusargs, merges the data with
 ``verilator_coverage`` and reports the RTL figures. The report is written to
-``build/coverage/report.txt``.
+``build/coverage/report.txt`` (under the folder given by ``BUILD``).
 
 Verification items
 ------------------
 
-Normal operation comes first, then the special cases. Unit tests are named by their
-make target and top-level tests by their ``+test`` name.
+Unit tests are named by their make target and top-level tests by their ``+test`` name.
+Case names of a unit testbench are given in parentheses.
+
+Sorting and packets
+~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -29,10 +47,11 @@ make target and top-level tests by their ``+test`` name.
      - Covered by
    * - Both streams follow AXI4-Stream rules: valid is held, the beat does not change
        while stalled, no X on a handshake
-     - Packet sink and scoreboard in every top-level test. ``random_traffic`` and
-       ``reset_mid`` add random backpressure and input gaps
-   * - Every admitted ray leaves once, with TDATA, ray ID, context and flags [3:0] as
-       received, flag [4] set for a NaN and flags [7:5] holding the octant
+     - Packet sink and scoreboard in every top-level test. ``random_traffic``,
+       ``reset_mid`` and ``round_trip`` add random backpressure and input gaps
+   * - Every admitted ray leaves once, on the output or as a save record, with TDATA,
+       ray ID, context and flags [3:0] as received, flag [4] set for a NaN and flags
+       [7:5] holding the octant
      - Scoreboard in every top-level test
    * - Keys: octant from the sign bits, exact cells for every float (denormals, ±0,
        infinities, values far off the grid), Morton interleave, NaN key
@@ -68,19 +87,45 @@ make target and top-level tests by their ``+test`` name.
        streaming batch gives bypass at most one packet per 48 sorted rays
      - Scoreboard, ``test-ath_dispatch`` (bypass_share_full_batches), ``test-ath_batch``
        (bypass), ``random_traffic``, ``throughput_bypass``
+   * - A store read returns the newest payload, also when its write still waits or is
+       accepted in the same cycle
+     - ``test-ath_store`` (read after write via skid, follow every write)
+   * - At least 0.45 rays per cycle, and every ray out within 3,500 cycles of its
+       batch closing
+     - ``throughput``, ``throughput_bypass``, ``throughput_timeout``. The bound is also
+       checked in ``random_traffic`` without backpressure
+   * - The 3,500-cycle bound holds with a save running
+     - ``save_dispatch_bound`` runs the throughput traffic twice, the second time with
+       a save of context 3 halfway through, and checks the bound in both runs
+   * - At most 360 bits of SRAM and flip-flops per slot
+     - Not covered by simulation. It needs ``make synth``, which ``make test`` and
+       ``make coverage`` do not run
+
+Contexts, quotas and registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Item
+     - Covered by
    * - The fate of a ray is taken from its context state at dispatch
-     - ``test-ath_dispatch`` (fates_full_rate, states_changing, which include SAVING),
-       ``abort_after_last``, ``abort_pass2_stalled``, ``abort_output_held``
+     - Scoreboard (a saved ray must have been taken while its context was SAVING, an
+       output ray while it was not), ``test-ath_dispatch`` (fates_full_rate,
+       states_changing), ``abort_after_last``, ``abort_pass2_stalled``,
+       ``abort_output_held``. ``save_ingest_stalled`` and ``save_pass2_stalled`` check
+       that exactly the rays dispatch took before the SAVE leave on the output
    * - Command table, refused and illegal commands, CMD_ERROR
      - ``test-ath_ctx`` (command_table, illegal_commands), ``registers``
    * - Close markers keep command order behind earlier rays, and a waiting flush
        absorbs the next one
      - ``test-ath_ctx`` (marker_order), ``test-ath_ingest`` (marker_ordering),
-       ``flush_after_last``, ``abort_after_last``
-   * - An abort completes only when its marker is taken, its context holds no slot and
-       dispatch holds none of its rays
-     - ``test-ath_ctx`` (abort_completion), ``abort_after_last``,
-       ``abort_pass2_stalled``, ``abort_output_held``
+       ``flush_after_last``, ``abort_after_last``, ``save_after_last``
+   * - An abort completes only when its marker has passed the input, its context holds
+       no slot, dispatch holds none of its rays and no restore into it drains
+     - ``test-ath_ctx`` (abort_completion, restore_abort), ``abort_after_last``,
+       ``abort_pass2_stalled``, ``abort_output_held``, ``abort_restore``
    * - Rays of a disabled or aborting context are discarded at the input, counted and
        flagged, and never stall the stream
      - ``test-ath_ingest`` (discard_disabled_aborting), ``reset_mid``
@@ -90,38 +135,155 @@ make target and top-level tests by their ``+test`` name.
        scoreboard's maximum and reservation checks, ``test-ath_regs`` (refused writes)
    * - Free plus occupied slots equal 2,048 in every cycle
      - Scoreboard in every top-level test
-   * - A store read returns the newest payload, also when its write still waits or is
-       accepted in the same cycle
-     - ``test-ath_store`` (read after write via skid, follow every write)
    * - Registers: reset values, access kinds, byte strobes, legal ranges, PSLVERR, RW1C,
        counters, clear against event, set against clear, ``o_irq`` timing
      - ``test-ath_regs``, ``registers``
-   * - Reset: no port offers or accepts a transfer in reset, both ports work in the
-       first cycle after it, and every register is back at its reset value
-     - ``reset_mid`` and the reset case of every unit test
-   * - The idle AXI master keeps its valids low, its other outputs at zero and BREADY
-       and RREADY high
-     - ``tb_top`` check in every cycle of every top-level test
-   * - Stream and restore input share ingest round robin
-     - ``test-ath_ingest`` (round_robin_arbitration), with the restore input driven by
-       the testbench. Not covered at the top level
-   * - At least 0.45 rays per cycle, and every ray out within 3,500 cycles of its
-       batch closing
-     - ``throughput``, ``throughput_bypass``, ``throughput_timeout``. The bound is also
-       checked in ``random_traffic`` without backpressure
-   * - At most 360 bits of SRAM and flip-flops per slot
-     - Not covered by simulation. It needs ``make synth``, which ``make test`` and
-       ``make coverage`` do not run
-   * - Save and restore: records, bursts, write and read errors, SAVE_RECORDS and
-       RESTORE_RECORDS
-     - Not covered. The engines are not built in this release, and only their refusal
-       and their register reads are tested. Planned cases: a save completes only after
-       its last write response, with the last ray held at the writer; an error on a
-       middle beat of a restore admits exactly the records before it and RESTORE_RECORDS
-       says how many; SAVE_RECORDS after a save of 300 rays of which some went out
-       first; errors on the first and a middle burst with several outstanding, then a
-       new save and restore at once; a memory that serializes reads and writes with a
-       full store
+   * - Every APB access has exactly one wait state. The access is decoded in its first
+       access cycle, and PRDATA and PSLVERR come with PREADY in the second
+     - ``test-ath_regs`` compares PREADY, PRDATA and PSLVERR with its model in every
+       cycle, and its wait_state case changes FREE_COUNT in the decode cycle.
+       ``registers`` checks one wait state and reads a command's effect in the next
+       access. The APB master of the top level accepts up to 16 wait states, so the
+       other top-level tests do not check the count
+
+Save and restore
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Item
+     - Covered by
+   * - A save writes one 48-byte record per ray, with TDATA and the TUSER as received
+       and zeros above the TUSER, and ends with SAVE_DONE, the context DISABLED and
+       SAVE_RECORDS and CNT_RAYS_SAVED giving the records written
+     - Scoreboard on every W beat. ``save_basic`` (44 rays, records in key order),
+       ``save_after_last``, ``round_trip``, ``save_4k``, ``restore_rate``,
+       ``test-ath_ctx_save``, ``test-ath_ctx`` (save_completion)
+   * - A save completes only once the context has drained and every write response is
+       in. A ray waiting at the input for a slot at the SAVE, and rays that arrive
+       after it, are saved too
+     - Scoreboard (SAVE_DONE read while a ray of the context is still inside, or with a
+       response due, fails). ``save_ingest_stalled`` (store full, the waiting ray and
+       the ray on the input at the SAVE must be saved), ``save_pass2_stalled``,
+       ``save_after_last``, ``test-ath_ctx`` (save_completion)
+   * - SAVE_RECORDS holds until the next SAVE, and a restore of that many records resumes
+       the context
+     - ``save_records_resume`` (also a save of an empty context, which writes nothing
+       and reads 0)
+   * - A restore reads RESTORE_COUNT records in order, replaces the context field,
+       ignores bits [127:26] of beat 2 and ends with RESTORE_DONE and RESTORE_RECORDS
+       equal to RESTORE_COUNT
+     - Scoreboard. ``restore_basic`` (random bits above the TUSER), ``restore_4k``,
+       ``round_trip`` (into another context under stream traffic),
+       ``save_records_resume``, ``test-ath_ctx_restore``, ``test-ath_ctx`` (restore,
+       round_trip)
+   * - A RESTORE with RESTORE_COUNT 0 completes in the cycle after the command
+     - ``test-ath_ctx_restore`` (counts 0, 1 and 2). Not covered at the top level
+   * - Stream and restore share the input round robin
+     - ``test-ath_ingest`` (round_robin_arbitration) with the restore port driven by the
+       testbench. At the top level, ``round_trip`` restores under stream traffic and
+       checks that every ray of both leaves, but the alternation itself is not checked
+   * - Bursts: INCR of 16-byte beats, at most 16 beats, contiguous from the area base,
+       at most four outstanding per engine
+     - Memory model and scoreboard in every save and restore test.
+       ``save_error_middle`` must reach four write bursts outstanding.
+       ``test-ath_ctx_save`` and ``test-ath_ctx_restore`` check the same rules on their
+       own memories
+   * - A write burst shorter than 16 beats ends on a 4 KB boundary or is the last of its
+       save
+     - Scoreboard (a burst after a short one that did not end on 4 KB fails).
+       ``save_4k``, ``engine_busy`` and the error and reset tests check every burst
+       run. ``test-ath_ctx_save`` (short_last, and shorter bursts only after
+       ``i_drained``)
+   * - Bursts never cross a 4 KB boundary
+     - Memory model in every test. ``save_4k`` and ``restore_4k`` use areas three
+       records and 16 bytes below a boundary, ``save_basic`` and ``restore_basic``
+       areas that cross one. ``test-ath_ctx_save`` (page_boundary) and
+       ``test-ath_ctx_restore`` (4 KB boundary cases)
+   * - RREADY is high in every cycle outside reset and never waits
+     - Memory model (RREADY low with RVALID high fails) in every test.
+       ``restore_error_beat`` and ``save_restore_serialized`` fail on any cycle with
+       RREADY low outside reset. ``test-ath_ctx_restore`` checks RREADY and the room
+       rule
+   * - With memory at full rate the reader offers one record every three cycles and
+       the writer sends one W beat per cycle
+     - ``restore_rate`` (300 records, 12 cycles of slack for each),
+       ``test-ath_ctx_restore`` (latency sweep), ``test-ath_ctx_save`` (full_rate)
+   * - A save and a restore run at once
+     - ``save_restore_serialized`` (a memory that serves one transaction at a time,
+       with the store full), ``save_restore_target``, ``engine_busy``,
+       ``save_error_first`` and ``save_error_middle`` (a restore during the failing
+       save)
+   * - Write errors: the context turns ABORTING in the cycle after the response, no
+       burst is issued after it, the W beats of issued bursts are still sent, and the
+       save ends with SAVE_ERROR alone once every response is in. SAVE_RECORDS gives
+       the records acknowledged before the error
+     - Scoreboard (the context state read after the response, and no burst offered
+       after it). ``save_slverr`` (SLVERR
+       on the second burst), ``save_error_first`` (SLVERR on the first burst with more
+       outstanding), ``save_error_middle`` (DECERR on a middle burst with four
+       outstanding). Both error tests also check CNT_RAYS_SAVED, CNT_RAYS_DROPPED and a
+       clean save right after. ``test-ath_ctx`` (save_error,
+       command_meets_write_error), ``test-ath_ctx_save`` (error_first, error_timing,
+       error_middle, after_failure)
+   * - Read errors: the record with the error and every later one are discarded, no
+       burst is issued after it, every beat due is drained, and RESTORE_ERROR comes
+       with RESTORE_RECORDS giving the records admitted
+     - ``restore_decerr`` (DECERR on a middle beat), ``restore_error_beat`` (SLVERR on
+       beat 1 of a record inside the third burst, then a restore that resumes from that
+       record), ``test-ath_ctx`` (restore_error), ``test-ath_ctx_restore`` (first,
+       middle and last beats, and every beat from 24 to 71 at full rate)
+   * - Engine refusals: SAVE while the save engine is busy or of the restore's target,
+       RESTORE while a restore runs or into a context that is not ACTIVE, DISABLE of the
+       restore's target. The next command is accepted once the end bit is set
+     - ``engine_busy`` (also rewrites SAVE_ADDR, RESTORE_ADDR and RESTORE_COUNT while
+       the engines run), ``save_restore_target``, ``save_error_first`` and
+       ``save_error_middle`` (SAVE refused until SAVE_ERROR, RESTORE into the failing
+       context refused), ``registers`` (disabled contexts), ``test-ath_ctx``
+       (save_refusals, command_table, restore)
+   * - A stopped restore: ABORT of the target stops new bursts, drains the beats due,
+       sets neither RESTORE_DONE nor RESTORE_ERROR, and ABORT_DONE waits for the reader
+     - ``abort_restore`` (bursts outstanding at the ABORT, then a clean restore),
+       ``test-ath_ctx`` (restore_abort), ``test-ath_ctx_restore`` (stops with and
+       without a ray on offer, with bursts outstanding and during an error drain)
+
+Reset and port timing
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Item
+     - Covered by
+   * - Every ready and valid output and ``o_irq`` are low from the first edge with
+       ``i_rst_n`` low through the first cycle after reset, and the ports work from
+       the second cycle
+     - ``tb_top`` and the memory model at every reset of every top-level test.
+       ``reset_mid`` offers a ray and an APB read in the first cycle after reset. The
+       ray must be accepted in the second cycle after reset and the read must end with
+       PREADY in the third. Nothing counts as an input stall in that cycle
+   * - Every register is back at its reset value after a reset in traffic
+     - ``reset_mid``, and the reset case of every unit test
+   * - Reset in mid-save and mid-restore abandons the engine, clears SAVE_RECORDS and
+       RESTORE_RECORDS, and leaves the master idle until a new command
+     - ``reset_mid_save`` (two or more write bursts outstanding) and
+       ``reset_mid_restore`` (read bursts outstanding). Both offer a ray and an APB read
+       in the first cycle after reset, check that the master offers nothing until the
+       next command, then run a full save and restore. ``test-ath_ctx`` (reset_mid_traffic),
+       ``test-ath_ctx_save`` (reset_mid_save), ``test-ath_ctx_restore`` (reset in
+       mid-restore)
+   * - A transfer at the first edge with ``i_rst_n`` low still takes place at the port
+     - Not covered. The tests raise reset after a falling edge and clear the source,
+       so no test checks a ray taken at that edge
+   * - No combinational path from an input port to an output port, ``i_rst_n``
+       included
+     - ``make elab`` checks the combinational cone of every input on the Yosys
+       synthesis view, and ``make synth`` checks the netlist with
+       ``syn/port_paths.tcl``. Neither is part of ``make test``, and ``make synth``
+       runs outside CI
 
 Cover points
 ------------
@@ -131,6 +293,12 @@ coverage build compiles. ``dv/coverage/tb_cover_top.sv`` is bound into ``ath_rsu
 ``dv/coverage/tb_cover_batch.sv`` into ``ath_batch``, so the batch points count in
 ``test-ath_batch`` as well as in the top-level tests. The counts are the hits summed
 over every run of ``make coverage`` (seed 1), taken from the merged coverage data.
+
+The counts below come from the last full ``make coverage`` run, made before save and
+restore were built (10 unit tests and 21 top-level runs). The save and restore points
+were added afterwards and have no count yet. A new run will change the other counts
+too, because the save and restore tests close batches, refuse commands and raise
+``o_irq``.
 
 .. list-table::
    :header-rows: 1
@@ -256,16 +424,54 @@ over every run of ``make coverage`` (seed 1), taken from the merged coverage dat
      - Reset is asserted with slots in use, after the first reset of the run
      - top
      - 1
+   * - ``cp_save_start``
+     - A SAVE is accepted
+     - top
+     - not measured
+   * - ``cp_restore_start``
+     - A RESTORE is accepted
+     - top
+     - not measured
+   * - ``cp_save_error``
+     - A save ends with SAVE_ERROR
+     - top
+     - not measured
+   * - ``cp_restore_error``
+     - A restore ends with RESTORE_ERROR
+     - top
+     - not measured
+   * - ``cp_restore_stopped``
+     - A restore stopped by ABORT has drained and ends
+     - top
+     - not measured
+   * - ``cp_write_outstanding_max``
+     - Four write bursts are outstanding, counted at the ports from the AW handshake to
+       the B handshake (cycles)
+     - top
+     - not measured
+   * - ``cp_write_cut_4k``
+     - A write burst of fewer than 16 beats ends on a 4 KB boundary
+     - top
+     - not measured
+   * - ``cp_read_cut_4k``
+     - A read burst of fewer than 16 beats ends on a 4 KB boundary
+     - top
+     - not measured
 
 ``cp_store_full`` is hit by ``abort_pass2_stalled``, which sets WATERMARK to 0 so that
 pressure cannot close the second batch early, and waits until every slot is held.
+
+A final save or restore burst that happens to end on a 4 KB boundary also counts as a
+cut for ``cp_write_cut_4k`` and ``cp_read_cut_4k``. ``save_4k`` and ``restore_4k`` place
+their areas so that the bursts are cut in the middle of the run.
 
 Code coverage
 -------------
 
 A line counts as covered when some run executed it, in any instance. A branch is one
 arm of an ``if``, ``case`` or ``?:``, as Verilator marks them. The figures below come
-from ``make coverage`` with seed 1 over all 10 unit tests and 21 top-level runs.
+from the same full ``make coverage`` run as the cover point counts, with seed 1 over
+10 unit tests and 21 top-level runs, before save and restore were built.
 
 .. list-table::
    :header-rows: 1
@@ -287,20 +493,30 @@ from ``make coverage`` with seed 1 over all 10 unit tests and 21 top-level runs.
      - 100%
 
 ``rtl/ath_pkg.sv`` has no coverage points. The exclusions are listed with their reasons
-in ``dv/coverage/exclusions.txt`` and printed in the report. They take 9 lines and 5
-branches of ``rtl/ath_ctx.sv`` out of the totals, all of them save and restore paths
-whose engine inputs are tied off in this release. Line 226 holds the RESTORE decision
-itself, so a covered line is removed with the empty arm that would accept the command.
+in ``dv/coverage/exclusions.txt`` and printed in the report. For the figures above they
+took 9 lines and 5 branches of ``rtl/ath_ctx.sv`` out of the totals, all of them save
+and restore paths whose engine inputs were tied off. Those exclusions have been removed
+now that the engines are built, and ``rtl/ath_ctx_save.sv`` and
+``rtl/ath_ctx_restore.sv`` are new, so the figures must be measured again.
 
 Open items
 ----------
 
-* ``rtl/ath_freelist.sv`` lines 116 and 117: the ``?:`` arms that take a gathered slot
-  in bypass mode (``gather_cnt_r`` at 1 or more while ``bypass`` is high) are never
-  taken. We have not shown that they are unreachable, so they stay in the totals.
-* ``rtl/ath_dispatch.sv`` lines 108 to 110: Verilator counts no hit on the three arms
-  of ``fate_of``, although every output ray passes the FATE_OUT arm and
-  ``test-ath_dispatch`` drives every context state. The arms end in ``return``, which
-  we suspect leaves the function before the arm is counted. They stay in the totals as
-  not covered.
-* Save and restore are not covered, and the slot cost needs ``make synth``.
+* The cover point counts and the code coverage figures predate save and restore. We
+  need a full ``make coverage`` run to measure the new points and files.
+* ``rtl/ath_freelist.sv``: the ``?:`` arms that take a gathered slot in bypass mode
+  (``gather_cnt_r`` at 1 or more while ``bypass`` is high) were never taken. We have
+  not shown that they are unreachable, so they stay in the totals.
+* ``rtl/ath_dispatch.sv``: Verilator counted no hit on the three arms of ``fate_of``,
+  although every output ray passes the FATE_OUT arm and ``test-ath_dispatch`` drives
+  every context state. The arms end in ``return``, which we suspect leaves the function
+  before the arm is counted. They stay in the totals as not covered.
+* The top level does not check the round-robin order between the stream and restore,
+  a RESTORE with RESTORE_COUNT 0, the exact wait-state count on most APB accesses, or a
+  transfer at the first edge with ``i_rst_n`` low.
+* The restore reader's queue limit of four bursts can bind only when a 4 KB cut and
+  the final burst are both short and close together. No test reaches that case.
+* The scoreboard does not compare flags [7:4] of a restored ray with the record,
+  because the specification does not say whether they are kept.
+* The slot cost and the absence of port-to-port paths on the netlist need
+  ``make synth``, which runs outside CI.

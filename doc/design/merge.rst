@@ -288,7 +288,7 @@ Verification
 ------------
 
 The unit testbench (``dv/unit/ath_merge``) runs two trees side by side, one at 35-bit
-keys and one at 4-bit keys, the width of the later formal proofs. Each case builds its
+keys and one at 4-bit keys, the width of the formal proofs. Each case builds its
 groups, and a reference written from the ordering rule computes the expected root stream:
 the runs of a group concatenated in leaf order and sorted on ``{key, position}``, which
 is a stable sort by key, with one marker when every leaf is empty. Tags are distinct
@@ -338,6 +338,10 @@ pointer). The testbench failed on each, by an assertion or by the reference. The
 comparator fault was also run with the assertions compiled out, and the reference alone
 failed 17 of the 21 cases at 35 bits.
 
-Not covered yet: the formal proofs (sorted in gives sorted out, a counted permutation,
-progress) at 4-bit keys, and a separate cell-level testbench. The cell is exercised only
-through the tree.
+The formal proofs are described in "Formal verification" (``doc/formal.rst``) and run
+by ``make formal``. At 4-bit keys and 3-bit tags, the cell is proved unbounded for
+sortedness, a counted permutation with ties kept in leaf order, and at most 3 cycles
+without output. The tree is proved unbounded for sortedness. Its counts and token order
+are checked only to depth 10, and its progress bound of 6 cycles to depth 20. The same properties run as assertions
+on the cell alone and on the tree under random stimulus in ``dv/formal/sim_merge.sv``
+(``make formal-sim``). The 35-bit compare is covered by simulation only.

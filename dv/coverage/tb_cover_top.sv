@@ -23,7 +23,19 @@ module tb_cover_top
     input logic irq,
     input logic bypass_take,
     input logic sort_open,
-    input logic prefix_break
+    input logic prefix_break,
+    input logic save_start,
+    input logic restore_start,
+    input logic ev_save_error,
+    input logic ev_restore_error,
+    input logic restore_stop_end,
+    input logic aw_take,
+    input logic [AXI_ADDR_W-1:0] aw_addr,
+    input logic [7:0] aw_len,
+    input logic b_take,
+    input logic ar_take,
+    input logic [AXI_ADDR_W-1:0] ar_addr,
+    input logic [7:0] ar_len
 );
 
   // Batch close causes
@@ -67,6 +79,38 @@ module tb_cover_top
   cp_apb_error: cover property (@(posedge i_clk) disable iff (!i_rst_n) apb_access && apb_error);
   cp_irq_rise: cover property (@(posedge i_clk) disable iff (!i_rst_n) $rose(irq));
 
+  // Save and restore engines
+  cp_save_start: cover property (@(posedge i_clk) disable iff (!i_rst_n) save_start);
+  cp_restore_start: cover property (@(posedge i_clk) disable iff (!i_rst_n) restore_start);
+  cp_save_error: cover property (@(posedge i_clk) disable iff (!i_rst_n) ev_save_error);
+  cp_restore_error: cover property (@(posedge i_clk) disable iff (!i_rst_n) ev_restore_error);
+  cp_restore_stopped: cover property (@(posedge i_clk) disable iff (!i_rst_n) restore_stop_end);
+
+  // Write bursts outstanding, counted at the ports from the AW handshake to the B handshake
+  localparam int unsigned OUTSTANDING_W = $clog2(AXI_OUTSTANDING + 1) + 1;
+
+  logic [OUTSTANDING_W-1:0] write_outstanding;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) write_outstanding <= '0;
+    else write_outstanding <= write_outstanding + OUTSTANDING_W'(aw_take) - OUTSTANDING_W'(b_take);
+  end
+
+  cp_write_outstanding_max: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_outstanding == OUTSTANDING_W'(AXI_OUTSTANDING));
+
+  // A burst shorter than the maximum that ends exactly on a 4 KB boundary
+  function automatic logic page_cut(input logic [AXI_ADDR_W-1:0] addr, input logic [7:0] len);
+    int unsigned end_offset;
+    end_offset = 32'(addr[11:0]) + AXI_BEAT_BYTES * (32'(len) + 1);
+    return (32'(len) + 1 < AXI_BURST_MAX) && (end_offset == AXI_PAGE_BYTES);
+  endfunction
+
+  cp_write_cut_4k: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_take && page_cut(aw_addr, aw_len));
+  cp_read_cut_4k: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      ar_take && page_cut(ar_addr, ar_len));
+
   // Reset with slots in use. The first reset of a run is left out, because the free count is
   // random before it.
   bit released = 1'b0;
@@ -78,33 +122,45 @@ module tb_cover_top
 endmodule
 
 bind ath_rsu tb_cover_top u_tb_cover (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .free_count    (free_count),
-    .alloc_wait    (alloc_wait),
-    .ev_close      (ev_close),
-    .ev_close_cause(ev_close_cause),
-    .threshold     (cfg_threshold),
-    .ev_in_stall   (ev_in_stall),
-    .ev_out_stall  (ev_out_stall),
-    .ev_drop_in    (ev_drop_in),
-    .ev_drop_out   (ev_drop_out),
-    .ev_nan        (ev_nan),
-    .ev_packet     (ev_packet),
-    .ev_full_packet(ev_full_packet),
-    .ev_abort_done (ev_abort_done),
-    .ev_cmd_error  (ev_cmd_error),
-    .apb_access    (i_apb_psel && i_apb_penable),
-    .apb_error     (o_apb_pslverr),
-    .irq           (o_irq),
-    .bypass_take   (u_dispatch.take_byp),
-    .sort_open     (u_dispatch.sort_open),
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .free_count      (free_count),
+    .alloc_wait      (alloc_wait),
+    .ev_close        (ev_close),
+    .ev_close_cause  (ev_close_cause),
+    .threshold       (cfg_threshold),
+    .ev_in_stall     (ev_in_stall),
+    .ev_out_stall    (ev_out_stall),
+    .ev_drop_in      (ev_drop_in),
+    .ev_drop_out     (ev_drop_out),
+    .ev_nan          (ev_nan),
+    .ev_packet       (ev_packet),
+    .ev_full_packet  (ev_full_packet),
+    .ev_abort_done   (ev_abort_done),
+    .ev_cmd_error    (ev_cmd_error),
+    .apb_access      (i_apb_psel && i_apb_penable),
+    .apb_error       (o_apb_pslverr),
+    .irq             (o_irq),
+    .bypass_take     (u_dispatch.take_byp),
+    .sort_open       (u_dispatch.sort_open),
     // Sorted packet ended only by the Morton prefix rule
-    .prefix_break  (u_dispatch.leave && u_dispatch.hold_out && !u_dispatch.hold_r.bypass
-                    && !u_dispatch.hold_r.batch_last && u_dispatch.sort_head_valid
-                    && u_dispatch.sort_head.elem.pair.key.ctx == u_dispatch.hold_r.ctx
-                    && u_dispatch.sort_head.elem.pair.key.octant == u_dispatch.hold_r.octant
-                    && u_dispatch.pkt_count_r != $bits(u_dispatch.pkt_count_r)'(PACKET_MAX)
-                    && ((u_dispatch.sort_head.elem.pair.key.morton ^ u_dispatch.pkt_morton_r)
-                        & u_dispatch.prefix_mask) != '0)
+    .prefix_break    (u_dispatch.leave && u_dispatch.hold_out && !u_dispatch.hold_r.bypass
+                      && !u_dispatch.hold_r.batch_last && u_dispatch.sort_head_valid
+                      && u_dispatch.sort_head.elem.pair.key.ctx == u_dispatch.hold_r.ctx
+                      && u_dispatch.sort_head.elem.pair.key.octant == u_dispatch.hold_r.octant
+                      && u_dispatch.pkt_count_r != $bits(u_dispatch.pkt_count_r)'(PACKET_MAX)
+                      && ((u_dispatch.sort_head.elem.pair.key.morton ^ u_dispatch.pkt_morton_r)
+                          & u_dispatch.prefix_mask) != '0),
+    .save_start      (u_ctx.save_start),
+    .restore_start   (u_ctx.restore_start),
+    .ev_save_error   (ev_save_error),
+    .ev_restore_error(ev_restore_error),
+    .restore_stop_end(u_ctx.u_restore.end_stop),
+    .aw_take         (o_axi_awvalid && i_axi_awready),
+    .aw_addr         (o_axi_awaddr),
+    .aw_len          (o_axi_awlen),
+    .b_take          (i_axi_bvalid && o_axi_bready),
+    .ar_take         (o_axi_arvalid && i_axi_arready),
+    .ar_addr         (o_axi_araddr),
+    .ar_len          (o_axi_arlen)
 );
