@@ -394,11 +394,21 @@ module ath_runmem
 
 `ifndef SYNTHESIS
 
+  // While the output is held, small batches can finish pass 1 behind a batch tail that sits in
+  // the output slice, so up to three batches lie between pass-2 start and output. We queue
+  // their last addresses rather than keep one.
+  localparam int unsigned PASS2_LAST_DEPTH = 4;
+  localparam int unsigned PASS2_LAST_PTR_W = $clog2(PASS2_LAST_DEPTH);
+
   logic out_fire;
+  logic out_batch_end;
   logic [BATCH_LEN_W-1:0] pass1_reads_r;
   logic [BATCH_LEN_W-1:0] pass2_reads_r;
   logic [BATCH_LEN_W-1:0] pass2_outs_r;
-  addr_t pass2_last_r;
+  addr_t pass2_last_r[PASS2_LAST_DEPTH];
+  logic [PASS2_LAST_PTR_W-1:0] pass2_last_wr_r;
+  logic [PASS2_LAST_PTR_W-1:0] pass2_last_rd_r;
+  logic [PASS2_LAST_PTR_W:0] pass2_last_count_r;
   key_t bank1_prev_key_r;
   key_t out_prev_key_r;
   logic out_first_r;
@@ -406,6 +416,7 @@ module ath_runmem
   logic rd_push_bank1_r;
 
   assign out_fire = o_out_valid && i_out_ready;
+  assign out_batch_end = out_fire && o_out_data.batch_last;
 
   // Element counts and previous keys
   always_ff @(posedge i_clk) begin
@@ -413,7 +424,6 @@ module ath_runmem
       pass1_reads_r <= '0;
       pass2_reads_r <= '0;
       pass2_outs_r  <= '0;
-      pass2_last_r  <= '0;
       out_first_r   <= 1'b1;
     end else begin
       if (i_pass1_start) begin
@@ -423,7 +433,6 @@ module ath_runmem
       end
       if (i_pass2_start) begin
         pass2_reads_r <= '0;
-        pass2_last_r  <= pass1_last_r;
       end else if (pick_bank1) begin
         pass2_reads_r <= pass2_reads_r + 1'b1;
       end
@@ -431,6 +440,29 @@ module ath_runmem
         pass2_outs_r <= o_out_data.batch_last ? '0 : pass2_outs_r + 1'b1;
         out_first_r  <= o_out_data.batch_last;
       end
+    end
+  end
+
+  // Last addresses of the batches between pass-2 start and output
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass2_last_wr_r <= '0;
+      pass2_last_rd_r <= '0;
+      pass2_last_count_r <= '0;
+    end else begin
+      if (i_pass2_start) begin
+        pass2_last_wr_r <= pass2_last_wr_r + 1'b1;
+      end
+      if (out_batch_end) begin
+        pass2_last_rd_r <= pass2_last_rd_r + 1'b1;
+      end
+      pass2_last_count_r <= pass2_last_count_r + i_pass2_start - out_batch_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_pass2_start) begin
+      pass2_last_r[pass2_last_wr_r] <= pass1_last_r;
     end
   end
 
@@ -522,9 +554,13 @@ module ath_runmem
   a_pass2_reads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pass2_read_done |-> pass2_reads_r == BATCH_LEN_W'(job_last) + 1'b1);
+  a_pass2_last_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pass2_start |-> pass2_last_count_r < (PASS2_LAST_PTR_W + 1)'(PASS2_LAST_DEPTH));
   a_pass2_outs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_fire |-> o_out_data.batch_last == (pass2_outs_r == BATCH_LEN_W'(pass2_last_r)));
+      out_fire |-> pass2_last_count_r != '0 && o_out_data.batch_last ==
+      (pass2_outs_r == BATCH_LEN_W'(pass2_last_r[pass2_last_rd_r])));
 
   // Run bounds and order
   a_bank1_run_last :

@@ -196,6 +196,12 @@ bank-1 address. In pass 2 the root feeds an ``ath_reg_slice`` whose registered r
 becomes ``o_root_ready``, and ``run_last`` of the only group becomes ``batch_last`` on
 ``o_out``.
 
+Note that pass 2 of a batch can start before the previous batch has left the output.
+Pass-1 writes do not wait for the output slice, so while dispatch holds the output, a
+small batch can run pass 1 behind a batch tail that sits in the slice. For example,
+with batches of 1, 1 and 2 pairs and the output held, the first pair waits in the
+slice, the second in its skid entry, and pass 2 of the third batch still starts.
+
 Measured cycles
 ---------------
 
@@ -291,15 +297,18 @@ The unit test (``dv/unit/ath_runmem``) runs the unit with the real ``ath_merge``
 fills bank 0 as rungen would, with runs of 16 that the testbench sorts itself, plays
 the batch unit (bank 0 ownership, pass starts on the done pulses, pass 1 of the next
 batch in the cycle after the pass-2 read done), and takes the output with no
-backpressure, random backpressure or long stalls. Every root element is compared with
-the stable sort of each block of 128 pairs (pass 1) or of the whole batch (pass 2), and
-every output pair with the stable sort of the batch by key with arrival order kept for
-equal keys. It also checks the done pulses against the sequencing, the pass cycles
-against N + 99 and the steady-state batch period against 2,048 + 150 cycles, and it
-resets the unit with batches in flight and then runs more batches.
+backpressure, random backpressure or long stalls. One test holds the output while two
+or three small batches run pass 1 and start pass 2 behind it. Every root element is
+compared with the stable sort of each block of 128 pairs (pass 1) or of the whole batch
+(pass 2), and every output pair with the stable sort of the batch by key with arrival
+order kept for equal keys. It also checks the done pulses against the sequencing, the
+pass cycles against N + 99 and the steady-state batch period against 2,048 + 150
+cycles, and it resets the unit with batches in flight and then runs more batches.
 
 Concurrent assertions in the RTL check handshake stability on the fill, leaf, root and
 output ports, one access per bank per cycle, a push only into a buffer with room, the
 credit bounds, reads equal to N and writes equal to N in each pass, run-last only at
-run bounds on the leaves, in bank 1 and on the output, and non-decreasing keys within
-each run of 128 written to bank 1 and within each batch on the output.
+run bounds on the leaves, in bank 1 and on the output, ``batch_last`` on exactly the
+Nth output pair of each batch (the checker queues N for up to four batches), and
+non-decreasing keys within each run of 128 written to bank 1 and within each batch on
+the output.

@@ -21,6 +21,7 @@ module tb_ath_runmem;
   localparam int READY_ALWAYS = 0;
   localparam int READY_RANDOM = 1;
   localparam int READY_STALL = 2;
+  localparam int READY_HELD = 3;
 
   typedef struct packed {
     logic  last;
@@ -421,6 +422,7 @@ module tb_ath_runmem;
   int ready_mode;
   int unsigned ready_pct;
   int unsigned stall_left;
+  logic out_hold;
   always @(posedge clk) begin
     if (!rst_n) begin
       out_ready  <= 1'b0;
@@ -439,6 +441,7 @@ module tb_ath_runmem;
             end
           end
         end
+        READY_HELD: out_ready <= !out_hold;
         default: out_ready <= 1'b1;
       endcase
     end
@@ -648,6 +651,42 @@ module tb_ath_runmem;
     end_test(name);
   endtask
 
+  // The output is held while the next small batches run pass 1 and start pass 2, so the
+  // slice and the tree still hold the tail of earlier batches at each pass-2 start.
+  task automatic test_held_tails();
+    int sizes[4][3] = '{'{2, 1, 0}, '{1, 2, 0}, '{1, 1, 2}, '{2, 1, 3}};
+    int min_starts[4] = '{2, 2, 3, 2};
+    int n_sizes;
+    int unsigned started;
+    begin_test("pass-2 tails held at the output");
+    reset_block(4);
+    fill_gap_pct = 0;
+    start_delay_max = 0;
+    ready_mode = READY_HELD;
+    for (int set = 0; set < 4; set++) begin
+      out_hold = 1'b1;
+      started = batch_pass2;
+      n_sizes = 0;
+      for (int i = 0; i < 3; i++) begin
+        if (sizes[set][i] != 0) begin
+          queue_batch(sizes[set][i], KIND_RANDOM);
+          n_sizes++;
+        end
+      end
+
+      // Let every pass 2 that can start with the output held do so
+      repeat (500) @(posedge clk);
+      if (batch_pass2 - started < min_starts[set]) begin
+        error($sformatf("%0d pass-2 starts of %0d batches with the output held, expected %0d",
+                        batch_pass2 - started, n_sizes, min_starts[set]));
+      end
+      out_hold = 1'b0;
+      wait_drained();
+    end
+    ready_mode = READY_ALWAYS;
+    end_test("pass-2 tails held at the output");
+  endtask
+
   // Reset with batches in every stage, then traffic again
   task automatic test_reset();
     begin_test("reset in traffic");
@@ -692,6 +731,7 @@ module tb_ath_runmem;
     start_delay_max = 0;
     ready_mode = READY_ALWAYS;
     ready_pct = 100;
+    out_hold = 1'b0;
     rst_n = 1'b0;
     fill_data = '0;
 
@@ -700,6 +740,7 @@ module tb_ath_runmem;
     test_stream("stream, no backpressure", 12, READY_ALWAYS, 0, 0);
     test_stream("stream, random backpressure", 16, READY_RANDOM, 10, 3);
     test_stream("stream, long output stalls", 10, READY_STALL, 0, 0);
+    test_held_tails();
     test_reset();
 
     $display("%0d batches, %0d cycles", batches_queued, cycle);
