@@ -294,11 +294,8 @@ coverage build compiles. ``dv/coverage/tb_cover_top.sv`` is bound into ``ath_rsu
 ``test-ath_batch`` as well as in the top-level tests. The counts are the hits summed
 over every run of ``make coverage`` (seed 1), taken from the merged coverage data.
 
-The counts below come from the last full ``make coverage`` run, made before save and
-restore were built (10 unit tests and 21 top-level runs). The save and restore points
-were added afterwards and have no count yet. A new run will change the other counts
-too, because the save and restore tests close batches, refuse commands and raise
-``o_irq``.
+The counts below come from a full ``make coverage`` run with seed 1 over 12 unit tests
+and 43 top-level runs.
 
 .. list-table::
    :header-rows: 1
@@ -311,15 +308,15 @@ too, because the save and restore tests close batches, refuse commands and raise
    * - ``cp_close_fill``
      - A batch closes by FILL
      - top
-     - 54
+     - 99
    * - ``cp_close_fill_1024``
      - A batch of 1,024 rays closes by FILL
      - top
-     - 54
+     - 99
    * - ``cp_close_marker``
      - A batch closes by MARKER
      - top
-     - 24
+     - 54
    * - ``cp_close_timeout``
      - A batch closes by TIMEOUT
      - top
@@ -327,11 +324,11 @@ too, because the save and restore tests close batches, refuse commands and raise
    * - ``cp_close_pressure``
      - A batch closes by PRESSURE
      - top
-     - 6
+     - 11
    * - ``cp_close_standing``
      - A batch closes by STANDING
      - top
-     - 1
+     - 23
    * - ``cp_close_several_causes``
      - Two or more close causes hold in the closing cycle
      - batch
@@ -339,7 +336,7 @@ too, because the save and restore tests close batches, refuse commands and raise
    * - ``cp_marker_on_empty_batch``
      - A close marker finds the batch empty
      - batch
-     - 41
+     - 59
    * - ``cp_threshold_below_count``
      - THRESHOLD is at or below the count of the open batch
      - batch
@@ -347,7 +344,7 @@ too, because the save and restore tests close batches, refuse commands and raise
    * - ``cp_batch_waits_for_bank``
      - A non-empty batch waits while the sort memory is busy (cycles)
      - batch
-     - 150,640
+     - 223,126
    * - ``cp_bypass_full``
      - The bypass FIFO holds 32 rays (cycles)
      - batch
@@ -355,31 +352,31 @@ too, because the save and restore tests close batches, refuse commands and raise
    * - ``cp_store_full``
      - Every slot is held (cycles)
      - top
-     - 475
+     - 1,769
    * - ``cp_alloc_wait``
      - A ray starts waiting at the input for a slot or quota
      - top
-     - 7
+     - 55
    * - ``cp_quota_wait``
      - A ray waits with more than 1,024 slots free, so on its quota (cycles)
      - top
-     - 697
+     - 703
    * - ``cp_input_stall``
      - Ray TVALID high and TREADY low (cycles)
      - top
-     - 85,413
+     - 157,650
    * - ``cp_output_stall``
      - Packet TVALID high and TREADY low (cycles)
      - top
-     - 7,692
+     - 13,458
    * - ``cp_packet``
      - A packet ends (TLAST beat transferred)
      - top
-     - 9,338
+     - 13,173
    * - ``cp_full_packet``
      - A 16-ray packet ends
      - top
-     - 3,863
+     - 6,256
    * - ``cp_prefix_break``
      - A sorted packet ends only because the Morton prefix changes
      - top
@@ -391,11 +388,11 @@ too, because the save and restore tests close batches, refuse commands and raise
    * - ``cp_drop_input``
      - A ray is discarded at the input
      - top
-     - 284
+     - 287
    * - ``cp_drop_dispatch``
      - A ray is dropped at dispatch
      - top
-     - 1,115
+     - 1,650
    * - ``cp_drop_both``
      - Drops at the input and at dispatch in the same cycle
      - top
@@ -407,11 +404,11 @@ too, because the save and restore tests close batches, refuse commands and raise
    * - ``cp_abort_done``
      - An abort completes
      - top
-     - 3
+     - 4
    * - ``cp_cmd_error``
      - A command is refused
      - top
-     - 3
+     - 20
    * - ``cp_apb_error``
      - An APB access ends with PSLVERR
      - top
@@ -419,44 +416,44 @@ too, because the save and restore tests close batches, refuse commands and raise
    * - ``cp_irq_rise``
      - ``o_irq`` rises
      - top
-     - 2
+     - 7
    * - ``cp_reset_with_rays``
      - Reset is asserted with slots in use, after the first reset of the run
      - top
-     - 1
+     - 2
    * - ``cp_save_start``
      - A SAVE is accepted
      - top
-     - not measured
+     - 24
    * - ``cp_restore_start``
      - A RESTORE is accepted
      - top
-     - not measured
+     - 20
    * - ``cp_save_error``
      - A save ends with SAVE_ERROR
      - top
-     - not measured
+     - 3
    * - ``cp_restore_error``
      - A restore ends with RESTORE_ERROR
      - top
-     - not measured
+     - 2
    * - ``cp_restore_stopped``
      - A restore stopped by ABORT has drained and ends
      - top
-     - not measured
+     - 1
    * - ``cp_write_outstanding_max``
      - Four write bursts are outstanding, counted at the ports from the AW handshake to
        the B handshake (cycles)
      - top
-     - not measured
+     - 3,267
    * - ``cp_write_cut_4k``
      - A write burst of fewer than 16 beats ends on a 4 KB boundary
      - top
-     - not measured
+     - 11
    * - ``cp_read_cut_4k``
      - A read burst of fewer than 16 beats ends on a 4 KB boundary
      - top
-     - not measured
+     - 36
 
 ``cp_store_full`` is hit by ``abort_pass2_stalled``, which sets WATERMARK to 0 so that
 pressure cannot close the second batch early, and waits until every slot is held.
@@ -470,8 +467,7 @@ Code coverage
 
 A line counts as covered when some run executed it, in any instance. A branch is one
 arm of an ``if``, ``case`` or ``?:``, as Verilator marks them. The figures below come
-from the same full ``make coverage`` run as the cover point counts, with seed 1 over
-10 unit tests and 21 top-level runs, before save and restore were built.
+from the same full ``make coverage`` run as the cover point counts.
 
 .. list-table::
    :header-rows: 1
@@ -480,8 +476,8 @@ from the same full ``make coverage`` run as the cover point counts, with seed 1 
      - Lines
      - Branches
    * - All RTL (``rtl/*.sv``)
-     - 1,344 of 1,347 (99.8%)
-     - 577 of 582 (99.1%)
+     - 1,697 of 1,700 (99.8%)
+     - 705 of 710 (99.3%)
    * - ``rtl/ath_dispatch.sv``
      - 161 of 164 (98.2%)
      - 42 of 45 (93.3%)
@@ -492,18 +488,12 @@ from the same full ``make coverage`` run as the cover point counts, with seed 1 
      - 100%
      - 100%
 
-``rtl/ath_pkg.sv`` has no coverage points. The exclusions are listed with their reasons
-in ``dv/coverage/exclusions.txt`` and printed in the report. For the figures above they
-took 9 lines and 5 branches of ``rtl/ath_ctx.sv`` out of the totals, all of them save
-and restore paths whose engine inputs were tied off. Those exclusions have been removed
-now that the engines are built, and ``rtl/ath_ctx_save.sv`` and
-``rtl/ath_ctx_restore.sv`` are new, so the figures must be measured again.
+``rtl/ath_pkg.sv`` has no coverage points. ``dv/coverage/exclusions.txt`` holds no
+exclusion, so every line and branch counts.
 
 Open items
 ----------
 
-* The cover point counts and the code coverage figures predate save and restore. We
-  need a full ``make coverage`` run to measure the new points and files.
 * ``rtl/ath_freelist.sv``: the ``?:`` arms that take a gathered slot in bypass mode
   (``gather_cnt_r`` at 1 or more while ``bypass`` is high) were never taken. We have
   not shown that they are unreachable, so they stay in the totals.
