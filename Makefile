@@ -12,7 +12,7 @@ SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-sty
 	--x-initial unique --x-assign unique -O2 -CFLAGS -O1
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint test elab mutants synth clean FORCE
+.PHONY: all lint test elab mutants synth pnr pnr-report clean FORCE
 
 all: lint test elab
 
@@ -75,3 +75,25 @@ synth:
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/port_paths.tcl RUN_LOG_NAME_STEM=port_paths || status=1; \
 	python3 syn/report.py $(BUILD)/syn/reports/asap7/ath_rsu/full || status=1; \
 	exit $$status
+
+# Layout of each unit on its own with the stock OpenROAD flow (outside CI). The block is too
+# large for one run, so every unit is a design of its own from syn/config.mk and the block's
+# SDC: each unit port gets the block's port budgets. PNR_JOBS units run at once.
+PNR_UNITS ?= ath_ctx ath_store ath_runmem ath_merge ath_rungen ath_dispatch ath_ingest ath_regs ath_keygen ath_batch
+PNR_JOBS ?= 3
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr
+
+pnr:
+	@test -n "$(FLOW_HOME)" && test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@status=0; $(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
+	$(MAKE) pnr-report || status=1; exit $$status
+
+pnr-unit-%:
+	@mkdir -p $(BUILD)/pnr
+	@echo "pnr: $* started $$(date -u +%H:%M)"
+	@$(PNR_FLOW) DESIGN_NAME=$* FLOW_VARIANT=$* > $(BUILD)/pnr/$*.log 2>&1 \
+		|| { echo "pnr: $* failed, see $(BUILD)/pnr/$*.log"; tail -20 $(BUILD)/pnr/$*.log; exit 1; }
+	@echo "pnr: $* finished $$(date -u +%H:%M)"
+
+pnr-report:
+	python3 syn/pnr_report.py $(BUILD)/pnr $(PNR_UNITS)

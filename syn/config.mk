@@ -1,6 +1,7 @@
-# OpenROAD flow configuration for the full block on ASAP7
+# OpenROAD flow configuration for the block (make synth) and each unit (make pnr) on ASAP7
 export PLATFORM = asap7
-export DESIGN_NAME = ath_rsu
+# make pnr sets DESIGN_NAME to one unit at a time
+export DESIGN_NAME ?= ath_rsu
 export DESIGN_NICKNAME = ath_rsu
 
 export PROJECT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)

@@ -1,5 +1,5 @@
 # 384 MHz, times in picoseconds
-current_design ath_rsu
+# The same constraints serve the block and, in make pnr, each unit on its own
 
 set clk_period 2604
 create_clock -name core_clock -period $clk_period [get_ports i_clk]
