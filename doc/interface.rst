@@ -616,7 +616,8 @@ and CTRL return 0 with no error. Unused bits read 0 and are ignored on writes.
    * - 0x000
      - ID
      - RO
-     - 0x4154_0100
+     - [31:16] block code 0x4154 ("AT"), [15:8] major version, [7:0] minor version.
+       Release 1.0 reads 0x4154_0100
    * - 0x004
      - CTRL
      - WO

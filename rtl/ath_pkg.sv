@@ -224,7 +224,11 @@ package ath_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_RAYS_SAVED = 12'h234;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_RAYS_RESTORED = 12'h238;
 
-  localparam logic [31:0] ID_VALUE = 32'h4154_0100;
+  // ID: "AT", then the release as major and minor version
+  localparam logic [15:0] ID_CODE = 16'h4154;
+  localparam logic [7:0] ID_MAJOR = 8'd1;
+  localparam logic [7:0] ID_MINOR = 8'd0;
+  localparam logic [31:0] ID_VALUE = {ID_CODE, ID_MAJOR, ID_MINOR};
 
   // Interrupt status bits
   localparam int unsigned IRQ_ABORT_DONE_LSB = 0;  // one per context

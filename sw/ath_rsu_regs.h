@@ -57,8 +57,15 @@
 #define ATH_RSU_CNT_RAYS_SAVED      0x234u
 #define ATH_RSU_CNT_RAYS_RESTORED   0x238u
 
-/* ID */
+/* ID: block code, major and minor version (release 1.0) */
 #define ATH_RSU_ID_VALUE            0x41540100u
+#define ATH_RSU_ID_CODE_SHIFT       16u
+#define ATH_RSU_ID_CODE_MASK        0xFFFF0000u
+#define ATH_RSU_ID_CODE             0x4154u
+#define ATH_RSU_ID_MAJOR_SHIFT      8u
+#define ATH_RSU_ID_MAJOR_MASK       0x0000FF00u
+#define ATH_RSU_ID_MINOR_SHIFT      0u
+#define ATH_RSU_ID_MINOR_MASK       0x000000FFu
 
 /* CTRL */
 #define ATH_RSU_CTRL_COUNTER_CLEAR  0x00000001u
