@@ -27,3 +27,6 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# The flow's own metrics give only the worst slack over both corners
+export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/corner_slack.tcl
