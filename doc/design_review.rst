@@ -5,6 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
 worked concrete cases through it. A second review of the plan added three cases on
 save and restore. Rows 15 and 16 came later, one from working a save through the
 input buffer while the engines were designed and one from the synthesis timing report.
+Rows 17 and 18 came from directed cases added to the context unit's testbench after
+the design was complete.
 Every fault is listed below with its fix and the test or run that covers it. Test names are the ``+test=`` names of the top-level
 testbench (``make test``) or unit tests (``make test-<unit>``).
 
@@ -149,3 +151,28 @@ testbench (``make test``) or unit tests (``make test-<unit>``).
        registered once at the top, and no input port reaches an output port.
      - ``make elab`` and ``make synth`` (port path checks), ``registers``,
        ``reset_mid``, ``test-ath_regs``
+   * - 17
+     - All four contexts active and the input holding the markers off. FLUSH and
+       ABORT of the four contexts fill the five-entry marker queue, and a FLUSH arrives
+       in the cycle the input takes the waiting flush. The new flush is not merged, but
+       the queue refuses the push because it ignores its own pop, so the flush is lost
+       and every later FLUSH is merged into a marker that no longer exists.
+     - High
+     - The queue has six entries, one more than the five markers that can wait, so a
+       push always finds room. The specification states that no accepted command loses
+       its marker.
+     - ``test-ath_ctx`` (a FLUSH meeting a full marker queue, queue overflow and count
+       assertions)
+   * - 18
+     - RESTORE with the input holding the records off, then ABORT of the target. The
+       record on offer stays on offer and is taken behind the abort marker. It can
+       still wait in the input buffer after the abort completes, be admitted once the
+       context is enabled again and be restored a second time by a restore resumed
+       from RESTORE_RECORDS.
+     - High
+     - A stop withdraws the record on offer at the next clock edge, so a record of a
+       stopped restore can only be taken in the ABORT's cycle, ahead of the marker, and
+       is discarded at the input. An ABORT in the cycle the last record is taken stops
+       the restore, and RESTORE_DONE means every record was taken by the input.
+     - ``test-ath_ctx`` (ABORT with a record on offer and at the last record, no record
+       taken or offered after a stop), ``test-ath_ctx_restore``

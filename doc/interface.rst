@@ -343,7 +343,9 @@ so it can never overtake a ray already inside the block. When it reaches the bat
 unit it closes the open batch, unless the batch is empty, in which case the marker is
 dropped with no close. Markers wait in the context unit until the input takes them, in
 command order. A FLUSH issued while an earlier flush marker still waits is merged with
-it.
+it, and a FLUSH in the cycle in which the input takes the waiting flush marker sends a
+marker of its own. No accepted command loses its marker, however long the input holds
+the markers off.
 
 An aborting context returns to DISABLED and sets IRQ_STATUS.ABORT_DONE for it when all
 of these hold in one cycle: its close marker has passed the input into the key
@@ -546,12 +548,18 @@ RESTORE into an ACTIVE context reads RESTORE_COUNT records from RESTORE_ADDR in 
 and feeds them to the input's restore port, which shares the input with the stream
 round robin. A record is offered to the input once its three beats have arrived, with
 its context field replaced by the target context. RESTORE clears RESTORE_RECORDS,
-which then counts the records taken by the input. Because the target stays ACTIVE for
-the whole restore, every record taken is admitted, unless an ABORT of the target stops
-the restore, when a record taken shortly before the abort can still be discarded at the
-input like any other ray of an aborting context. The restore completes when every
-record has been taken, and then sets RESTORE_DONE. A RESTORE with RESTORE_COUNT 0
-completes in the cycle after the command.
+which then counts the records taken by the input. Because the target cannot be
+disabled or saved while the restore runs, every record taken is admitted, unless an
+ABORT of the target stops the restore, when a record taken shortly before the abort can
+still be discarded at the input like any other ray of an aborting context. The restore
+completes when every record has been taken, and then sets RESTORE_DONE. A RESTORE with
+RESTORE_COUNT 0 completes in the cycle after the command.
+
+RESTORE_DONE means that the input has taken every record, not that every record has a
+slot. The last records can still wait in the input for a slot, and like stream rays
+they are admitted or discarded by the target's state when they reach the input head.
+So a DISABLE or ABORT issued right after RESTORE_DONE discards them with the context's
+other rays, and a SAVE saves them.
 
 An error response on any beat of a record discards that record and every later one of
 the restore. The reader issues no new burst, keeps RREADY high until the last beat of
@@ -561,10 +569,15 @@ those records have been taken, RESTORE_ERROR is set, and RESTORE_RECORDS gives t
 number admitted, so software can resume the restore from that record.
 
 ABORT of the restore's target stops the restore. The reader issues no new burst,
-discards the records in its buffer and drains and discards the beats still due. The
+discards the records in its buffer and drains and discards the beats still due. A
+record on offer to the input can still be taken in the cycle of the ABORT. It then
+enters the input ahead of the abort marker and is discarded there, because its context
+is ABORTING by the time it reaches the input head. From the next cycle no record of the
+stopped restore is offered. An ABORT in the cycle in which the input takes the last
+record also stops the restore, because the command sees the restore still running. The
 context completes its abort (and sets ABORT_DONE) only once the reader is idle again.
 A stopped restore sets neither RESTORE_DONE nor RESTORE_ERROR, and RESTORE_RECORDS
-gives the records taken before the abort.
+gives the records taken up to and including the cycle of the ABORT.
 
 Commands and the engines
 ~~~~~~~~~~~~~~~~~~~~~~~~

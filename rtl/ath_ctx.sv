@@ -82,8 +82,11 @@ module ath_ctx
     output logic o_ev_saved
 );
 
-  // One flush plus one abort or save marker per context can wait at a time
-  localparam int unsigned MARK_DEPTH = N_CTX + 1;
+  // At most one flush and one abort or save marker per context wait at a clock edge. The FIFO
+  // refuses a push at its depth even when it pops in the same cycle, so we give it a sixth entry
+  // for a FLUSH that arrives as the waiting flush leaves a full queue.
+  localparam int unsigned MARK_MAX = N_CTX + 1;
+  localparam int unsigned MARK_DEPTH = MARK_MAX + 1;
   localparam int unsigned MARK_W = $bits(mark_cause_e) + CTX_W;
   localparam int unsigned MARK_CNT_W = $clog2(MARK_DEPTH + 1);
 
@@ -455,6 +458,9 @@ module ath_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(mark_count) == $countones(
       mark_waiting_r
   ) + 32'(flush_waiting_r));
+
+  a_mark_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_count <= MARK_CNT_W'(MARK_MAX));
 
   // Save engine ownership
   logic [N_CTX-1:0] saving;

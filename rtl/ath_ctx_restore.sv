@@ -128,7 +128,7 @@ module ath_ctx_restore
   assign discard = error_r || stop_r;
   assign end_done = busy_r && !discard && (records_r == count_r);
   assign end_error = busy_r && error_r && !stop_r && (burst_count == '0) && (fill_r == '0);
-  assign end_stop = busy_r && stop_r && (burst_count == '0) && (fill_r == '0);
+  assign end_stop = busy_r && stop_r && (burst_count == '0);
   assign ending = end_done || end_error || end_stop;
   assign stop_now = i_stop && busy_r && !ending;
 
@@ -192,7 +192,7 @@ module ath_ctx_restore
     free_nxt = free_r;
     fill_nxt = fill_r;
 
-    if (pop && !stop_r) begin
+    if (pop) begin
       records_nxt = records_r + 1'b1;
     end
     if (issue) begin
@@ -202,9 +202,10 @@ module ath_ctx_restore
     free_nxt = free_r - (issue ? ROOM_W'(issue_len) : '0) + (pop ? ROOM_W'(RECORD_BEATS) : '0);
     fill_nxt = fill_r + FILL_W'(record_end) - FILL_W'(pop);
 
-    // A stop keeps only a record already on offer, because the input must still take it
+    // A stop empties the buffer. A record on offer can still be taken in the stop cycle, ahead
+    // of the abort marker, and is withdrawn from the next cycle if it was not.
     if (stop_now) begin
-      fill_nxt = FILL_W'(o_ray_valid && !i_ray_ready);
+      fill_nxt = '0;
     end
     if (ending) begin
       busy_nxt = 1'b0;
@@ -371,9 +372,13 @@ module ath_ctx_restore
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat |-> burst_due && (beats_due != 0));
   a_ray_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ray_valid && !i_ray_ready |=> o_ray_valid && $stable(
+      o_ray_valid && !i_ray_ready && !stop_now |=> o_ray_valid && $stable(
       o_ray_data
   ));
+  a_stop_withdraws :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_now |=> !o_ray_valid);
+  a_no_take_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_r |-> !o_ray_valid);
   a_one_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ev_done && o_ev_error));
   a_rready :

@@ -366,9 +366,10 @@ module ath_ingest
       i_ray_valid && !o_ray_ready |=> i_ray_valid && $stable(
       i_ray_data
   ));
+  // The reader withdraws a record on offer when its restore is stopped, but never changes it
   a_restore_in_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_restore_valid && !o_restore_ready |=> i_restore_valid && $stable(
+      i_restore_valid && !o_restore_ready |=> !i_restore_valid || $stable(
       i_restore_data
   ));
   a_mark_in_held :

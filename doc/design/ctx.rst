@@ -66,16 +66,30 @@ command table of the specification, these rules apply.
      - The context is the target of a running restore
 
 An ABORT of the restore's target is accepted as usual and also pulses the reader's
-``i_stop``. The reader then drops what it holds and drains the read data still due.
+``i_stop``. The reader then drops what it holds, the record on offer included, and
+drains the read data still due. The input can take that record only in the ABORT's own
+cycle, so it lands in ingest's input buffer ahead of the abort marker and is discarded
+at the head. An ABORT in the cycle the last record is taken finds ``o_busy`` still high
+and stops the restore like any other, so RESTORE_DONE is not set.
 
 Close markers
 -------------
 
-FLUSH, ABORT and SAVE push a marker into a five-entry FIFO, which holds one flush and
-one abort or save marker per context. A context can never have two markers waiting,
-because it has to return to DISABLED, which needs its marker gone, before it can be
-aborted or saved again. A FLUSH that finds a flush still waiting is merged with it,
-unless the waiting one leaves in the same cycle. ``o_mark_valid`` is gated with the reset.
+FLUSH, ABORT and SAVE push a marker into a six-entry FIFO. At most five markers can
+wait at a clock edge, one flush and one abort or save marker per context. A context can
+never have two markers waiting, because it has to return to DISABLED, which needs its
+marker gone, before it can be aborted or saved again. A FLUSH that finds a flush still
+waiting is merged with it, unless the waiting one leaves in the same cycle, and then the
+new flush takes the place of the old one, so the count does not grow either.
+
+The sixth entry is needed because ``ath_fifo`` accepts a push only while its count is
+below its depth, whether or not it pops in the same cycle. Take all four contexts
+aborting with the input holding the markers off, so the queue holds a flush and four
+abort markers. If the input takes the flush in the cycle a new FLUSH arrives, the new
+flush is pushed into a full five-entry FIFO and lost, and from then on every FLUSH is
+merged into a marker that no longer exists. With six entries the push always finds
+room, which ``a_mark_no_overflow`` and ``a_mark_bound`` check. ``o_mark_valid`` is gated
+with the reset.
 
 Completion
 ----------
@@ -154,7 +168,8 @@ Engines
      - Busy from the cycle after the start. The end pulses come in the last busy cycle,
        and a stopped restore ends with neither
    * - Reader ``o_ray_*``, ``i_ray_ready``
-     - The restore port of ingest, ``o_restore_valid`` gated with the reset
+     - The restore port of ingest, ``o_restore_valid`` gated with the reset. A stop
+       withdraws the record on offer at the next clock edge, without a handshake
 
 STATUS bit 8 is ``save_busy_r`` or a SAVE_DONE or SAVE_ERROR pulse on its way, and bit
 9 is the reader's ``o_busy``. SAVE_RECORDS,
@@ -213,6 +228,9 @@ the context turning ABORTING in the cycle after a write error.
 
 Directed tests cover the command table in all four states, each completion condition
 holding a save back on its own, the write error path with commands on the failed
-context, RESTORE and its refusals, read errors, ABORT of the restore's target, commands
-in the cycle of a write error or of a restore's end, a round trip through memory into
-another context, 60,000 random cycles and a reset in the middle of a save and a restore.
+context, RESTORE and its refusals, read errors, ABORT of the restore's target (with a
+record held on offer, and in the cycle its last record is taken), commands in the cycle
+of a write error or of a restore's end, a FLUSH in the cycle the waiting flush leaves a
+full marker queue, a round trip through memory into another context, 60,000 random
+cycles and a reset in the middle of a save and a restore. The scoreboard fails on any
+record taken after a stop and on a record still offered in the cycle after it.

@@ -46,7 +46,7 @@ falls at the same clock edge as the end pulse.
    * - Error
      - The error beat, the last beat still due, or the take of the last whole record
    * - Stopped
-     - The stop, the last beat still due, or the take of the ray that was on offer
+     - The stop, or the last beat still due
 
 For example, a RESTORE with RESTORE_COUNT 0 accepted in cycle t has ``o_busy`` and
 ``o_ev_done`` high in t+1, and the reader accepts a new start in t+2.
@@ -122,13 +122,17 @@ to is dropped, and every later beat is accepted and thrown away without being wr
 Records that arrived whole before the error stay in the buffer and are offered as
 usual. The error pulse comes once no burst is outstanding and the buffer is empty.
 
-A stop blocks any new AR in its own cycle and empties the buffer, except for a ray that
-is on offer and not taken in that cycle. That ray stays on ``o_ray_valid`` with its
-data unchanged, because the input must take it. It is not counted in ``o_records``,
-since the input drops it for the aborting context. A ray taken in the stop cycle itself
-is counted. Beats still due are drained as after an error. A stop that arrives while
-an errored restore drains turns it into a stopped restore, so RESTORE_ERROR is not
-set.
+A stop blocks any new AR in its own cycle and empties the buffer, the ray on offer
+included. That ray can still be taken in the stop cycle and is then counted in
+``o_records``. Otherwise ``o_ray_valid`` falls at the next clock edge with no handshake,
+which breaks the usual hold rule on purpose. The port only goes to ``ath_ingest``, whose
+arbiter keeps no state about a waiting offer. Had we kept the ray on offer instead, the
+input could take it after the abort marker, where it would sit in the input buffer
+after the abort completed and be admitted once software enabled the context again.
+Beats still due are drained as after an error. A stop that arrives while an errored
+restore drains turns it into a stopped restore, so RESTORE_ERROR is not set, and so
+does a stop in the cycle the last record is taken, because the done pulse would only
+come in the next cycle.
 
 Note that an AR already on the bus when the error or stop arrives stays valid until
 ARREADY, as AXI4 requires, and its beats are drained like the others.
@@ -167,4 +171,6 @@ cover counts 0, 1 and 2, several hundred records under random ARREADY, latency, 
 and input backpressure, records and bursts across 4 KB boundaries, the full-rate sweep
 above, SLVERR and DECERR on first, middle and last beats (on every beat position from
 24 to 71 at full rate), stops with and without a ray on offer and during an error
-drain, a reset in mid-restore, and a clean restore after each of these.
+drain, stops with every beat arrived (the ray withdrawn, or taken in the stop cycle), a
+reset in mid-restore, and a clean restore after each of these. After a stop the
+testbench fails on any ray offered or taken.

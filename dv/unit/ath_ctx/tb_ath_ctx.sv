@@ -851,7 +851,7 @@ module tb_ath_ctx;
 
   task automatic restore_end(input int how);  // 0 done, 1 error, 2 stopped
     if (how == 0) begin
-      model_check(!rs_stopped || rs_taken == rs_count, "a stopped restore sets no RESTORE_DONE");
+      model_check(!rs_stopped, "a stopped restore sets no RESTORE_DONE");
       model_check(rs_first_error < 0, "RESTORE_DONE after a read error");
       model_check(rs_taken == rs_count, $sformatf(
                   "RESTORE_DONE after %0d of %0d records", rs_taken, rs_count));
@@ -870,15 +870,13 @@ module tb_ath_ctx;
       restores_stopped++;
       cover_restore_stopped++;
     end
-    // A record on offer at the stop may still be taken, but it is not counted
+    // A record taken in the stop cycle is counted, and none is taken later
     if (how == 2) begin
-      model_check(
-          int'(restore_records) == rs_taken_at_stop, $sformatf(
-          "RESTORE_RECORDS %0d, taken before the stop %0d", restore_records, rs_taken_at_stop));
-    end else begin
-      model_check(int'(restore_records) == rs_taken, $sformatf(
-                  "RESTORE_RECORDS %0d, taken %0d", restore_records, rs_taken));
+      model_check(rs_taken == rs_taken_at_stop, $sformatf(
+                  "%0d records taken after the stop", rs_taken - rs_taken_at_stop));
     end
+    model_check(int'(restore_records) == rs_taken, $sformatf(
+                "RESTORE_RECORDS %0d, taken %0d", restore_records, rs_taken));
     model_check(r_bursts.size() == 0, "no read burst outstanding when the restore ends");
     records_restored += rs_taken;
     rs_final_records = int'(restore_records);
@@ -1076,8 +1074,7 @@ module tb_ath_ctx;
           model_check(rs_taken < rs_first_error / RECORD_BEATS,
                       "no record at or after a read error");
         end
-        if (rs_stopped)
-          model_check(rs_taken == rs_taken_at_stop, "one record at most after a stop");
+        if (rs_stopped) model_check(0, "record taken after the stop");
         if (rs_active) begin
           payload_t want;
           want = record_ray(rs_base + RECORD_BYTES * rs_taken, CTX_W'(rs_ctx));
@@ -1108,7 +1105,10 @@ module tb_ath_ctx;
         model_check(axi_arvalid && axi_araddr == araddr_prev && axi_arlen == arlen_prev,
                     "AR held until taken");
       end
-      if (restore_valid_prev && !restore_ready_prev) begin
+      // The stop withdraws the record on offer from the next cycle
+      if (rs_stopped) begin
+        model_check(!restore_valid, "record offered after the stop");
+      end else if (restore_valid_prev && !restore_ready_prev) begin
         model_check(restore_valid && restore_data == restore_data_prev,
                     "restored ray held until taken");
       end
@@ -2179,6 +2179,148 @@ module tb_ath_ctx;
     mark_ready = 1'b0;
   endtask
 
+  // ABORT of the target while a record is on offer and the input holds it off. The reader is to
+  // discard the records in its buffer, so the input takes no record of the stopped restore.
+  task automatic test_restore_abort_offer();
+    int c = 0;
+    int n;
+    int after_abort = 0;
+    int marker_cycle = -1;
+    int record_cycle = -1;
+    int done_cycle = -1;
+    axi_fast();
+    mark_ready = 1'b1;
+    bring_to(c, CTX_ACTIVE);
+    set_load(c, 0, 1'b0);
+    fill_records(RESTORE_AREA + 32'h5000, 20);
+    restore_addr = RESTORE_AREA + 32'h5000;
+    restore_count = 20;
+    restore_ready_percent = 0;
+    send_expect(CMD_RESTORE, c, 1'b0, "restore held at the input");
+    n = 0;
+    while (!restore_valid && n < WAIT_LIMIT) begin
+      @(negedge clk);
+      n++;
+    end
+    check(restore_valid && rs_taken == 0, "a record on offer, none taken");
+    mark_ready = 1'b0;
+    send_expect(CMD_ABORT, c, 1'b0, "abort with a record on offer");
+
+    // Marker taken first, input held off for a while, then ready in every cycle
+    for (int k = 0; k < 60; k++) begin
+      @(negedge clk);
+      #2;
+      if (restore_valid && restore_ready) begin
+        after_abort++;
+        record_cycle = int'(cycle);
+      end
+      if (ev_abort_done[c] && done_cycle < 0) done_cycle = int'(cycle);
+      if (k == 0) begin
+        check(mark_valid && mark_cause == MARK_ABORT, "abort marker waits");
+        mark_ready = 1'b1;
+        marker_cycle = int'(cycle);
+      end
+      if (k == 10) restore_ready_percent = 100;
+    end
+    $display("abort with a record on offer: marker taken in cycle %0d, record in %0d, %s %0d",
+             marker_cycle, record_cycle, "ABORT_DONE in", done_cycle);
+    check(after_abort == 0, $sformatf(
+          "restore stopped with a record on offer: %0d records taken after the ABORT, expected 0",
+          after_abort));
+    wait_restore_idle("abort with a record on offer");
+    wait_state(c, CTX_DISABLED, "abort with a record on offer");
+    check(restore_records == 0, $sformatf("RESTORE_RECORDS %0d, expected 0", restore_records));
+    restore_ready_percent = 100;
+    mark_ready = 1'b0;
+  endtask
+
+  // ABORT of the target in the cycle the input takes the last record. The command sees the restore
+  // still running, so the restore ends stopped, and the record taken then is counted.
+  task automatic test_restore_abort_last_take();
+    int c = 1;
+    int count = 3;
+    int n;
+    int done_before;
+    int stopped_before;
+    axi_fast();
+    mark_ready = 1'b1;
+    bring_to(c, CTX_ACTIVE);
+    set_load(c, 0, 1'b0);
+    fill_records(RESTORE_AREA + 32'h6000, count);
+    restore_addr = RESTORE_AREA + 32'h6000;
+    restore_count = RECORD_COUNT_W'(count);
+    restore_ready_percent = 0;
+    done_before = restores_done;
+    stopped_before = restores_stopped;
+    send_expect(CMD_RESTORE, c, 1'b0, "restore to abort at its last record");
+
+    // Take all but the last record, then leave the last one on offer
+    n = 0;
+    while (!(restore_valid && rs_taken == count - 1) && n < WAIT_LIMIT) begin
+      @(negedge clk);
+      #1;
+      if (restore_valid && rs_taken < count - 1) restore_ready = 1'b1;
+      n++;
+    end
+    check(restore_valid && rs_taken == count - 1, "last record on offer");
+
+    // The take and the ABORT in one cycle
+    #1;
+    restore_ready = 1'b1;
+    cmd_valid = 1'b1;
+    cmd = CMD_ABORT;
+    cmd_ctx = 2'(c);
+    #1;
+    check(!ev_cmd_error, "ABORT of the target accepted");
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    #1;
+    check(rs_taken == count && rs_stopped, "last record taken in the stop cycle");
+    check(!restore_valid, "nothing on offer after the stop");
+    wait_restore_idle("abort at the last record");
+    wait_state(c, CTX_DISABLED, "abort at the last record");
+    check(restores_done == done_before && restores_stopped == stopped_before + 1,
+          "abort at the last record ends the restore stopped");
+    check(restore_records == RECORD_COUNT_W'(count), $sformatf(
+          "RESTORE_RECORDS %0d after the abort at the last record, expected %0d", restore_records,
+          count));
+    restore_ready_percent = 100;
+    mark_ready = 1'b0;
+  endtask
+
+  // The marker queue full with the flush at its head, and FLUSH in the cycle the input takes that
+  // flush. Whether the new FLUSH merges or queues, a later FLUSH must still send a marker.
+  task automatic test_flush_meets_full_queue();
+    for (int c = 0; c < N_CTX; c++) begin
+      set_load(c, 3, 1'b1);
+      if (ctx_state[c] == CTX_DISABLED) send(CMD_ENABLE, c);
+    end
+    mark_ready = 1'b0;
+    send(CMD_FLUSH, 0);
+    for (int c = 0; c < N_CTX; c++) send(CMD_ABORT, c);
+    check(m_queue.size() == MARK_DEPTH, $sformatf("marker queue full, %0d", m_queue.size()));
+    @(negedge clk);
+    mark_ready = 1'b1;
+    cmd_valid = 1'b1;
+    cmd = CMD_FLUSH;
+    cmd_ctx = 2'd0;
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    idle(MARK_DEPTH + 2);
+    check(!mark_valid, "marker queue drained");
+    mark_ready = 1'b0;
+
+    // A later FLUSH
+    send(CMD_FLUSH, 0);
+    idle(2);
+    check(mark_valid && mark_cause == MARK_FLUSH, "FLUSH after the full queue sends a marker");
+    drain_markers();
+    for (int c = 0; c < N_CTX; c++) set_load(c, 0, 1'b0);
+    idle(4);
+    mark_ready = 1'b0;
+    for (int c = 0; c < N_CTX; c++) check(ctx_state[c] == CTX_DISABLED, "aborts complete");
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("tb_seed=%d", seed)) seed = 1;
@@ -2221,6 +2363,9 @@ module tb_ath_ctx;
     test_round_trip();
     test_random(RANDOM_CYCLES);
     test_reset_mid_traffic();
+    test_restore_abort_offer();
+    test_restore_abort_last_take();
+    test_flush_meets_full_queue();
     idle(4);
 
     check(m_max_queue >= 4, $sformatf("marker queue reached %0d entries", m_max_queue));

@@ -117,6 +117,8 @@ module tb_ath_ctx_restore;
   int stop_after_taken;
   bit stop_needs_offer;
   bit stop_needs_error;
+  bit stop_quiet_armed;
+  bit stop_quiet_take;
 
   // Run state
   int cycle;
@@ -136,7 +138,7 @@ module tb_ath_ctx_restore;
   bit error_seen;
   bit stopped;
   int stop_cycle;
-  bit kept;
+  bit offer_at_stop;
   int due_at_stop;
   int first_take_cycle;
   int last_take_cycle;
@@ -217,10 +219,11 @@ module tb_ath_ctx_restore;
     running = 1'b0;
     end_known = 1'b0;
     stopped = 1'b0;
-    kept = 1'b0;
+    offer_at_stop = 1'b0;
     error_seen = 1'b0;
     stop_armed = 1'b0;
     stop_needs_error = 1'b0;
+    stop_quiet_armed = 1'b0;
     bursts.delete();
     ar_waiting = 1'b0;
     offer_waiting = 1'b0;
@@ -247,7 +250,10 @@ module tb_ath_ctx_restore;
             "o_records %0d while idle, expected %0d", records, counted));
     end
     if (cycle > release_cycle) check(axi_rready === 1'b1, "RREADY low outside reset");
-    if (offer_waiting) begin
+    // A stop withdraws the ray on offer from the next cycle
+    if (stopped && cycle > stop_cycle) begin
+      check(ray_valid === 1'b0, "ray offered after the stop");
+    end else if (offer_waiting) begin
       check(ray_valid === 1'b1 && ray_data === offer_waiting_data,
             "offered ray dropped or changed");
     end
@@ -313,8 +319,7 @@ module tb_ath_ctx_restore;
     if (first_take_cycle < 0) first_take_cycle = cycle;
     last_take_cycle = cycle;
     if (stopped && cycle > stop_cycle) begin
-      check(kept, "ray taken after a stop with none on offer");
-      kept = 1'b0;
+      check(0, "ray taken after the stop");
     end else begin
       check(taken < deliverable, $sformatf("ray %0d taken, only %0d deliverable", taken, deliverable
             ));
@@ -342,7 +347,7 @@ module tb_ath_ctx_restore;
     if (!running || end_known) return;
     nothing_due = (bursts.size() == 0) && !(axi_arvalid && !axi_arready);
     if (stopped) begin
-      if (nothing_due && !kept) begin
+      if (nothing_due) begin
         end_known = 1'b1;
         end_kind  = END_STOP;
       end
@@ -369,7 +374,7 @@ module tb_ath_ctx_restore;
     deliverable = cfg_count;
     error_seen = 1'b0;
     stopped = 1'b0;
-    kept = 1'b0;
+    offer_at_stop = 1'b0;
     due_at_stop = 0;
     first_take_cycle = -1;
     last_take_cycle = -1;
@@ -417,7 +422,7 @@ module tb_ath_ctx_restore;
       if (stop && running) begin
         stopped = 1'b1;
         stop_cycle = cycle;
-        kept = ray_valid && !ray_ready;
+        offer_at_stop = ray_valid && !ray_ready;
         due_at_stop = beats_due();
       end
       if (axi_arvalid && axi_arready) take_ar();
@@ -469,6 +474,13 @@ module tb_ath_ctx_restore;
         stop <= 1'b1;
         stop_armed = 1'b0;
         if (stop_needs_offer) ray_ready <= 1'b0;
+      end
+      // Stop with nothing due on the bus and records waiting in the buffer
+      if (stop_quiet_armed && running && !stopped && bursts.size() == 0 && !axi_arvalid &&
+          ray_valid && cycle > start_cycle + 40) begin
+        stop <= 1'b1;
+        stop_quiet_armed = 1'b0;
+        ray_ready <= stop_quiet_take;
       end
     end
     cycle++;
@@ -589,13 +601,43 @@ module tb_ath_ctx_restore;
     check(last_end == END_STOP && error_pulses == error_before && done_pulses == done_before,
           $sformatf("%s: a stopped restore pulsed done or error", name));
     check(due_at_stop > 0, $sformatf("%s: no beat was due at the stop", name));
-    check(!with_offer || taken == counted + 1, $sformatf(
-          "%s: the ray on offer at the stop was not taken once", name));
+    check(!with_offer || offer_at_stop, $sformatf("%s: no ray on offer at the stop", name));
+    check(taken == counted, $sformatf("%s: %0d rays taken, %0d counted", name, taken, counted));
     check(int'(records) == taken_at_stop, $sformatf(
           "%s: o_records %0d, expected %0d", name, records, taken_at_stop));
     check(bursts.size() == 0 && !axi_arvalid, $sformatf("%s: beats still due at the end", name));
     $display("%s: stopped after %0d records with %0d beats due, %0d cycles to idle", name,
              taken_at_stop, due_at_stop, end_cycle - stop_cycle);
+  endtask
+
+  // Stop once every requested beat has arrived, with the input holding the records off or taking
+  // one in the stop cycle. Either way the restore ends stopped in the cycle after the stop.
+  task automatic run_stop_quiet(string name, int unsigned base, bit take_in_stop);
+    int error_before;
+    int done_before;
+    error_before = error_pulses;
+    done_before = done_pulses;
+    set_random(100, 1, 3, 0, 0);
+    stop_quiet_take = take_in_stop;
+    begin_restore(base, 40, $urandom_range(N_CTX - 1));
+    stop_quiet_armed = 1'b1;
+    while (!stopped && running) @(negedge clk);
+    check(stopped && due_at_stop == 0, $sformatf("%s: stopped with %0d beats due", name,
+                                                 due_at_stop));
+    check(take_in_stop || offer_at_stop, $sformatf("%s: no ray on offer at the stop", name));
+    sink_percent = 100;
+    wait_end(name);
+    check(last_end == END_STOP && error_pulses == error_before && done_pulses == done_before,
+          $sformatf("%s: a stopped restore pulsed done or error", name));
+    check(int'(records) == counted && counted == int'(take_in_stop), $sformatf(
+          "%s: o_records %0d, %0d counted, expected %0d", name, records, counted, int'(take_in_stop)
+          ));
+    check(end_cycle == stop_cycle + 1, $sformatf(
+          "%s: ended in cycle %0d, stop in %0d, last take in %0d", name, end_cycle, stop_cycle,
+          last_take_cycle));
+    check(bursts.size() == 0 && !axi_arvalid, $sformatf("%s: nothing due at the end", name));
+    $display("%s: %0d records taken, ended %0d cycles after the stop", name, taken,
+             end_cycle - stop_cycle);
   endtask
 
   // Full-rate read with the input taking every ray at once
@@ -707,10 +749,17 @@ module tb_ath_ctx_restore;
     run_stop("stop with bursts outstanding", 32'h000b_0000, 200, 0, 0);
     set_random(70, 1, 12, 20, 70);
     run_clean("restore after a second stop", 32'h000b_8000, 70, 1);
-    set_random(100, 20, 30, 0, 20);
-    run_stop("stop while an error drains", 32'h000b_c000, 100, 0, 1, 3 * 9 + 1);
+    // The input holds the first record off, and the error on the first beat of the second burst
+    // leaves seven beats due behind it, so the stop always finds an error drain to interrupt
+    set_random(100, 20, 30, 0, 0);
+    run_stop("stop while an error drains", 32'h000b_c000, 100, 0, 1, 3 * 5 + 1);
     set_random(70, 1, 12, 20, 70);
     run_clean("restore after a stop on an error", 32'h000b_e000, 40, 2);
+
+    run_stop_quiet("stop with nothing due, ray withdrawn", 32'h000b_f000, 1'b0);
+    run_stop_quiet("stop with nothing due, ray taken in the stop cycle", 32'h000b_f800, 1'b1);
+    set_random(70, 1, 12, 20, 70);
+    run_clean("restore after a stop with nothing due", 32'h000b_fc00, 30, 1);
 
     // Reset in the middle of a restore
     begin_restore(32'h000c_0000, 200, 2);

@@ -201,6 +201,7 @@ module tb_ath_ctx_save;
   int cov_exokay = 0;
   int cov_w_before_aw_taken = 0;
   int cov_held_bursts = 0;
+  int cov_error_meets_drain = 0;
 
   function automatic logic [AXI_DATA_W-1:0] record_beat(input payload_t ray, input int beat);
     case (beat)
@@ -492,6 +493,10 @@ module tb_ath_ctx_save;
           error_outstanding = outstanding + 1;
           error_w_pending = w_pending_count();
           error_aw_waiting = aw_waiting;
+          // Drained with beats in no burst yet: the final short burst is due in this very cycle
+          if (drained &&
+              RECORD_BEATS * accepted.size() > int'((running_addr - base) / AXI_BEAT_BYTES))
+            cov_error_meets_drain++;
           if (error_w_pending != 0) cov_w_pending_at_error++;
           if (error_aw_waiting) cov_aw_waiting_at_error++;
           model_failed = 1'b1;
@@ -909,6 +914,40 @@ module tb_ath_ctx_save;
     end_case("clean_after_failed_save", e);
   endtask
 
+  // The first error response in the cycle the context drains with a short burst still open. No
+  // AW may follow the response, and the open beats are dropped.
+  task automatic case_error_meets_drain();
+    int e;
+    begin_case(e);
+    for (int run = 0; run < 80; run++) begin
+      string name;
+      int latency;
+      latency = run % 40;
+      name = $sformatf("error_meets_drain_%0d", run);
+      set_traffic(100, 100, latency, latency, (run < 40) ? 100 : 30, 1'b0);
+      set_error(0, AXI_RESP_SLVERR, 1'b0, 0);
+      start_save(32'h000E_0000 + 32'(run * 'h1000), 12);
+      finish_save(name);
+      expect_true(error_cycle >= 0 && error_pulses == 1, $sformatf("%s: one error pulse", name));
+      expect_true(failed_out === 1'b1 && records == 0, $sformatf(
+                  "%s: o_failed %b, SAVE_RECORDS %0d, expected 1 and 0", name, failed_out, records
+                  ));
+      expect_true(accepted.size() == 12, $sformatf("%s: %0d rays taken", name, accepted.size()));
+      expect_true(w_pending_count() == 0 && w_burst == bursts.size(), $sformatf(
+                  "%s: W beats of every issued burst sent", name));
+      expect_true(b_next == bursts.size() && outstanding == 0, $sformatf(
+                  "%s: every burst answered", name));
+      expect_true(ev_saved_count == ends_written, $sformatf(
+                  "%s: %0d saved events, %0d last beats written", name, ev_saved_count, ends_written
+                  ));
+      set_error(-1, AXI_RESP_SLVERR, 1'b0, 0);
+    end
+    expect_true(cov_error_meets_drain > 0, "an error response met the drain of a short burst");
+    $display("error responses in the cycle of a due short burst: %0d", cov_error_meets_drain);
+    clean_save("clean_after_error_meets_drain", 32'h000F_0010, 40);
+    end_case("error_meets_drain", e);
+  endtask
+
   task automatic case_reset_mid_save();
     int e;
     begin_case(e);
@@ -947,6 +986,7 @@ module tb_ath_ctx_save;
     case_error_timing();
     case_error_middle();
     case_after_failure();
+    case_error_meets_drain();
     case_reset_mid_save();
 
     $display("tb_ath_ctx_save: %0d passed, %0d failed, %0d errors", passed, failed, errors);
