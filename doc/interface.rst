@@ -24,7 +24,8 @@ reset is lost, and the testbench models reset with the block.
 From the first rising edge with ``i_rst_n`` low, ``o_ray_tready``, ``o_pkt_tvalid``,
 ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq`` and every AXI4 valid and ready output
 (``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_arvalid``, ``o_axi_bready``,
-``o_axi_rready``) are low. They stay low through the first cycle after reset, the first
+``o_axi_rready``) are low, and so is ``o_pkt_tlast``, which is low whenever
+``o_pkt_tvalid`` is low. They stay low through the first cycle after reset, the first
 cycle with ``i_rst_n`` high, and the ports work from the second cycle after reset. For
 example, with ``i_rst_n`` sampled low at edges 1 to 4 and high from edge 5, the ports are
 low from edge 1 to edge 5 and the first transfer can happen at edge 6.
@@ -157,7 +158,8 @@ of the clock period. ``make elab`` checks this on the synthesis view.
      - Constants
    * - ``o_pkt_tvalid``, ``o_pkt_tdata``, ``o_pkt_tuser``, ``o_pkt_tlast``
      - Logic from flip-flops only: the read mux of the dispatch output buffer, with
-       ``o_pkt_tvalid`` gated by the reset flip-flop
+       ``o_pkt_tvalid`` gated by the reset flip-flop and ``o_pkt_tlast`` by
+       ``o_pkt_tvalid``
    * - ``o_ray_tready``
      - Logic from flip-flops only: input buffer room and the input arbiter, gated by the
        reset flip-flop

@@ -441,7 +441,8 @@ module ath_dispatch
   end
 
   assign o_pkt_valid  = beat_valid && !beat_head.divert;
-  assign o_pkt_last   = beat_head.last;
+  // TLAST is gated so that it is known in reset, when the buffer's storage is not
+  assign o_pkt_last   = o_pkt_valid && beat_head.last;
   assign o_save_valid = beat_valid && beat_head.divert;
   assign o_save_data  = beat_head.payload;
 
