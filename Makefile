@@ -12,7 +12,7 @@ SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-sty
 	--x-initial unique --x-assign unique -O2 -CFLAGS -O1
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint test elab mutants synth pnr pnr-report clean FORCE
+.PHONY: all lint test elab mutants synth pnr pnr-sta pnr-report gate-sim gate-reset clean FORCE
 
 all: lint test elab
 
@@ -45,6 +45,7 @@ $(foreach unit,$(UNITS),$(eval $(call unit_rules,$(unit))))
 -include dv/top/top.mk
 -include dv/coverage/coverage.mk
 -include dv/formal/formal.mk
+-include dv/gate/gate.mk
 
 KNOWN_FAIL ?= $(KNOWN_FAIL_TESTS)
 
@@ -81,11 +82,14 @@ synth:
 # SDC: each unit port gets the block's port budgets. PNR_JOBS units run at once.
 PNR_UNITS ?= ath_ctx ath_store ath_runmem ath_merge ath_rungen ath_dispatch ath_ingest ath_regs ath_keygen ath_batch
 PNR_JOBS ?= 3
-PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr
+# The flow runs in a make of its own, without this one's -j and -k, which it does not support
+PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr
 
 pnr:
 	@test -n "$(FLOW_HOME)" && test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@status=0; $(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
+	$(MAKE) pnr-sta || status=1; \
 	$(MAKE) pnr-report || status=1; exit $$status
 
 pnr-unit-%:
@@ -95,5 +99,20 @@ pnr-unit-%:
 		|| { echo "pnr: $* failed, see $(BUILD)/pnr/$*.log"; tail -20 $(BUILD)/pnr/$*.log; exit 1; }
 	@echo "pnr: $* finished $$(date -u +%H:%M)"
 
+# Timing of the assembled block: the glue of ath_rsu, synthesized with the units as black
+# boxes, and every unit's routed netlist and parasitics. Yosys cannot cost black boxes for
+# keep_hierarchy, so the glue is synthesized flat. The flow's run target starts OpenSTA rather
+# than openroad, whose link flattens the unit instances that read_spef -path names.
+PNR_GLUE_FLOW = $(PNR_FLOW) DESIGN_NAME=ath_rsu FLOW_VARIANT=glue SYNTH_HIERARCHICAL=0 \
+	SYNTH_BLACKBOXES="ath_ctx ath_store ath_runmem ath_merge ath_rungen ath_dispatch ath_ingest ath_regs ath_keygen ath_batch"
+
+pnr-sta:
+	@test -n "$(FLOW_HOME)" && test -d "$(FLOW_HOME)" || { echo "pnr-sta: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(BUILD)/pnr
+	@$(PNR_GLUE_FLOW) $(CURDIR)/$(BUILD)/pnr/results/asap7/ath_rsu/glue/1_2_yosys.v > $(BUILD)/pnr/glue.log 2>&1 \
+		|| { echo "pnr-sta: glue synthesis failed, see $(BUILD)/pnr/glue.log"; tail -20 $(BUILD)/pnr/glue.log; exit 1; }
+	@$(PNR_GLUE_FLOW) run OPENROAD_EXE=$$(command -v sta) RUN_SCRIPT=$(CURDIR)/syn/block_sta.tcl \
+		RUN_LOG_NAME_STEM=block_sta
+
 pnr-report:
-	python3 syn/pnr_report.py $(BUILD)/pnr $(PNR_UNITS)
+	python3 syn/pnr_report.py $(if $(README),--readme README.md) $(BUILD)/pnr $(PNR_UNITS)

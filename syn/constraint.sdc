@@ -7,6 +7,11 @@ create_clock -name core_clock -period $clk_period [get_ports i_clk]
 # Port budgets: a third of the period outside the block, minimum delay for hold
 set non_clock_inputs [all_inputs -no_clocks]
 set_input_delay -max [expr {$clk_period * 0.33}] -clock core_clock $non_clock_inputs
-set_input_delay -min 20 -clock core_clock $non_clock_inputs
+
+# An input is driven by a flip-flop whose clock comes through a tree like ours, about
+# 250 ps deep at the slow corner. A smaller minimum makes the flow pad every input bit
+# that goes straight to a register with that much hold delay. make pnr-sta times the
+# unit-to-unit paths with the real trees.
+set_input_delay -min [expr {$clk_period * 0.1}] -clock core_clock $non_clock_inputs
 set_output_delay -max [expr {$clk_period * 0.33}] -clock core_clock [all_outputs]
 set_output_delay -min 20 -clock core_clock [all_outputs]

@@ -1,0 +1,327 @@
+# Timing of the assembled block from the glue netlist and the units' routed netlists
+
+# The flow runs this with FLOW_VARIANT=glue, so the units sit next to the results folder
+
+set top $::env(DESIGN_NAME)
+set glue_netlist $::env(RESULTS_DIR)/1_2_yosys.v
+set work_dir $::env(OBJECTS_DIR)/block_sta
+file mkdir $work_dir
+
+# BLOCK_STA_RESULTS lists folders searched in order for <unit>/6_final.v and 6_final.spef.
+# With BLOCK_STA_SYNTH_FALLBACK=1 a unit without them is timed from its synthesized netlist,
+# and the check still fails.
+set unit_roots [list [file dirname $::env(RESULTS_DIR)]]
+if { [info exists ::env(BLOCK_STA_RESULTS)] && $::env(BLOCK_STA_RESULTS) ne "" } {
+  set unit_roots $::env(BLOCK_STA_RESULTS)
+}
+set synth_fallback [expr { [info exists ::env(BLOCK_STA_SYNTH_FALLBACK)]
+  && $::env(BLOCK_STA_SYNTH_FALLBACK) eq "1" }]
+
+set failures {}
+
+proc fail { message } {
+  global failures
+  lappend failures $message
+  puts "block sta: FAIL, $message"
+}
+
+proc read_text { path } {
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  return $text
+}
+
+proc module_names { text } {
+  set names {}
+  foreach {match name} [regexp -all -inline -line {^module\s+(\\\S+|[A-Za-z_][A-Za-z0-9_$]*)} $text] {
+    lappend names $name
+  }
+  return $names
+}
+
+# Liberty, one scene per corner. The ASAP7 libraries repeat a few harmless warnings, and the
+# macro libraries are read once for every corner.
+suppress_msg 1111 1140 1212
+define_corners {*}$::env(CORNERS)
+foreach corner $::env(CORNERS) {
+  foreach lib_file $::env([string toupper $corner]_LIB_FILES) {
+    read_liberty -corner $corner $lib_file
+  }
+}
+
+# Units are the glue's instances that are not library cells
+if { ![file exists $glue_netlist] } {
+  puts "block sta: FAIL, glue netlist $glue_netlist is missing"
+  exit 1
+}
+# Yosys writes every parameter of a black box, derived ones too, on its instance. OpenSTA
+# cannot read instance parameters, so they are dropped in a copy: the units were laid out
+# with their default parameters and a mismatch shows up as a port width error at link.
+set glue_text [regsub -all {(\n  \S+) #\(\n(?:    [^\n]*\n)*?  \) (\S+ \()} \
+  [read_text $glue_netlist] {\1 \2}]
+set glue_copy $work_dir/glue.v
+set channel [open $glue_copy w]
+puts -nonewline $channel $glue_text
+close $channel
+set unit_instances {}
+foreach {match cell_type instance} [regexp -all -inline -line {^\s+(\S+)\s+(\S+)\s+\($} $glue_text] {
+  if { [llength [get_lib_cells -quiet */$cell_type]] == 0 } {
+    dict lappend unit_instances $cell_type $instance
+  }
+}
+if { [dict size $unit_instances] == 0 } {
+  puts "block sta: FAIL, no unit instances in $glue_netlist"
+  exit 1
+}
+
+# Netlist and parasitics of each unit
+set unit_netlists {}
+set unit_spefs {}
+set synth_units {}
+foreach unit [lsort [dict keys $unit_instances]] {
+  set found ""
+  foreach root $unit_roots {
+    if { [file exists $root/$unit/6_final.v] && [file exists $root/$unit/6_final.spef] } {
+      set found $root/$unit
+      break
+    }
+  }
+  if { $found ne "" } {
+    dict set unit_netlists $unit $found/6_final.v
+    dict set unit_spefs $unit $found/6_final.spef
+    continue
+  }
+  fail "$unit has no 6_final.v with 6_final.spef"
+  if { !$synth_fallback } {
+    continue
+  }
+  foreach root $unit_roots {
+    if { [file exists $root/$unit/1_2_yosys.v] } {
+      set found $root/$unit
+      break
+    }
+  }
+  if { $found eq "" } {
+    fail "$unit has no synthesized netlist either"
+    continue
+  }
+  dict set unit_netlists $unit $found/1_2_yosys.v
+  lappend synth_units $unit
+}
+if { [llength $failures] > 0 && !$synth_fallback } {
+  exit 1
+}
+
+# Module names must be unique over all netlists. A unit whose netlist repeats a name
+# defined elsewhere is read from a copy with its own modules renamed.
+set definitions [dict create]
+foreach name [module_names $glue_text] {
+  dict lappend definitions $name glue
+}
+set unit_texts {}
+foreach unit [dict keys $unit_netlists] {
+  set text [read_text [dict get $unit_netlists $unit]]
+  dict set unit_texts $unit $text
+  foreach name [module_names $text] {
+    dict lappend definitions $name $unit
+  }
+}
+set netlists [list $glue_copy]
+foreach unit [dict keys $unit_netlists] {
+  set text [dict get $unit_texts $unit]
+  set renames {}
+  foreach name [module_names $text] {
+    if { $name eq $unit || [llength [dict get $definitions $name]] < 2 } {
+      continue
+    }
+    set new_name ${unit}__[regsub -all {[^A-Za-z0-9_]} [string trimleft $name \\] _]
+    lappend renames "module $name " "module $new_name " "module ${name}(" "module ${new_name}(" \
+      "\n  $name " "\n  $new_name "
+  }
+  if { [llength $renames] == 0 } {
+    lappend netlists [dict get $unit_netlists $unit]
+    continue
+  }
+  puts "block sta: $unit renames [expr { [llength $renames] / 6 }] modules defined elsewhere too"
+  set copy $work_dir/$unit.v
+  set channel [open $copy w]
+  puts -nonewline $channel [string map $renames $text]
+  close $channel
+  lappend netlists $copy
+}
+unset unit_texts glue_text
+
+foreach netlist $netlists {
+  read_verilog $netlist
+}
+# Every link warning fails too, because a port missing on a unit leaves its net open
+sta::redirect_string_begin
+set link_error [catch { link_design -no_black_boxes $top } message]
+set link_log [string trim [sta::redirect_string_end]]
+if { $link_log ne "" } {
+  puts $link_log
+}
+if { $link_error || ![sta::network_is_linked] || [regexp {Warning|Error} $link_log] } {
+  puts "block sta: FAIL, $top does not link cleanly $message"
+  exit 1
+}
+
+read_sdc $::env(SDC_FILE)
+set_propagated_clock [all_clocks]
+
+foreach unit [dict keys $unit_spefs] {
+  foreach instance [dict get $unit_instances $unit] {
+    read_spef -path $instance [dict get $unit_spefs $unit]
+  }
+}
+
+puts ""
+puts "block sta: constraints [file tail $::env(SDC_FILE)], propagated clocks"
+puts "block sta: top-level wires between units carry no parasitics, only pin loads"
+foreach unit [lsort [dict keys $unit_instances]] {
+  set instances [join [dict get $unit_instances $unit] " "]
+  if { [dict exists $unit_spefs $unit] } {
+    puts [format "  %-14s %-12s routed netlist and parasitics" $unit $instances]
+  } elseif { [lsearch -exact $synth_units $unit] >= 0 } {
+    puts [format "  %-14s %-12s SYNTHESIZED netlist, no parasitics, ideal clock" $unit $instances]
+  } else {
+    puts [format "  %-14s %-12s MISSING" $unit $instances]
+  }
+}
+
+# Unconstrained endpoints, unclocked registers and combinational loops. None is expected:
+# every port has a budget and every register is clocked from i_clk.
+foreach error [sta::check_timing_cmd 0 0 0 1 1 1 0] {
+  fail [lindex $error 0]
+  foreach object [lrange $error 1 20] {
+    puts "  $object"
+  }
+  if { [llength $error] > 21 } {
+    puts "  ... [expr { [llength $error] - 21 }] more"
+  }
+}
+
+# Worst slack and violating endpoints of each corner
+proc compare_slack { first second } {
+  set difference [expr { [get_property $first slack] - [get_property $second slack] }]
+  return [expr { $difference < 0 ? -1 : ($difference > 0 ? 1 : 0) }]
+}
+
+puts ""
+puts [format "%-8s %-6s %12s %12s" corner check "worst (ps)" violating]
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set path_ends [find_timing_paths -scenes $corner -path_delay $delay \
+      -group_path_count 1000000 -endpoint_path_count 1 -slack_max 1e30]
+    set worst ""
+    set violating 0
+    foreach path_end $path_ends {
+      set slack [get_property $path_end slack]
+      if { $worst eq "" || $slack < $worst } {
+        set worst $slack
+      }
+      if { $slack < 0 } {
+        incr violating
+      }
+    }
+    if { $worst eq "" } {
+      fail "no constrained $check paths at $corner"
+      continue
+    }
+    puts [format "%-8s %-6s %12.1f %12d" $corner $check $worst $violating]
+    if { $violating > 0 } {
+      fail "$violating endpoints violate $check at $corner"
+      set shown 0
+      foreach path_end [lsort -command compare_slack $path_ends] {
+        if { [get_property $path_end slack] >= 0 || [incr shown] > 5 } {
+          break
+        }
+        puts [format "  %10.1f %s -> %s" [get_property $path_end slack] \
+          [get_full_name [get_property $path_end startpoint]] \
+          [get_full_name [get_property $path_end endpoint]]]
+      }
+    }
+  }
+}
+
+# Register-to-register paths through a unit port, the ones the unit budgets do not cover
+proc owner { pin } {
+  global unit_instances
+  set name [get_full_name $pin]
+  set first [lindex [split $name /] 0]
+  foreach instances [dict values $unit_instances] {
+    if { [lsearch -exact $instances $first] >= 0 } {
+      return $first
+    }
+  }
+  if { [llength [split $name /]] == 1 } {
+    return port
+  }
+  return glue
+}
+
+# Unit ports except the clock, which takes the name of the block's clock port
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+set boundary_pins {}
+foreach instances [dict values $unit_instances] {
+  foreach instance $instances {
+    foreach pin [get_pins $instance/*] {
+      if { [lsearch -exact $clock_ports [lindex [split [get_full_name $pin] /] end]] < 0 } {
+        lappend boundary_pins $pin
+      }
+    }
+  }
+}
+set path_report $::env(REPORTS_DIR)/block_sta_paths.rpt
+file mkdir $::env(REPORTS_DIR)
+file delete $path_report
+set registers [all_registers -clock_pins]
+set register_inputs [all_registers -data_pins]
+foreach {check delay} {setup max hold min} {
+  set rows {}
+  foreach corner $::env(CORNERS) {
+    set path_ends [find_timing_paths -from $registers -through $boundary_pins \
+      -to $register_inputs -scenes $corner -path_delay $delay -group_path_count 10 \
+      -endpoint_path_count 1 -sort_by_slack]
+    foreach path_end $path_ends {
+      set owners {}
+      foreach point [get_property $path_end points] {
+        set unit [owner [get_property $point pin]]
+        if { [lindex $owners end] ne $unit } {
+          lappend owners $unit
+        }
+      }
+      lappend rows [list [get_property $path_end slack] $corner [join $owners >] \
+        [get_full_name [get_property $path_end startpoint]] \
+        [get_full_name [get_property $path_end endpoint]]]
+    }
+  }
+  report_checks -from $registers -through $boundary_pins -to $register_inputs \
+    -path_delay $delay -group_path_count 10 -endpoint_path_count 1 -sort_by_slack \
+    -format full_clock_expanded -fields {capacitance slew fanout} -digits 1 >> $path_report
+  puts ""
+  puts "Worst $check paths between registers through a unit port"
+  puts [format "%10s %-6s %-30s %s" "slack (ps)" corner units "startpoint -> endpoint"]
+  foreach row [lrange [lsort -real -index 0 $rows] 0 9] {
+    lassign $row slack corner owners startpoint endpoint
+    puts [format "%10.1f %-6s %-30s %s -> %s" $slack $corner $owners $startpoint $endpoint]
+  }
+}
+
+puts ""
+puts "block sta: full paths in $path_report"
+if { [llength $synth_units] > 0 } {
+  puts "block sta: synthesized netlists for [join $synth_units {, }]"
+}
+if { [llength $failures] > 0 } {
+  puts "block sta: FAIL, [llength $failures] problems"
+  exit 1
+}
+puts "block sta: clean"
+exit 0
