@@ -10,7 +10,7 @@ UNITS := ath_merge ath_rungen ath_runmem ath_keygen ath_ingest ath_store ath_bat
 
 SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -O2 -CFLAGS -O1
-RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 
 .PHONY: all lint test elab mutants synth pnr pnr-sta pnr-report gate-sim gate-reset clean FORCE
 

@@ -330,7 +330,7 @@ and the root adds random backpressure.
        element, across group boundaries
 
 All 21 cases pass at both widths (``ath_merge: 42 passed, 0 failed``), and also with 77
-other seeds chosen with ``+merge_seed=N``. We planted seven faults in copies of the cell
+other seeds chosen with ``+seed=N`` (``make test-ath_merge SEED=N``). We planted seven faults in copies of the cell
 (ties to the right, a broken group tree in the comparator, compares taken from the
 stored keys only, the final flag set without looking at the other side, a marker not
 popped with the other side's final element, done flags never cleared, and a wrong write

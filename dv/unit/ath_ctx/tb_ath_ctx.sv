@@ -2323,7 +2323,7 @@ module tb_ath_ctx;
 
   initial begin
     int unsigned seed;
-    if (!$value$plusargs("tb_seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     rst_n = 1'b0;
     cmd_valid = 1'b0;

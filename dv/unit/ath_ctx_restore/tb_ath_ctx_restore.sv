@@ -664,6 +664,9 @@ module tb_ath_ctx_restore;
   endtask
 
   initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
     rst_n = 1'b0;
     start = 1'b0;
     start_addr = '0;

@@ -963,6 +963,9 @@ module tb_ath_ctx_save;
   endtask
 
   initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
     rst_n = 1'b0;
     start = 1'b0;
     addr = '0;

@@ -4,7 +4,6 @@
 module tb_ath_ingest;
   import ath_pkg::*;
 
-  localparam int unsigned SEED = 1;
   localparam longint CYCLE_LIMIT = 600000;
   localparam int unsigned PROGRESS_LIMIT = 6000;
   localparam int unsigned SETTLE_CYCLES = 64;
@@ -1214,15 +1213,26 @@ module tb_ath_ingest;
     end_case("reset_in_traffic", errors_start);
   endtask
 
+  // The first edge samples the unit's random start state, so its assertions skip that edge.
+  // The scope is ignored by Verilator, which turns every assertion off and on again.
   initial begin
-    void'($urandom(SEED));
+    $assertoff(0, u_dut);
+    @(posedge clk);
+    #0.5 $asserton(0, u_dut);
+  end
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
     cycle = 0;
     errors = 0;
     cases_passed = 0;
     cases_failed = 0;
     next_ray_id = '0;
     octant_seen = '0;
-    rst_prev = 1'b0;
+    // Reset counts as held before time 0, so the first edge is not checked for quiet outputs
+    rst_prev = 1'b1;
     rst_n = 1'b0;
     defaults();
     ray_valid = 1'b0;

@@ -412,9 +412,6 @@ module tb_ath_keygen;
         force_present = 1'b1;
         present_next();
       end
-    end else if (reset_left > 0) begin
-      rst_n <= 1'b0;
-      reset_left--;
     end else begin
       reset_cycles <= 0;
       if (first_cycle) begin
@@ -467,6 +464,12 @@ module tb_ath_keygen;
         idle_cycles <= idle_cycles + 1;
       end
       out_ready <= ($urandom_range(99) < out_ready_pct);
+
+      // The unit still samples reset high at this edge, so the cycle above ran as any other
+      if (reset_left > 0) begin
+        rst_n <= 1'b0;
+        reset_left--;
+      end
     end
   end
 
@@ -535,6 +538,9 @@ module tb_ath_keygen;
 
   initial begin
     int base[N_AXES];
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
     passed = 0;
     failed = 0;
     cycles = 0;

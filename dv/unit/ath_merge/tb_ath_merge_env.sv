@@ -377,11 +377,9 @@ module tb_ath_merge_env #(
   initial begin
     int unsigned seed;
     rst_n = 1'b0;
-    // A run can pick another seed with +merge_seed=N
-    seed  = SEED;
-    if ($value$plusargs("merge_seed=%d", seed)) begin
-      seed = seed + SEED;
-    end
+    // A run can pick another seed with +seed=N, where seed 1 gives the instance's own SEED
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = seed - 1 + SEED;
     void'($urandom(seed));
     o_done = 1'b0;
     o_passed = 0;

@@ -1451,7 +1451,9 @@ module tb_ath_regs;
   endtask
 
   initial begin
-    void'($urandom(32'd1));
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
     rst_n = 1'b0;
     psel = 1'b0;
     penable = 1'b0;

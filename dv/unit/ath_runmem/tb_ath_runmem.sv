@@ -721,7 +721,9 @@ module tb_ath_runmem;
   end
 
   initial begin
-    void'($urandom(1));
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
     cycle = 0;
     n_passed = 0;
     n_failed = 0;

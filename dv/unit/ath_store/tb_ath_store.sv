@@ -170,9 +170,6 @@ module tb_ath_store;
         end
         first_accesses++;
       end
-    end else if (reset_left > 0) begin
-      rst_n <= 1'b0;
-      reset_left--;
     end else begin
       int wr_bank;
       bit expect_ready;
@@ -285,6 +282,12 @@ module tb_ath_store;
         rd_valid <= 1'b0;
         rd_slot  <= slot_t'($urandom);
       end
+
+      // The store still samples reset high at this edge, so the cycle above ran as any other
+      if (reset_left > 0) begin
+        rst_n <= 1'b0;
+        reset_left--;
+      end
     end
   end
 
@@ -367,6 +370,9 @@ module tb_ath_store;
   endtask
 
   initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
     passed = 0;
     failed = 0;
     cycles = 0;
