@@ -188,6 +188,7 @@ module ath_rsu
   logic rst_n_r;
   logic ray_ready;
   logic pkt_valid;
+  logic pkt_last;
   logic apb_ready;
   logic apb_error;
   logic irq;
@@ -207,6 +208,7 @@ module ath_rsu
 
   assign o_ray_tready  = rst_n_r && ray_ready;
   assign o_pkt_tvalid  = rst_n_r && pkt_valid;
+  assign o_pkt_tlast   = rst_n_r && pkt_last;
   assign o_apb_pready  = rst_n_r && apb_ready;
   assign o_apb_pslverr = rst_n_r && apb_error;
   assign o_irq         = rst_n_r && irq;
@@ -534,7 +536,7 @@ module ath_rsu
       .o_pkt_valid     (pkt_valid),
       .i_pkt_ready     (i_pkt_tready),
       .o_pkt_data      (pkt_data),
-      .o_pkt_last      (o_pkt_tlast),
+      .o_pkt_last      (pkt_last),
       .o_save_valid    (save_valid),
       .i_save_ready    (save_ready),
       .o_save_data     (save_data),
@@ -562,7 +564,7 @@ module ath_rsu
 
   a_ports_quiet_in_reset :
   assert property (@(posedge i_clk) !rst_n_r |-> !o_ray_tready && !o_pkt_tvalid &&
-      !o_apb_pready && !o_apb_pslverr && !o_irq && !o_axi_awvalid && !o_axi_wvalid &&
+      !o_pkt_tlast && !o_apb_pready && !o_apb_pslverr && !o_irq && !o_axi_awvalid && !o_axi_wvalid &&
       !o_axi_bready && !o_axi_arvalid && !o_axi_rready);
 `endif
 

@@ -1,0 +1,93 @@
+# Gate-level simulation of the synthesized block (outside CI, needs FLOW_HOME)
+
+GATE_DIR := $(BUILD)/gate
+GATE_SYN_NETLIST := $(BUILD)/syn/results/asap7/ath_rsu/full/1_2_yosys.v
+GATE_NETLIST ?= $(GATE_SYN_NETLIST)
+GATE_TEST ?= smoke
+
+# RVT cell models of the PDK as the flow installs them, and our own fakeram models
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(addprefix $(GATE_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v OA_RVT_TT_201020.v \
+	SIMPLE_RVT_TT_201020.v INVBUF_RVT_TT_201020.v SEQ_RVT_TT_220101.v)
+GATE_MODELS = $(GATE_CELLS) syn/fakeram_models.v
+
+# Liberty files of the flow's synthesis corner. The cell functions come from them, the
+# fakerams stay black boxes for syn/fakeram_models.v.
+GATE_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GATE_LIBS = $(addprefix $(GATE_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+	SIMPLE_RVT_SS_nldm_211120.lib.gz)
+GATE_RAM_LIBS = $(addprefix $(GATE_LIB_DIR)/,fakeram7_256x256.lib fakeram7_256x32.lib \
+	fakeram7_256x34.lib fakeram_512x8.lib)
+
+# Top-level nets that tb_gate_rsu reads
+GATE_PROBES = rst_n_r free_count* occupancy* ev_close* sorted_valid sorted_ready sorted_data*
+
+GATE_SIM_DIR := $(GATE_DIR)/sim
+GATE_SIM_BIN := $(GATE_SIM_DIR)/Vtb_top
+GATE_FLAT := $(GATE_DIR)/ath_rsu_gates.v
+GATE_RESET_DIR := $(GATE_DIR)/reset
+
+# Verilator runs the netlist as plain gates, not on the PDK's cell models. Their UDP
+# flip-flops race in Verilator, so some flip-flops take the value that their D input gets at
+# the same edge, and they took an hour to build. The tests are short, so the C++ is compiled
+# without optimization.
+GATE_SIM_FLAGS = $(SIM_FLAGS) -CFLAGS -O0
+
+.PHONY: gate-flow-home gate-sim gate-reset
+
+gate-flow-home:
+	@test -n "$(FLOW_HOME)" && test -d "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
+
+# The flow's synthesis step only, which redoes itself when the RTL has changed. A netlist
+# given in GATE_NETLIST is taken as it is.
+$(GATE_SYN_NETLIST): $(shell cat $(RTL_F)) | gate-flow-home
+	$(SYNTH_FLOW) synth
+
+# The netlist in the Liberty functions of its cells, flattened. Every cell becomes the
+# same Boolean function and every DFFHQx4 a rising-edge flip-flop, and the probe nets keep
+# their names.
+$(GATE_FLAT): $(GATE_NETLIST) | gate-flow-home
+	@mkdir -p $(GATE_DIR)
+	@start=$$(date +%s); \
+	yosys -q -l $(GATE_DIR)/flatten.log -p "read_liberty -overwrite -ignore_miss_func $(GATE_LIBS); \
+		read_liberty -lib $(GATE_RAM_LIBS); read_verilog $(GATE_NETLIST); hierarchy -top ath_rsu; \
+		setattr -mod -unset keep_hierarchy; setattr -set keep 1 $(addprefix ath_rsu/w:,$(GATE_PROBES)); \
+		flatten -noscopeinfo; opt_clean -purge; stat; write_verilog -noattr $@" \
+		> /dev/null || { tail -20 $(GATE_DIR)/flatten.log; exit 1; }; \
+	echo "gate: flattened $(GATE_NETLIST) in $$(( $$(date +%s) - start )) s"
+
+# Verilator: the top-level testbench around the netlist, with the observation points taken
+# from netlist nets
+$(GATE_SIM_BIN): $(GATE_FLAT) dv/gate/tb_gate_rsu.sv $(wildcard dv/top/*.sv dv/top/*.svh dv/top/tb.f) \
+		syn/fakeram_models.v | gate-flow-home
+	@mkdir -p $(GATE_SIM_DIR)
+	@echo "gate-sim: building $(GATE_SIM_BIN) from $(GATE_FLAT)"
+	@start=$$(date +%s); \
+	$(VERILATOR) $(GATE_SIM_FLAGS) --timescale 1ps/1ps -Wno-TIMESCALEMOD -DGATE_LEVEL \
+		--Mdir $(GATE_SIM_DIR) --top-module tb_top rtl/ath_pkg.sv $(GATE_FLAT) syn/fakeram_models.v \
+		dv/gate/tb_gate_rsu.sv -f dv/top/tb.f -o Vtb_top \
+		> $(GATE_SIM_DIR)/build.log 2>&1 || { tail -40 $(GATE_SIM_DIR)/build.log; exit 1; }; \
+	echo "gate-sim: build took $$(( $$(date +%s) - start )) s"
+
+gate-sim: $(GATE_SIM_BIN)
+	@start=$$(date +%s); \
+	$(GATE_SIM_BIN) $(RUN_FLAGS) +test=$(GATE_TEST) 2>&1 | tee $(GATE_SIM_DIR)/$(GATE_TEST).log; \
+	status=$${PIPESTATUS[0]}; \
+	echo "gate-sim: $(GATE_TEST) took $$(( $$(date +%s) - start )) s"; \
+	grep -q "^PASS $(GATE_TEST)$$" $(GATE_SIM_DIR)/$(GATE_TEST).log && exit $$status; \
+	echo "FAIL $(GATE_TEST) (netlist)"; exit 1
+
+# Icarus: four-state reset from X with no initial values, on the PDK's cell models. Specify
+# blocks are dropped, so the flip-flop models see their own clock and data in place of the
+# delayed copies.
+gate-reset: $(GATE_NETLIST) dv/gate/tb_gate_reset.sv | gate-flow-home
+	@mkdir -p $(GATE_RESET_DIR)
+	@start=$$(date +%s); \
+	iverilog -g2012 -gno-specify -s tb_gate_reset -o $(GATE_RESET_DIR)/tb_gate_reset.vvp \
+		rtl/ath_pkg.sv $(GATE_NETLIST) $(GATE_MODELS) dv/gate/tb_gate_reset.sv \
+		> $(GATE_RESET_DIR)/build.log 2>&1 || { tail -40 $(GATE_RESET_DIR)/build.log; exit 1; }; \
+	vvp -n $(GATE_RESET_DIR)/tb_gate_reset.vvp 2>&1 | tee $(GATE_RESET_DIR)/run.log; \
+	status=$${PIPESTATUS[0]}; \
+	echo "gate-reset: took $$(( $$(date +%s) - start )) s"; \
+	grep -q "^PASS gate_reset" $(GATE_RESET_DIR)/run.log && exit $$status; exit 1

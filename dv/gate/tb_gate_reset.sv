@@ -1,0 +1,235 @@
+// Reset of the synthesized block from an unknown state, for Icarus
+`timescale 1ps / 1ps
+
+module tb_gate_reset;
+  import ath_pkg::*;
+
+  localparam int unsigned HALF_PERIOD = 1302;
+  localparam int unsigned SKEW = 200;
+
+  // Edge 1 is the first rising edge, and cycle N is the clock cycle that edge N starts and
+  // edge N + 1 samples. i_rst_n is low from time 0 and rises in cycle RESET_EDGES, so it is
+  // sampled low at edges 1 to 4 and high from edge 5, as in the example of the
+  // specification's "Clock and reset" section.
+  localparam int RESET_EDGES = 4;
+  localparam int IDLE_CYCLES = 20;
+  localparam int READ_CYCLE = RESET_EDGES + 1 + IDLE_CYCLES;
+  localparam int LAST_CYCLE = READ_CYCLE + 8;
+
+  // Every control output must be low from cycle 1 through cycle 4, the first cycle with
+  // i_rst_n high, which edge 5 samples, and known in every cycle after that
+  localparam int LOW_TO_CYCLE = RESET_EDGES;
+
+  localparam logic [APB_DATA_W-1:0] ID_RELEASE_1_0 = 32'h4154_0100;
+  localparam int N_CONTROL = 11;
+
+  logic clk = 1'b0;
+  always #(HALF_PERIOD) clk = ~clk;
+
+  // Ports
+  logic rst_n;
+  logic ray_tvalid, ray_tready;
+  logic [TDATA_W-1:0] ray_tdata;
+  logic [TUSER_W-1:0] ray_tuser;
+  logic pkt_tvalid, pkt_tready, pkt_tlast;
+  logic [TDATA_W-1:0] pkt_tdata;
+  logic [TUSER_W-1:0] pkt_tuser;
+  logic psel, penable, pwrite, pready, pslverr;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata, prdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic irq;
+  logic awvalid, awready, wvalid, wready, wlast, bvalid, bready;
+  logic arvalid, arready, rvalid, rready, rlast;
+  logic [AXI_ID_W-1:0] awid, bid, arid, rid;
+  logic [AXI_ADDR_W-1:0] awaddr, araddr;
+  logic [7:0] awlen, arlen;
+  logic [2:0] awsize, arsize, awprot, arprot;
+  logic [1:0] awburst, arburst, bresp, rresp;
+  logic [3:0] awcache, arcache;
+  logic [AXI_DATA_W-1:0] wdata, rdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+
+  ath_rsu u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_ray_tvalid (ray_tvalid),
+      .o_ray_tready (ray_tready),
+      .i_ray_tdata  (ray_tdata),
+      .i_ray_tuser  (ray_tuser),
+      .o_pkt_tvalid (pkt_tvalid),
+      .i_pkt_tready (pkt_tready),
+      .o_pkt_tdata  (pkt_tdata),
+      .o_pkt_tuser  (pkt_tuser),
+      .o_pkt_tlast  (pkt_tlast),
+      .i_apb_psel   (psel),
+      .i_apb_penable(penable),
+      .i_apb_pwrite (pwrite),
+      .i_apb_paddr  (paddr),
+      .i_apb_pwdata (pwdata),
+      .i_apb_pstrb  (pstrb),
+      .i_apb_pprot  (pprot),
+      .o_apb_prdata (prdata),
+      .o_apb_pready (pready),
+      .o_apb_pslverr(pslverr),
+      .o_irq        (irq),
+      .o_axi_awvalid(awvalid),
+      .i_axi_awready(awready),
+      .o_axi_awid   (awid),
+      .o_axi_awaddr (awaddr),
+      .o_axi_awlen  (awlen),
+      .o_axi_awsize (awsize),
+      .o_axi_awburst(awburst),
+      .o_axi_awcache(awcache),
+      .o_axi_awprot (awprot),
+      .o_axi_wvalid (wvalid),
+      .i_axi_wready (wready),
+      .o_axi_wdata  (wdata),
+      .o_axi_wstrb  (wstrb),
+      .o_axi_wlast  (wlast),
+      .i_axi_bvalid (bvalid),
+      .o_axi_bready (bready),
+      .i_axi_bid    (bid),
+      .i_axi_bresp  (bresp),
+      .o_axi_arvalid(arvalid),
+      .i_axi_arready(arready),
+      .o_axi_arid   (arid),
+      .o_axi_araddr (araddr),
+      .o_axi_arlen  (arlen),
+      .o_axi_arsize (arsize),
+      .o_axi_arburst(arburst),
+      .o_axi_arcache(arcache),
+      .o_axi_arprot (arprot),
+      .i_axi_rvalid (rvalid),
+      .o_axi_rready (rready),
+      .i_axi_rid    (rid),
+      .i_axi_rdata  (rdata),
+      .i_axi_rresp  (rresp),
+      .i_axi_rlast  (rlast)
+  );
+
+  // Control outputs, index 0 first
+  logic [N_CONTROL-1:0] control;
+  assign control = {rready, arvalid, bready, wvalid, awvalid, irq, pslverr, pready, pkt_tlast,
+                    pkt_tvalid, ray_tready};
+
+  function automatic string control_name(input int index);
+    case (index)
+      0: return "o_ray_tready";
+      1: return "o_pkt_tvalid";
+      2: return "o_pkt_tlast";
+      3: return "o_apb_pready";
+      4: return "o_apb_pslverr";
+      5: return "o_irq";
+      6: return "o_axi_awvalid";
+      7: return "o_axi_wvalid";
+      8: return "o_axi_bready";
+      9: return "o_axi_arvalid";
+      10: return "o_axi_rready";
+      default: return "?";
+    endcase
+  endfunction
+
+  int errors = 0;
+  bit reported[N_CONTROL];
+
+  // First failure of each output is printed, every failure is counted
+  task automatic fail(input int index, input int cycle, input string what);
+    errors++;
+    if (!reported[index]) begin
+      reported[index] = 1'b1;
+      $display("gate_reset: %s is %b in cycle %0d, %s", control_name(index), control[index],
+               cycle, what);
+    end
+  endtask
+
+  task automatic check_control(input int cycle);
+    for (int i = 0; i < N_CONTROL; i++) begin
+      if (cycle <= LOW_TO_CYCLE && control[i] !== 1'b0) fail(i, cycle, "expected low in reset");
+      else if (control[i] !== 1'b0 && control[i] !== 1'b1) fail(i, cycle, "expected 0 or 1");
+    end
+
+    // o_pkt_tlast is low whenever o_pkt_tvalid is
+    if (pkt_tvalid === 1'b0 && pkt_tlast !== 1'b0) fail(2, cycle, "expected low with TVALID low");
+  endtask
+
+  // Idle inputs
+  initial begin
+    rst_n = 1'b0;
+    ray_tvalid = 1'b0;
+    ray_tdata = '0;
+    ray_tuser = '0;
+    pkt_tready = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    awready = 1'b0;
+    wready = 1'b0;
+    bvalid = 1'b0;
+    bid = '0;
+    bresp = '0;
+    arready = 1'b0;
+    rvalid = 1'b0;
+    rid = '0;
+    rdata = '0;
+    rresp = '0;
+    rlast = 1'b0;
+  end
+
+  // Inputs change SKEW after a rising edge, outputs are checked at the falling edge
+  logic [APB_DATA_W-1:0] id_value;
+  bit id_seen = 1'b0;
+
+  initial begin
+    for (int cycle = 1; cycle <= LAST_CYCLE; cycle++) begin
+      @(posedge clk);
+      #(SKEW);
+
+      if (cycle == RESET_EDGES) rst_n = 1'b1;
+
+      // ID read: setup, then PREADY low in the first access cycle and high in the second
+      if (cycle == READ_CYCLE) begin
+        psel = 1'b1;
+        paddr = REG_ID;
+      end
+      if (cycle == READ_CYCLE + 1) penable = 1'b1;
+      if (cycle == READ_CYCLE + 3) begin
+        psel = 1'b0;
+        penable = 1'b0;
+      end
+
+      @(negedge clk);
+      check_control(cycle);
+
+      if (cycle == READ_CYCLE + 1 && pready !== 1'b0) begin
+        errors++;
+        $display("gate_reset: PREADY is %b in the first access cycle of the ID read", pready);
+      end
+      if (cycle == READ_CYCLE + 2) begin
+        id_seen = 1'b1;
+        id_value = prdata;
+        $display("gate_reset: ID reads %h in cycle %0d", prdata, cycle);
+        if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== ID_RELEASE_1_0) begin
+          errors++;
+          $display("gate_reset: ID read gave PREADY %b, PSLVERR %b, PRDATA %h, expected 1, 0, %h",
+                   pready, pslverr, prdata, ID_RELEASE_1_0);
+        end
+      end
+    end
+
+    if (!id_seen) errors++;
+    if (errors == 0) begin
+      $display("PASS gate_reset: control outputs low to cycle %0d and known to cycle %0d, ID %h",
+               LOW_TO_CYCLE, LAST_CYCLE, id_value);
+      $finish;
+    end
+    $display("FAIL gate_reset: %0d failed checks", errors);
+    $fatal(1, "gate_reset failed");
+  end
+
+endmodule
