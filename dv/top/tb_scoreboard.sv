@@ -98,6 +98,11 @@ module tb_scoreboard
     longint accept_cycle;
     int batch;
     bit done;
+    // Restore run and record index of a restored ray, -1 for a stream ray
+    int restore_run;
+    int record;
+    // Taken by dispatch so close to a state change that it may have been dropped or diverted
+    bit fate_open;
   } ray_t;
 
   typedef struct {
@@ -182,8 +187,8 @@ module tb_scoreboard
   int open_tlast_length;
   bit sorted_mid_batch;
 
-  // Counter mirror. Rays lost inside an engine around a state change may or may not count as
-  // dropped, so CNT_RAYS_DROPPED is checked within drop_slack above count_dropped.
+  // Counter mirror. A ray that dispatch took within STATE_WINDOW of a save error may or may
+  // not count as dropped, so CNT_RAYS_DROPPED is checked within drop_slack above count_dropped.
   longint count_in, count_out, count_packets, count_full, count_dropped, count_nan;
   longint count_in_stall, count_out_stall;
   longint count_close[5];
@@ -224,6 +229,10 @@ module tb_scoreboard
   int restore_records_value;
   bit restore_records_known;
   int restore_records_bound;
+  int restore_run;
+  bit run_stopped[int];
+  int run_taken[int];
+  int restore_discards[$];
   int in_restore[$];
   int in_restore_bypass[$];
 
@@ -309,6 +318,11 @@ module tb_scoreboard
     restore_busy = 0;
     restore_records_value = 0;
     restore_records_known = 1;
+    restore_stopped = 0;
+    restore_run = 0;
+    run_stopped.delete();
+    run_taken.delete();
+    restore_discards.delete();
     restore_records.delete();
     in_restore.delete();
     in_restore_bypass.delete();
@@ -726,6 +740,9 @@ module tb_scoreboard
     ray.accept_cycle = when;
     ray.batch = -1;
     ray.done = 0;
+    ray.restore_run = -1;
+    ray.record = -1;
+    ray.fate_open = 0;
     if ((states[CTX_ACTIVE] || states[CTX_SAVING]) && (states[CTX_DISABLED] || states[CTX_ABORTING]))
       ray.admission = MAYBE;
     else ray.admission = (states[CTX_ACTIVE] || states[CTX_SAVING]) ? ADMIT : DISCARD;
@@ -752,13 +769,52 @@ module tb_scoreboard
     if (admitted) begin
       count_in++;
       if (rays[seq].nan) count_nan++;
-      if (rays[seq].restored) count_restored++;
+      if (rays[seq].restored) begin
+        count_restored++;
+        check_record_taken(seq);
+      end
     end else begin
-      // A restored record may be discarded in the reader's buffer, which is not a drop
-      if (rays[seq].restored) drop_slack++;
+      if (rays[seq].restored) restored_discard(seq);
       else count_dropped++;
       rays[seq].done = 1;
     end
+  endfunction
+
+  // A restored record that was not admitted. The input takes every arrived record of a
+  // restore that was not stopped, so the record was discarded there. A stopped restore
+  // discards its buffer instead, the record on offer included, which is not a drop, and
+  // RESTORE_RECORDS read after the stop tells the two apart.
+  function automatic void restored_discard(input int seq);
+    int run;
+    run = rays[seq].restore_run;
+    if (!run_stopped.exists(run) || !run_stopped[run]) count_dropped++;
+    else if (run_taken[run] < 0) restore_discards.push_back(seq);
+    else if (rays[seq].record < run_taken[run]) count_dropped++;
+  endfunction
+
+  function automatic void check_record_taken(input int seq);
+    int run;
+    run = rays[seq].restore_run;
+    if (run_stopped.exists(run) && run_stopped[run] && run_taken[run] >= 0 &&
+        rays[seq].record >= run_taken[run])
+      $fatal(1, "scoreboard: restored record %0d was admitted, but RESTORE_RECORDS reads %0d after the stop",
+             rays[seq].record, run_taken[run]);
+  endfunction
+
+  // First RESTORE_RECORDS read after a stop: no record is taken after the abort
+  function automatic void note_records_taken(input int taken, input longint when);
+    int left[$];
+    run_taken[restore_run] = taken;
+    restore_records_value = taken;
+    restore_records_known = 1;
+    foreach (rays[i])
+      if (rays[i].restored && rays[i].admission == ADMIT) check_record_taken(i);
+    left.delete();
+    foreach (restore_discards[i]) begin
+      if (rays[restore_discards[i]].restore_run == restore_run) restored_discard(restore_discards[i]);
+      else left.push_back(restore_discards[i]);
+    end
+    restore_discards = left;
   endfunction
 
   // Batch resolution, at the last ray of a batch on the sorted stream
@@ -988,14 +1044,49 @@ module tb_scoreboard
     ray_finished(entry.seq, entry.take_cycle);
   endfunction
 
+  // Restored records and stream rays meet at the input in an order the ports do not show, so
+  // among equal keys of one batch a ray may pass rays of the other source. A record cannot
+  // pass a stream ray taken in or before the cycle of the record's last R beat, because the
+  // record is offered only after it.
+  function automatic bit may_pass(input int seen, input int other);
+    if (rays[seen].batch != rays[other].batch || rays[seen].key != rays[other].key) return 0;
+    if (rays[seen].restored == rays[other].restored) return 0;
+    if (rays[seen].restored) return rays[other].accept_cycle > rays[seen].accept_cycle;
+    return 1;
+  endfunction
+
+  // Move the seen ray ahead of the entries it may pass, which stay expected in their order.
+  // Take cycles and batch ends belong to positions and stay where they are. Returns the number
+  // of entries left in front of it, each to be skipped.
+  function automatic int pass_ties(input int position);
+    int seen;
+    int index;
+    int passed[$];
+    int skipped[$];
+    passed.delete();
+    skipped.delete();
+    seen = expected_sorted[position].seq;
+    for (int i = 0; i < position; i++)
+      if (may_pass(seen, expected_sorted[i].seq)) passed.push_back(expected_sorted[i].seq);
+      else skipped.push_back(expected_sorted[i].seq);
+    if (passed.size() == 0) return position;
+    foreach (skipped[i]) expected_sorted[i].seq = skipped[i];
+    index = skipped.size();
+    expected_sorted[index].seq = seen;
+    foreach (passed[i]) expected_sorted[index + 1 + i].seq = passed[i];
+    return index;
+  endfunction
+
   // A ray that did not leave on the output was saved, is still to be saved, or was dropped
   function automatic void divert(input int seq, input int unsigned outcomes);
     if (rays[seq].saved) begin
       if ((outcomes & MAY_SAVE) == 0)
         $fatal(1, "scoreboard: %s was saved, but its context was not saving when dispatch took it",
                ray_text(seq));
-    end else if ((outcomes & MAY_SAVE) != 0) pending_save.push_back(seq);
-    else begin
+    end else if ((outcomes & MAY_SAVE) != 0) begin
+      pending_save.push_back(seq);
+      rays[seq].fate_open = (outcomes & MAY_DROP) != 0;
+    end else begin
       count_dropped++;
       forget_id(seq);
     end
@@ -1085,6 +1176,7 @@ module tb_scoreboard
                      beat.cycle, ray_text(expected_sorted[i].seq), ray_text(seq));
           break;
         end
+        position = pass_ties(position);
         if (fate_options(seq, expected_sorted[position].take_cycle) == MAY_SAVE)
           $fatal(1, "scoreboard: %s left on the output at cycle %0d, but its context was saving when dispatch took it",
                  ray_text(seq), beat.cycle);
@@ -1370,6 +1462,9 @@ module tb_scoreboard
 
   // The records to restore are read from memory as the command is accepted
   function automatic void start_restore(input int c, input longint when);
+    restore_run++;
+    run_stopped[restore_run] = 0;
+    run_taken[restore_run] = -1;
     restore_busy = 1;
     restore_ctx = c;
     restore_base = restore_addr;
@@ -1398,6 +1493,7 @@ module tb_scoreboard
 
   function automatic void stop_restore(input longint when);
     restore_stopped = 1;
+    run_stopped[restore_run] = 1;
     restore_stop_cycle = when;
   endfunction
 
@@ -1550,6 +1646,9 @@ module tb_scoreboard
     ray.accept_cycle = when;
     ray.batch = -1;
     ray.done = 0;
+    ray.restore_run = restore_run;
+    ray.record = n;
+    ray.fate_open = 0;
     rays.push_back(ray);
     id_map[int'(record.user.ray_id)].push_back(rays.size() - 1);
     if (ray.bypass) in_restore_bypass.push_back(rays.size() - 1);
@@ -1670,6 +1769,9 @@ module tb_scoreboard
     if (a == REG_RESTORE_RECORDS && !restore_records_known && value[15:0] > restore_arrived)
       $fatal(1, "scoreboard: RESTORE_RECORDS reads %0d at cycle %0d, only %0d records arrived",
              value[15:0], when, restore_arrived);
+    if (a == REG_RESTORE_RECORDS && restore_stopped && run_taken.exists(restore_run) &&
+        run_taken[restore_run] < 0)
+      note_records_taken(int'(value[15:0]), when);
   endfunction
 
   // End of test, after the last IRQ_STATUS read: every engine run ended and every diverted
@@ -1695,9 +1797,14 @@ module tb_scoreboard
       if (!failed)
         $fatal(1, "scoreboard: %s was diverted to the save writer, but no record of it was written",
                ray_text(seq));
-      // Dropped at dispatch or discarded by the writer after the error, we cannot tell which
-      drop_slack++;
+      // Taken well before the error, it was diverted and then discarded by the writer, which
+      // is not a drop. Near the error, or from the bypass FIFO, whose takes the ports do not
+      // show, it may have been dropped at dispatch instead.
+      if (rays[seq].fate_open || rays[seq].bypass) drop_slack++;
     end
+    // Stopped restores whose RESTORE_RECORDS was never read after the stop
+    drop_slack += restore_discards.size();
+    restore_discards.delete();
     if (drop_slack != 0)
       $display("scoreboard: %0d rays counted as dropped, %0d more may be", count_dropped,
                drop_slack);

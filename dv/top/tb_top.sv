@@ -51,15 +51,27 @@ module tb_top;
   logic [AXI_DATA_W-1:0] wdata, rdata;
   logic [AXI_STRB_W-1:0] wstrb;
 
-  // The block's reset flip-flop starts as random as any other, so its units would run their
-  // assertions on random state at the first edge. The reset is taken as held since before time 0.
+  // The block's reset flip-flop starts as random as any other. The reset is taken as held since
+  // before time 0, so the units see it at the first edge, but that edge still samples their
+  // random start state, and their assertions are off until it has passed. Verilator ignores the
+  // scope of $assertoff, so the testbench's own assertions skip that edge too.
+  // The netlist has no assertions and is simulated from its first edge in reset as it is.
+`ifndef GATE_LEVEL
   initial begin
+    $assertoff(0, u_dut);
     force u_dut.rst_n_r = 1'b0;
     @(posedge clk);
     #1 release u_dut.rst_n_r;
+    $asserton(0, u_dut);
   end
+`endif
 
+  // The netlist sits in a wrapper that rebuilds the observation points from its nets
+`ifdef GATE_LEVEL
+  tb_gate_rsu u_dut (
+`else
   ath_rsu u_dut (
+`endif
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_ray_tvalid (ray_tvalid),
@@ -265,6 +277,8 @@ module tb_top;
   `include "tb_top_tests_model.svh"
   `include "tb_top_tests_errors.svh"
   `include "tb_top_tests_flow.svh"
+  `include "tb_top_tests_release.svh"
+  `include "tb_top_tests_limits.svh"
 
   initial begin
     u_memory.expect_idle = 1;
@@ -311,6 +325,14 @@ module tb_top;
       "save_records_resume": test_save_records_resume();
       "save_dispatch_bound": test_save_dispatch_bound();
       "restore_rate": test_restore_rate();
+      "disable_inside": test_disable_inside();
+      "quota_lowered": test_quota_lowered();
+      "batch_close_rules": test_batch_close_rules();
+      "reset_edge": test_reset_edge();
+      "counter_clear_traffic": test_counter_clear_traffic();
+      "irq_causes": test_irq_causes();
+      "restore_burst_limit": test_restore_burst_limit();
+      "abort_restore_full": test_abort_restore_full();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish(test_name);

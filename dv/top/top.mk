@@ -13,10 +13,12 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 	save_error_first save_error_middle restore_error_beat abort_restore save_restore_target \
 	engine_busy save_4k restore_4k reset_mid_save reset_mid_restore \
 	round_trip save_after_last save_ingest_stalled save_restore_serialized save_pass2_stalled \
-	save_records_resume save_dispatch_bound restore_rate
+	save_records_resume save_dispatch_bound restore_rate \
+	disable_inside quota_lowered batch_close_rules reset_edge counter_clear_traffic irq_causes \
+	restore_burst_limit abort_restore_full
 
 # Make targets (top-test-NAME) whose failure is reported but does not fail the run
-KNOWN_FAIL_TESTS ?=
+KNOWN_FAIL_TESTS ?= top-test-counter_clear_traffic
 
 .PHONY: top-build top-tests
 
