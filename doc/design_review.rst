@@ -176,3 +176,22 @@ testbench (``make test``) or unit tests (``make test-<unit>``).
        the restore, and RESTORE_DONE means every record was taken by the input.
      - ``test-ath_ctx`` (ABORT with a record on offer and at the last record, no record
        taken or offered after a stop), ``test-ath_ctx_restore``
+   * - 19
+     - Gate-level reset from X. ``o_pkt_tlast`` came straight from the dispatch output
+       buffer's storage, which is not reset, so it stayed X through reset and until the
+       first packet, and in the first cycle of reset even once gated by the buffer's
+       valid.
+     - Medium
+     - TLAST is gated by the buffer's valid in dispatch and by the reset flip-flop at
+       the top, and the specification lists it with the outputs that are low in reset.
+     - ``make gate-reset`` (outside CI), the port assertion in ``ath_rsu``
+   * - 20
+     - Unit layout with a 20 ps minimum input delay. Every input bit that goes straight
+       to a register needed hold padding for the unit's whole clock insertion delay
+       (about 230 ps), and the context unit ran out of hold buffers in clock tree
+       synthesis.
+     - Medium
+     - The minimum input delay is a tenth of the period, the delay of a driving
+       flip-flop behind a clock tree like the unit's own, and ``make pnr-sta`` times
+       the paths between units with the real trees.
+     - ``make pnr``, ``make pnr-sta`` (outside CI)

@@ -128,16 +128,26 @@ Contexts, quotas and registers
        ``abort_pass2_stalled``, ``abort_output_held``, ``abort_restore``
    * - Rays of a disabled or aborting context are discarded at the input, counted and
        flagged, and never stall the stream
-     - ``test-ath_ingest`` (discard_disabled_aborting), ``reset_mid``
+     - ``test-ath_ingest`` (discard_disabled_aborting), ``reset_mid``,
+       ``disable_inside`` (DISABLE with sorted and bypass rays inside and the output
+       held: no ray taken after the DISABLE leaves, slots freed, counts exact, the
+       context works again)
    * - Quotas: the admission rule, reservations by active contexts only, refused quota
        writes, a quota lowered below the occupancy
      - ``test-ath_ingest`` (quota and reservation cases), ``quota_max`` with the
-       scoreboard's maximum and reservation checks, ``test-ath_regs`` (refused writes)
+       scoreboard's maximum and reservation checks, ``quota_lowered`` (MAX written
+       below the occupancy, then raised and lowered again under traffic),
+       ``test-ath_regs`` (refused writes)
    * - Free plus occupied slots equal 2,048 in every cycle
      - Scoreboard in every top-level test
    * - Registers: reset values, access kinds, byte strobes, legal ranges, PSLVERR, RW1C,
        counters, clear against event, set against clear, ``o_irq`` timing
-     - ``test-ath_regs``, ``registers``
+     - ``test-ath_regs``, ``registers``, ``irq_causes`` (every IRQ_STATUS cause on its
+       own, exact ``o_irq`` timing, masking, W1C), ``counter_clear_traffic``
+       (COUNTER_CLEAR under port events, a listed known failure)
+   * - THRESHOLD written below the open count, a marker behind the threshold ray, a
+       context field written with rays inside
+     - ``batch_close_rules``
    * - Every APB access has exactly one wait state. The access is decoded in its first
        access cycle, and PRDATA and PSLVERR come with PREADY in the second
      - ``test-ath_regs`` compares PREADY, PRDATA and PSLVERR with its model in every
@@ -246,8 +256,16 @@ Save and restore
    * - A stopped restore: ABORT of the target stops new bursts, drains the beats due,
        sets neither RESTORE_DONE nor RESTORE_ERROR, and ABORT_DONE waits for the reader
      - ``abort_restore`` (bursts outstanding at the ABORT, then a clean restore),
-       ``test-ath_ctx`` (restore_abort), ``test-ath_ctx_restore`` (stops with and
-       without a ray on offer, with bursts outstanding and during an error drain)
+       ``abort_restore_full`` (the reader's buffer full at the ABORT, CNT_RAYS_DROPPED
+       exact), ``test-ath_ctx`` (restore_abort, restore_abort_offer: no record taken
+       after the ABORT, restore_abort_last_take), ``test-ath_ctx_restore`` (stops with
+       and without a ray on offer, the offer withdrawn, with bursts outstanding and
+       during an error drain)
+   * - A FLUSH in the cycle in which a waiting flush leaves a full marker queue
+     - ``test-ath_ctx`` (flush_meets_full_queue)
+   * - The restore reader never has more than four read bursts outstanding
+     - ``restore_burst_limit`` (bursts of 16, 8, 1, 8 and 3 beats near a 4 KB
+       boundary at long latency, so the limit binds)
 
 Reset and port timing
 ~~~~~~~~~~~~~~~~~~~~~
@@ -275,9 +293,13 @@ Reset and port timing
        next command, then run a full save and restore. ``test-ath_ctx`` (reset_mid_traffic),
        ``test-ath_ctx_save`` (reset_mid_save), ``test-ath_ctx_restore`` (reset in
        mid-restore)
-   * - A transfer at the first edge with ``i_rst_n`` low still takes place at the port
-     - Not covered. The tests raise reset after a falling edge and clear the source,
-       so no test checks a ray taken at that edge
+   * - A transfer at the first edge with ``i_rst_n`` low still takes place at the port,
+       and every register is at its reset value after it
+     - ``reset_edge`` (a ray, a packet beat and an APB read at that edge, an APB write
+       in the first cycle after reset)
+   * - The netlist leaves reset with every control output known, and runs traffic
+     - ``make gate-reset`` (Icarus from X) and ``make gate-sim`` (smoke test on the
+       netlist), both outside CI
    * - No combinational path from an input port to an output port, ``i_rst_n``
        included
      - ``make elab`` checks the combinational cone of every input on the Yosys
@@ -502,10 +524,18 @@ Open items
   every context state. The arms end in ``return``, which we suspect leaves the function
   before the arm is counted. They stay in the totals as not covered.
 * The top level does not check the round-robin order between the stream and restore,
-  a RESTORE with RESTORE_COUNT 0, the exact wait-state count on most APB accesses, or a
-  transfer at the first edge with ``i_rst_n`` low.
-* The restore reader's queue limit of four bursts can bind only when a 4 KB cut and
-  the final burst are both short and close together. No test reaches that case.
+  or the exact wait-state count on most APB accesses. Equal keys from the stream and
+  from a restore may leave in either order, so the scoreboard accepts any interleaving
+  that keeps each source's own order.
+* ``counter_clear_traffic`` fails: COUNTER_CLEAR loses the output events of the cycle
+  before the write's decode cycle rather than of the decode cycle. It is a listed known
+  failure.
+* The scoreboard mispredicts a counter clear under traffic (it applies APB writes at
+  PREADY, a cycle after the decode), counts bypass rays dropped at dispatch after a
+  DISABLE as input discards, and treats an unaligned APB address as mapped.
+  ``disable_inside`` works around the first two with its own exact checks.
+* Save records are matched to rays by content, so their order against dispatch order is
+  not checked.
 * The scoreboard does not compare flags [7:4] of a restored ray with the record,
   because the specification does not say whether they are kept.
 * The slot cost and the absence of port-to-port paths on the netlist need
