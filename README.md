@@ -9,6 +9,9 @@ traversal unit's BVH fetches stay coherent. A context can be saved to memory and
 restored later, under the same or another context number, through a 128-bit AXI4
 master.
 
+This is release 1.0. The ID register reads 0x4154_0100, the block code "AT" followed by
+major version 1 and minor version 0.
+
 ```
  rays (AXI4-Stream) ──► ath_ingest ──payload──► ath_store (4 banks) ◄──read── ath_dispatch ──► packets (AXI4-Stream)
                           │  slot, fields                                   ▲    │
@@ -60,6 +63,11 @@ table in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the p
 | `make coverage` | Line and branch coverage of the RTL over every test, with the cover points |
 | `make formal` | SymbiYosys proofs of the merge cell, the merge tree and the free list |
 | `make synth` | OpenROAD flow synthesis and floorplan on ASAP7, then the port path check and the storage report (needs `FLOW_HOME`, outside CI) |
+| `make pnr` | Layout of each unit with the OpenROAD flow on ASAP7, then `make pnr-sta` and `make pnr-report` (needs `FLOW_HOME`, outside CI) |
+| `make pnr-sta` | OpenSTA timing of the assembled block: the top-level glue and every unit's routed netlist with its parasitics, at WC and BC |
+| `make pnr-report` | The layout table below from the flow's reports; `README=1` writes it into this file |
+| `make gate-sim` | The top-level smoke test in Verilator on the synthesized netlist, flattened by Yosys into the Liberty functions of its cells, scoreboard on (`GATE_TEST` picks another test; needs `FLOW_HOME`, outside CI) |
+| `make gate-reset` | Icarus simulation of the netlist on the ASAP7 cell models from X through reset: every control output low from the first edge with `i_rst_n` low through the first cycle after reset and known after that, `o_pkt_tlast` low whenever `o_pkt_tvalid` is, and the ID register read (needs `FLOW_HOME`, outside CI) |
 
 The test command is `make test`. `.ci/run` installs what is missing and runs lint,
 elab, formal, mutants, coverage and test, which took 33 minutes on 8 cores.
@@ -81,9 +89,12 @@ named test.
 | Random traffic batches that met output backpressure (no bound applies) | | 3,375 | `make test` (`top-test-random_traffic`) |
 | Save and restore rate, memory at full rate | one ray every three cycles | save 1.000 W beats per cycle, restore 3.00 cycles per record | `make test` (`top-test-restore_rate`) |
 | Pass 1 and pass 2 of a 1,024-pair batch, random keys | about 1,024 plus a small latency | 1,079 and 1,088 cycles | `make test-ath_runmem` |
-| Storage per slot | at most 360 bits | 357.6 bits: 714,240 macro bits and 18,085 flip-flops | `make synth` |
+| Storage per slot | at most 360 bits | 357.6 bits: 714,240 macro bits and 18,089 flip-flops | `make synth` (its synthesis step, run on the release RTL by `make gate-reset`) |
 | Input-to-output port paths | none | none | `make elab`, `make synth` |
-| Clock at the ASAP7 slow corner | 384 MHz | 590 MHz after floorplan (ideal clock, wire-load models only) | `make synth` |
+| Clock at the ASAP7 slow corner | 384 MHz | 590 MHz after floorplan (ideal clock, wire-load models only), on the RTL before this release's context-unit and TLAST fixes | `make synth` |
+| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all ten | 3 of 10 pass (ath_batch, ath_keygen, ath_regs); the other seven were not routed, see Known issues | `make pnr` |
+| Netlist passes a top-level test | the smoke test | GATE_SIM_ROW | `make gate-sim` |
+| Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low | `make gate-reset` |
 | RTL line and branch coverage | 90% | 99.8% of lines, 99.3% of branches, no exclusions | `make coverage` |
 | Mutants | every row killed or proved equivalent | 36 of 38 killed, 2 proved equivalent by eqy (sat strategy, depth 10) | `make mutants` |
 | Merge cell proofs at 4-bit keys | | sortedness, counted permutation and progress unbounded | `make formal` |
@@ -92,15 +103,104 @@ named test.
 
 Flip-flops per unit from `make synth`: ath_ctx 4,683 (save writer and restore reader
 included), runmem 2,487, rungen 1,859, merge 1,771, dispatch 1,771, store 1,475, ingest
-1,308, regs 1,098, batch 726, keygen 538, and 369 that the flow flattened into the top.
+1,308, regs 1,098, batch 726, keygen 538, and 373 that the flow flattened into the top.
+
+## Layout
+
+The block is about 113,000 cells after synthesis, well past what the flow takes whole, so
+`make pnr` lays out each of the ten units on its own with the stock OpenROAD flow on
+ASAP7, from one configuration (`syn/config.mk`) and the block's SDC
+(`syn/constraint.sdc`). Every unit port gets the block's port budgets: a maximum delay
+of a third of the 2,604 ps period on inputs and outputs, a minimum of a tenth of the
+period on inputs and 20 ps on outputs. The store and the run memory, which are mostly
+SRAM macros, are placed at 25% core utilization and the other units at 40%. Each unit
+is routed and timed at the WC and BC corners with its own clock tree. `make pnr-sta`
+then times the assembled block from the routed units, and `make pnr-report` reads the
+flow's reports into this table.
+
+<!-- pnr table start -->
+Each unit laid out on its own by `make pnr` (OpenROAD flow, ASAP7, 2,604 ps clock, corners WC and BC). Slack in ps.
+
+| Unit | Cells | Macros | Area (um^2) | Utilization | DRC | GR overflow | Setup WNS WC | Setup WNS BC | Setup TNS | Hold WNS WC | Hold WNS BC | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| ath_ctx | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_store | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_runmem | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_merge | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_rungen | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_dispatch | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_ingest | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_regs | 8,175 | 0 | 1,072 | 43.2% | 0 | 0 | 573.5 | 813.0 | 0.0 | 100.2 | 50.2 | pass |
+| ath_keygen | 5,630 | 0 | 680 | 42.5% | 0 | 0 | 612.7 | 763.1 | 0.0 | 103.9 | 51.5 | pass |
+| ath_batch | 4,425 | 0 | 583 | 41.9% | 0 | 0 | 523.2 | 722.9 | 0.0 | 104.2 | 51.5 | pass |
+<!-- pnr table end -->
+
+The three routed units pass with no DRC violation and positive setup and hold slack at
+both corners. The other seven are missing from the table (ERROR) because their layouts
+did not finish, as the known issues say. For the same reason `make pnr-sta` could not
+time the assembled block from routed units. Run with the synthesized netlists of the
+seven in their place (`BLOCK_STA_SYNTH_FALLBACK=1`, which still fails by design), it
+found no setup violation (worst +567.5 ps at WC) and hold violations of up to -8.2 ps
+at BC on 89 endpoints. The worst of them run from a synthesized unit, whose clock is
+ideal (`u_ctx`, `u_ingest`), into a routed unit with its clock tree (`u_regs`,
+`u_keygen`). The worst setup path between units runs from `u_keygen` through `u_batch`,
+`u_keygen` and `u_ingest` into the event counters of `u_regs`, at +768 ps.
+
+The gate-level checks run on the synthesized netlist of the whole block.
+`make gate-reset` (Icarus, ASAP7 cell models, every flip-flop starting at X) passes:
+every control output is low from the first edge with `i_rst_n` low through the first
+cycle after reset and known from then on, and the ID register reads 0x4154_0100.
+`make gate-sim` runs the smoke test on the netlist with the scoreboard on. It passed on
+the netlist of the RTL before the last change at the top (the reset gating of
+`o_pkt_tlast`), after a 9-minute build on a busy machine. On the same build 45 of 47
+other top-level tests passed, and the two that failed (`counter_clear_traffic` and an
+earlier version of `disable_inside`) failed the same way on the RTL.
 
 ## Known issues
 
-- `make pnr` has not been run: there is no placement, routing, DRC or gate-level check
-  yet. Timing is only from the floorplan stage of `make synth`, with an ideal clock and
-  no wire parasitics.
+- Layout is incomplete (see "Layout"). The units below were attempted and
+  their best figures are given. ath_runmem: two attempts. At 40% utilization clock tree
+  synthesis found no legal place for two clock buffers between the SRAM macros
+  (DPL-0036), after detailed placement at +509.6 ps setup slack. At 25% the power grid
+  could not reach some of the 512x8 macros (PDN-0233). ath_store: two attempts, at 40%
+  and 25% utilization, were still in routability-driven global placement after 85 and
+  60 minutes on a machine shared with other jobs and were stopped; +735.8 ps setup
+  slack after floorplan. ath_ctx: the first attempt ran out of hold buffers in clock
+  tree synthesis (5,285 inserted) because of the 20 ps minimum input delay, since
+  raised (review row 20); the second reached global routing with +413.9 ps setup slack
+  and no hold violation after clock tree synthesis, and was stopped. ath_merge,
+  ath_rungen, ath_dispatch and ath_ingest reached detailed routing (dispatch and ingest
+  were once stopped by the machine running out of memory and restarted there) with
+  +522.7, +581.2, +594.6 and +515.8 ps setup slack and no hold violation after global
+  routing, and were stopped unfinished when the session ended. So `make pnr-sta` has
+  not timed the block from routed units.
+- `counter_clear_traffic` fails and is a listed known failure of `make test`:
+  COUNTER_CLEAR loses the output events (rays out, packets, output stalls) of the cycle
+  before the write's decode cycle instead of those of the decode cycle, because those
+  events reach the counters a cycle after the port. Each such counter can be off by one
+  event around a clear. No data is affected.
+- The specification leaves open which cycle a port counter's event belongs to, how far
+  ahead of a DISABLE dispatch may take a ray, whether a drop at dispatch sets
+  RAY_DROPPED (the RTL does not), whether NAN_RAY is set for a discarded NaN ray, whether
+  a ray taken in the cycle a FLUSH, ABORT or SAVE is decoded goes ahead of its marker, and
+  when a configuration write takes effect for rays already inside.
+- The scoreboard applies APB writes at PREADY, a cycle after the block decodes them, so
+  it cannot predict a counter clear under traffic. It counts bypass rays dropped at
+  dispatch after a DISABLE as discarded at the input, and treats an unaligned APB
+  address as mapped, so no test sends one. `disable_inside` checks the first two cases
+  with its own exact counts. Save records are matched to rays by content, so their order
+  against dispatch order is not checked. CNT_RAYS_DROPPED after a save write error is
+  checked within a range, because the specification does not fix the cycle in which
+  dispatch samples the context state. Rays within 32 cycles of a context state change
+  may take either fate.
+- The save writer and restore reader trust the AXI4 slave: a B response or R beat for a
+  burst never issued is caught only by simulation assertions.
+- Verilator runs the ASAP7 flip-flop cell models wrongly (some flip-flops take the value
+  their D input gets at the same edge), so `make gate-sim` simulates the netlist as the
+  Liberty functions of its cells, flattened by Yosys. `make gate-reset` runs the cell
+  models themselves in Icarus.
 - Storage is 357.6 bits per slot against the 360-bit limit, a margin of about 4,900
-  bits for everything that layout or later features add.
+  bits.
 - With one bypass context whose rays have random octants, throughput is 0.417 rays per
   cycle, because bypass packets are then about one ray long and may start only once
   per 48 sorted rays. With coherent bypass rays it is 0.534.
@@ -111,16 +211,12 @@ included), runmem 2,487, rungen 1,859, merge 1,771, dispatch 1,771, store 1,475,
   traffic, because the save writer takes a diverted ray only every three cycles. Both
   are inside the bound.
 - Flip-flops above their unit budgets in the plan: ath_ctx 4,683 (budget 2,500, the two
-  engines' record buffers), ath_dispatch 1,771 (budget 1,200). The block total of 18,085
+  engines' record buffers), ath_dispatch 1,771 (budget 1,200). The block total of 18,089
   is within its budget of 23,040.
 - The merge tree's counted permutation (counts, tokens and ties) is bounded at depth 10
   and its progress at depth 20, because abc pdr and k-induction did not converge on
   them in 14 to 29 minutes. The free list is unbounded only at 16 slots. See
   `doc/formal.rst`.
-- The top-level testbench accepts either outcome for rays within 32 cycles of a
-  context state change, and checks bypass packets that end early only loosely.
-  CNT_RAYS_DROPPED after a save write error and after a stopped restore is checked
-  only within a range. Requests that meet in one cycle are tested in the unit
-  testbenches, not at the top.
-- CI runs every test on seed 1 only. The save and restore tests were also run on seeds
-  2 and 3.
+- CI runs every test on seed 1. Every unit and top-level test was also run on seeds 1
+  to 40 before the testbench fixes of this release, which found testbench faults only,
+  and the fixed tests were run again on the seeds that had failed.
