@@ -4,7 +4,8 @@
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 id=${1:?usage: equiv.sh ID}
-limit=${EQUIV_TIMEOUT:-600}
+# About 1,900 partitions per row, which took 4 minutes on a quiet machine and over 10 on a loaded one
+limit=${EQUIV_TIMEOUT:-1500}
 
 row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' dv/mutants/mutants.tsv)
 [[ -n $row ]] || { echo "equiv: no row $id"; exit 1; }
