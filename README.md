@@ -93,7 +93,7 @@ named test.
 | Input-to-output port paths | none | none | `make elab`, `make synth` |
 | Clock at the ASAP7 slow corner | 384 MHz | 590 MHz after floorplan (ideal clock, wire-load models only), on the RTL before this release's context-unit and TLAST fixes | `make synth` |
 | Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all ten | 3 of 10 pass (ath_batch, ath_keygen, ath_regs); the other seven were not routed, see Known issues | `make pnr` |
-| Netlist passes a top-level test | the smoke test | GATE_SIM_ROW | `make gate-sim` |
+| Netlist passes a top-level test | the smoke test | passes, and so does `random_traffic` | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low | `make gate-reset` |
 | RTL line and branch coverage | 90% | 99.8% of lines, 99.3% of branches, no exclusions | `make coverage` |
 | Mutants | every row killed or proved equivalent | 36 of 38 killed, 2 proved equivalent by eqy (sat strategy, depth 10) | `make mutants` |
@@ -150,11 +150,12 @@ The gate-level checks run on the synthesized netlist of the whole block.
 `make gate-reset` (Icarus, ASAP7 cell models, every flip-flop starting at X) passes:
 every control output is low from the first edge with `i_rst_n` low through the first
 cycle after reset and known from then on, and the ID register reads 0x4154_0100.
-`make gate-sim` runs the smoke test on the netlist with the scoreboard on. It passed on
-the netlist of the RTL before the last change at the top (the reset gating of
-`o_pkt_tlast`), after a 9-minute build on a busy machine. On the same build 45 of 47
-other top-level tests passed, and the two that failed (`counter_clear_traffic` and an
-earlier version of `disable_inside`) failed the same way on the RTL.
+`make gate-sim` runs the smoke test on the netlist with the scoreboard on, and it passes
+on the release netlist (a 25-minute build on a busy machine). `random_traffic` also
+passes on that build (`GATE_TEST=random_traffic`). On a build of the netlist from before
+the last change at the top (the reset gating of `o_pkt_tlast`), 45 of 47 other
+top-level tests passed, and the two that failed (`counter_clear_traffic` and an earlier
+version of `disable_inside`) failed the same way on the RTL.
 
 ## Known issues
 
