@@ -17,7 +17,8 @@ COV_TOP_EXTRA := dv/coverage/tb_cover_top.sv dv/coverage/tb_cover_batch.sv
 COV_EXTRA_ath_batch := dv/coverage/tb_cover_batch.sv
 
 # Same target names as make test, one data file per run
-COV_RUNS := $(addprefix test-,$(UNITS)) $(addprefix top-test-,$(TOP_TESTS))
+# A listed known failure stops early, so it gives no data and is left out
+COV_RUNS := $(addprefix test-,$(UNITS)) $(filter-out $(KNOWN_FAIL_TESTS),$(addprefix top-test-,$(TOP_TESTS)))
 COV_DATA := $(addprefix $(COV_RUN_DIR)/,$(addsuffix .dat,$(COV_RUNS)))
 
 .PHONY: coverage coverage-runs

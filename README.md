@@ -179,7 +179,7 @@ version of `disable_inside`) failed the same way on the RTL.
   COUNTER_CLEAR loses the output events (rays out, packets, output stalls) of the cycle
   before the write's decode cycle instead of those of the decode cycle, because those
   events reach the counters a cycle after the port. Each such counter can be off by one
-  event around a clear. No data is affected.
+  event around a clear. No data is affected. `make coverage` leaves this run out.
 - The specification leaves open which cycle a port counter's event belongs to, how far
   ahead of a DISABLE dispatch may take a ray, whether a drop at dispatch sets
   RAY_DROPPED (the RTL does not), whether NAN_RAY is set for a discarded NaN ray, whether
