@@ -80,7 +80,8 @@ synth:
 # Layout of each unit on its own with the stock OpenROAD flow (outside CI). The block is too
 # large for one run, so every unit is a design of its own from syn/config.mk and the block's
 # SDC: each unit port gets the block's port budgets. PNR_JOBS units run at once.
-PNR_UNITS ?= ath_ctx ath_store ath_runmem ath_merge ath_rungen ath_dispatch ath_ingest ath_regs ath_keygen ath_batch
+PNR_ALL_UNITS := ath_ctx ath_store ath_runmem ath_merge ath_rungen ath_dispatch ath_ingest ath_regs ath_keygen ath_batch
+PNR_UNITS ?= $(PNR_ALL_UNITS)
 PNR_JOBS ?= 3
 # The flow runs in a make of its own, without this one's -j and -k, which it does not support
 PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
@@ -104,7 +105,7 @@ pnr-unit-%:
 # keep_hierarchy, so the glue is synthesized flat. The flow's run target starts OpenSTA rather
 # than openroad, whose link flattens the unit instances that read_spef -path names.
 PNR_GLUE_FLOW = $(PNR_FLOW) DESIGN_NAME=ath_rsu FLOW_VARIANT=glue SYNTH_HIERARCHICAL=0 \
-	SYNTH_BLACKBOXES="ath_ctx ath_store ath_runmem ath_merge ath_rungen ath_dispatch ath_ingest ath_regs ath_keygen ath_batch"
+	SYNTH_BLACKBOXES="$(PNR_ALL_UNITS)"
 
 pnr-sta:
 	@test -n "$(FLOW_HOME)" && test -d "$(FLOW_HOME)" || { echo "pnr-sta: FLOW_HOME is not set"; exit 1; }

@@ -25,7 +25,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
 # The store and the run memory are mostly SRAM macros with wide buses between them, and
-# at 40% their clock buffers found no room between the macros
+# at 40% the run memory's clock buffers found no room between the macros
 ifneq ($(filter $(DESIGN_NAME),ath_store ath_runmem),)
 export CORE_UTILIZATION = 25
 endif
