@@ -22,10 +22,11 @@ not cleared, because they are never read before they are written. Every ray in f
 reset is lost, and the testbench models reset with the block.
 
 From the first rising edge with ``i_rst_n`` low, ``o_ray_tready``, ``o_pkt_tvalid``,
-``o_apb_pready``, ``o_apb_pslverr``, ``o_irq`` and every AXI4 valid and ready output
+``o_hit_tready``, ``o_hitpkt_tvalid``, ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq`` and
+every AXI4 valid and ready output
 (``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_arvalid``, ``o_axi_bready``,
-``o_axi_rready``) are low, and so is ``o_pkt_tlast``, which is low whenever
-``o_pkt_tvalid`` is low. They stay low through the first cycle after reset, the first
+``o_axi_rready``) are low, and so are ``o_pkt_tlast`` and ``o_hitpkt_tlast``, which are
+low whenever their TVALID is low. They stay low through the first cycle after reset, the first
 cycle with ``i_rst_n`` high, and the ports work from the second cycle after reset. For
 example, with ``i_rst_n`` sampled low at edges 1 to 4 and high from edge 5, the ports are
 low from edge 1 to edge 5 and the first transfer can happen at edge 6.
@@ -92,6 +93,42 @@ Ports
      - out
      - 1
      - Last ray of a packet
+   * - ``i_hit_tvalid``
+     - in
+     - 1
+     - Hit input, AXI4-Stream slave
+   * - ``o_hit_tready``
+     - out
+     - 1
+     -
+   * - ``i_hit_tdata``
+     - in
+     - 128
+     - Hit attributes, see `Hit format`_
+   * - ``i_hit_tuser``
+     - in
+     - 42
+     - Ray ID, context, shader ID and flags
+   * - ``o_hitpkt_tvalid``
+     - out
+     - 1
+     - Hit packet output, AXI4-Stream master
+   * - ``i_hitpkt_tready``
+     - in
+     - 1
+     -
+   * - ``o_hitpkt_tdata``
+     - out
+     - 128
+     - Hit attributes as received
+   * - ``o_hitpkt_tuser``
+     - out
+     - 42
+     - Hit TUSER as received
+   * - ``o_hitpkt_tlast``
+     - out
+     - 1
+     - Last hit of a hit packet
    * - ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``
      - in
      - 1 each
@@ -133,9 +170,9 @@ Ports
        ``arburst``, ``arcache``, ``arprot``, ``rid``, ``rdata``, ``rresp``,
        ``rlast``
 
-Both streams follow AXI4-Stream rules. A transfer happens in a cycle with valid and
+All four streams follow AXI4-Stream rules. A transfer happens in a cycle with valid and
 ready both high, the data is held while valid is high and ready is low, and the block
-never waits for ready before raising valid. The ray input has no TLAST.
+never waits for ready before raising valid. The ray and hit inputs have no TLAST.
 
 Port timing
 ~~~~~~~~~~~
@@ -163,6 +200,12 @@ of the clock period. ``make elab`` checks this on the synthesis view.
    * - ``o_ray_tready``
      - Logic from flip-flops only: input buffer room and the input arbiter, gated by the
        reset flip-flop
+   * - ``o_hitpkt_tvalid``, ``o_hitpkt_tdata``, ``o_hitpkt_tuser``, ``o_hitpkt_tlast``
+     - Logic from flip-flops only: the hit drain's output register, with
+       ``o_hitpkt_tvalid`` gated by the reset flip-flop and ``o_hitpkt_tlast`` by
+       ``o_hitpkt_tvalid``
+   * - ``o_hit_tready``
+     - Logic from flip-flops only, gated by the reset flip-flop
    * - ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq``, every AXI4 valid and ready
      - Logic from flip-flops only: one flip-flop gated by the reset flip-flop
 
@@ -351,8 +394,9 @@ the markers off.
 
 An aborting context returns to DISABLED and sets IRQ_STATUS.ABORT_DONE for it when all
 of these hold in one cycle: its close marker has passed the input into the key
-pipeline, it holds no slot (CTX_OCC is 0), dispatch holds none of its rays, and no restore into it is still
-draining. A context that turned to ABORTING through a save error completes with
+pipeline, it holds no slot (CTX_OCC is 0), dispatch holds none of its rays, no
+restore into it is still draining, and it holds no hit (see `Contexts and the hit
+path`_). A context that turned to ABORTING through a save error completes with
 SAVE_ERROR instead (see `Save and restore`_). A ray of the context that was
 accepted at the input but has no slot yet when the abort arrives is discarded. Rays of
 the context that are inside the block are dropped at dispatch, and the open batch is
@@ -524,7 +568,8 @@ SAVE_RECORDS, which then counts the records whose bursts have been acknowledged 
 OKAY.
 
 The context has drained when its close marker has passed the input into the key
-pipeline, it holds no slot (CTX_OCC is 0) and dispatch holds none of its rays. The
+pipeline, it holds no slot (CTX_OCC is 0), dispatch holds none of its rays and it
+holds no hit (see `Contexts and the hit path`_). The
 marker passes only after every ray accepted before it has been admitted or discarded,
 so a ray of the context that waits at the input for a slot when SAVE arrives is saved
 too. The save completes in the first
@@ -606,6 +651,145 @@ outstanding burst and drives every AXI4 valid and ready low, so the memory syste
 must be reset together with the block. Records already written stay in memory, and
 SAVE_RECORDS and RESTORE_RECORDS read 0.
 
+Hit return path
+---------------
+
+The traversal unit returns one hit result per ray, and the shaders run the hit or miss
+shader that the result names. The hit path regroups these results so that a packet of
+up to 16 hits shares a context and a shader ID, which keeps a shader warp on one
+program. It is a second path through the block with its own ports, storage and close
+rules. It shares only the clock, the reset, the APB registers and the context states
+with the ray path, and neither path ever waits on the other.
+
+Hit format
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Bits
+     - Field
+   * - TDATA [127:0]
+     - Hit attributes in the traversal unit's format, never read by the block
+   * - TUSER [15:0]
+     - Ray ID
+   * - TUSER [17:16]
+     - Context
+   * - TUSER [33:18]
+     - Shader ID
+   * - TUSER [41:34]
+     - Flags, never read by the block
+
+Every hit leaves with its TDATA and TUSER exactly as received.
+
+The hit key is ``{context, shader ID}``, 18 bits, with the context in the upper two
+bits. A hit batch is output in hit key order, and hits with equal keys keep their
+arrival order.
+
+Batches and bins
+~~~~~~~~~~~~~~~~
+
+Hits gather in an open hit batch. The batch holds at most 32 distinct hit keys, one
+bin each, and its hits take entries of a 256-entry hit store. Every one of the 32 bins
+keeps one store entry reserved for its next hit, so at most 224 hits are held at once.
+When the open batch is handed over, the drain outputs it bin by bin in key order while
+a new open batch gathers.
+
+A hit is admitted or dropped by its context's state in the cycle of its handshake at the
+hit input. Hits of an ACTIVE or SAVING context are admitted and join the open batch.
+Hits of a DISABLED or ABORTING context are accepted, counted in CNT_HITS_DROPPED and
+discarded, so a late result never blocks the traversal unit. An admitted hit that needs
+a bin when all 32 are taken, or an entry when none is free, waits inside the block and
+TREADY is low until it can join.
+
+The open batch is handed over when the drain is idle, the batch is not empty and one of
+these causes holds. A hand-over increments one counter, chosen by the first cause in
+this order that holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cause
+     - Condition
+   * - FILL
+     - The batch holds at least HIT_THRESHOLD hits (16 to 224)
+   * - FLUSH
+     - A hit-flush command is pending
+   * - STANDING
+     - The batch holds a hit of a context that is ABORTING or SAVING
+   * - BINS
+     - An admitted hit waits for a bin because all 32 bins are taken
+   * - ENTRIES
+     - An admitted hit waits because no entry is free
+   * - TIMEOUT
+     - HIT_TIMEOUT is not 0 and at least HIT_TIMEOUT cycles have passed since the
+       handshake of the batch's first hit
+
+The batch keeps taking hits while it waits for the drain, so a batch can be handed over
+with more than HIT_THRESHOLD hits. The timeout runs from the first hit whether or not
+the drain is busy.
+
+The hit-flush command (CMD opcode 7, context field ignored) covers every hit admitted
+before it. The open batch counts as not empty from the cycle a hit is admitted, so a
+flush that arrives while the last hit is still on its way into the batch stays pending
+until that hit has joined and the batch has been handed over. A flush stays pending
+until every hit admitted before it has been handed over, and a flush that finds no
+admitted hit that has not been handed over is consumed at once with no hand-over. So
+with HIT_TIMEOUT 0, a flush written in any cycle after the last hit's handshake sends
+every hit out.
+
+Hit packets
+~~~~~~~~~~~
+
+The drain outputs the bins of a handed-over batch in hit key order, and each bin's hits
+in arrival order. A hit packet is a run of consecutive output hits with one hit key,
+ended by TLAST. A packet ends at 16 hits, at the last hit of its bin, or before a hit
+of its bin that is dropped.
+
+A hit whose context is DISABLED or ABORTING when the drain takes it from the store is
+dropped and counted in CNT_HITS_DROPPED. A hit of an ACTIVE or SAVING context is
+output. The drain holds each output beat until the fate of the next hit is known, so a
+drop still ends the packet before it with TLAST and no packet is left open.
+
+Example: a batch holds, in arrival order, hits with keys (context 1, shader 7) × 18,
+(context 0, shader 9) × 2 and (context 1, shader 3) × 1. The output is the two hits of
+(0, 9) as one packet, the hit of (1, 3) as a packet of one, then the hits of (1, 7) as
+packets of 16 and 2.
+
+With no backpressure on the hit output, every hit of a batch leaves within
+(hits in the batch + 32) cycles of the batch's hand-over.
+
+Contexts and the hit path
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each context has a held-hit count (HIT_HELD), which goes up by one in the cycle after
+an admitted hit's handshake and down by one in the cycle after the hit leaves on the
+hit output or is dropped by the drain. An ABORT or SAVE of a context completes, as in
+`Contexts`_ and `Save`_, only in a cycle where the context's held-hit count is also 0.
+Hits are not part of a saved context. Hits of a saving context are output as usual, so
+SAVE_DONE follows the output of the last of them, and hits of an aborting context are
+dropped at the drain. A hit of an ABORTING or SAVING context in the open batch is a
+hand-over cause (STANDING), so an abort or save always completes with HIT_TIMEOUT 0.
+Once an abort or save has completed, no hit admitted before it can leave the block,
+so hits of the next work on that context never meet stale results.
+
+DISABLE does not wait for hits. Hits of a disabled context that are still inside are
+dropped when the drain takes them, or output if the context has been enabled again by
+then.
+
+The hit path has no interrupt cause of its own, and its drops do not set
+IRQ_STATUS.RAY_DROPPED.
+
+Hit path reset
+~~~~~
+
+Reset clears the hit path with the rest of the block. Every hit inside is lost, every
+bin and entry is free again, the held-hit counts read 0, and a pending hit-flush is
+forgotten. ``o_hit_tready``, ``o_hitpkt_tvalid`` and ``o_hitpkt_tlast`` follow the
+reset rules of `Clock and reset`_.
+
 Registers
 ---------
 
@@ -632,7 +816,7 @@ and CTRL return 0 with no error. Unused bits read 0 and are ignored on writes.
      - ID
      - RO
      - [31:16] block code 0x4154 ("AT"), [15:8] major version, [7:0] minor version.
-       Release 1.0 reads 0x4154_0100
+       Release 1.1 reads 0x4154_0101
    * - 0x004
      - CTRL
      - WO
@@ -654,11 +838,19 @@ and CTRL return 0 with no error. Unused bits read 0 and are ignored on writes.
      - PREFIX
      - RW
      - [4:0] Morton prefix length, reset 0 (off), legal 0 to 30
+   * - 0x018
+     - HIT_THRESHOLD
+     - RW
+     - [7:0] hit batch fill threshold, reset 128, legal 16 to 224
+   * - 0x01C
+     - HIT_TIMEOUT
+     - RW
+     - [15:0] hit batch timeout in cycles, reset 0 (off)
    * - 0x020
      - CMD
      - WO
-     - [3:0] opcode: 1 ENABLE, 2 DISABLE, 3 FLUSH, 4 ABORT, 5 SAVE, 6 RESTORE, other
-       values illegal. [9:8] context. A legal write issues one command
+     - [3:0] opcode: 1 ENABLE, 2 DISABLE, 3 FLUSH, 4 ABORT, 5 SAVE, 6 RESTORE,
+       7 HIT_FLUSH, other values illegal. [9:8] context. A legal write issues one command
    * - 0x024
      - SAVE_ADDR
      - RW
@@ -699,6 +891,15 @@ and CTRL return 0 with no error. Unused bits read 0 and are ignored on writes.
      - FREE_COUNT
      - RO
      - [11:0] free slots, 2048 after reset
+   * - 0x050
+     - HIT_STATUS
+     - RO
+     - [7:0] hits that have joined the open hit batch. [15:8] free hit
+       store entries, 224 after reset. [16] drain busy. [17] hit-flush pending
+   * - 0x054
+     - HIT_HELD
+     - RO
+     - Held-hit count of each context, eight bits each, context 0 in [7:0]
    * - 0x100 + 0x20 × c
      - CTX_CFG
      - RW
@@ -779,6 +980,30 @@ and CTRL return 0 with no error. Unused bits read 0 and are ignored on writes.
      - CNT_RAYS_RESTORED
      - RO
      - Restored rays admitted
+   * - 0x240
+     - CNT_HITS_IN
+     - RO
+     - Hits admitted
+   * - 0x244
+     - CNT_HITS_OUT
+     - RO
+     - Beats transferred on the hit packet output
+   * - 0x248
+     - CNT_HIT_PACKETS
+     - RO
+     - Hit packet beats with TLAST transferred
+   * - 0x24C
+     - CNT_HITS_DROPPED
+     - RO
+     - Hits dropped at the hit input plus hits dropped by the drain
+   * - 0x250 to 0x264
+     - CNT_HIT_CLOSE_FILL, _FLUSH, _STANDING, _BINS, _ENTRIES, _TIMEOUT
+     - RO
+     - Hit batches handed over, by cause (see `Batches and bins`_), in this address order
+   * - 0x268
+     - CNT_HIT_OUT_STALL
+     - RO
+     - Cycles with hit packet TVALID high and TREADY low
 
 Counters are 32 bits and wrap. IRQ_STATUS bits are set by hardware events and cleared
 by writing 1. A command's effect on STATUS and CMD_ERROR can be read in the access
@@ -822,6 +1047,14 @@ Where requests meet
      - The ray closes it by FILL. The marker then finds the batch empty and is dropped
    * - Several close causes in one cycle
      - One close, counted under the highest-priority cause
+   * - A hit admitted and a hit leaving or dropped, of one context, in one cycle
+     - Both count, so HIT_HELD is unchanged
+   * - HIT_FLUSH while an admitted hit is still on its way into the open batch
+     - The flush waits for the hit and hands the batch over with it
+   * - Several hand-over causes in one cycle
+     - One hand-over, counted under the first cause in the order of `Batches and bins`_
+   * - HIT_THRESHOLD written below the open hit batch's count
+     - The batch is handed over once the drain is idle
 
 Performance
 -----------
@@ -837,6 +1070,13 @@ Performance
    * - Every ray dispatched within 3,500 cycles of its batch closing
      - No backpressure on the packet output or the save writer
    * - At most 360 bits of SRAM and flip-flops per slot
+     - Counted from ``make synth`` and the macro configuration
+   * - At least 0.9 hits per cycle
+     - 16,384 hits from random contexts with eight shader IDs per context, full input
+       rate, HIT_THRESHOLD 96, no hit output backpressure
+   * - Every hit of a batch out within (hits in the batch + 32) cycles of its hand-over
+     - No hit output backpressure
+   * - Hit path storage at most 56,000 bits
      - Counted from ``make synth`` and the macro configuration
 
 Testbench observation points
@@ -857,6 +1097,15 @@ testbench can check invariants that the ports cannot show. They keep their names
    * - ``ev_close``, ``ev_close_cause``
      - One-cycle pulse per batch close with its cause
        (``ath_pkg::close_cause_e``). A batch's dispatch bound counts from here
+   * - ``hit_free_entries``, ``hit_open_count``, ``hit_drain_entries`` (8 bits each)
+     - Free hit store entries, hits in the open batch (as in HIT_STATUS) and hits handed
+       to the drain whose entries are not yet freed. The three and the 32 reserved
+       entries add up to 256 in every cycle outside reset
+   * - ``hits_held[c]`` (8 bits)
+     - Held-hit count of context c, as in HIT_HELD
+   * - ``ev_hit_close``, ``ev_hit_close_cause``
+     - One-cycle pulse per hit batch hand-over with its cause
+       (``ath_pkg::hit_close_e``). The hit latency bound counts from here
    * - ``sorted_valid``, ``sorted_ready``, ``sorted_data``
      - The sorted stream into dispatch. ``sorted_data.batch_last`` marks the last
        ray of each batch and ``sorted_data.pair.slot`` its slot

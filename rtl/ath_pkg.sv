@@ -71,7 +71,7 @@ package ath_pkg;
   } key_t;
 
   typedef struct packed {
-    key_t key;
+    key_t  key;
     slot_t slot;
   } pair_t;
 
@@ -99,7 +99,8 @@ package ath_pkg;
     CLOSE_STANDING = 3'd4
   } close_cause_e;
 
-  // Software commands, from the register file to the context unit
+  // Software commands, from the register file to the context unit. The hit-flush command
+  // (CMD opcode 7) goes straight to the hit gather instead
   typedef enum logic [2:0] {
     CMD_ENABLE  = 3'd0,
     CMD_DISABLE = 3'd1,
@@ -140,19 +141,81 @@ package ath_pkg;
 
   // Sort path element: batch to rungen, rungen to runmem, runmem to dispatch
   typedef struct packed {
-    logic batch_last;
+    logic  batch_last;
     pair_t pair;
   } sort_elem_t;
 
   // Merge tree element; run_last ends a merged run, empty marks a leaf with no run
   typedef struct packed {
-    logic empty;
-    logic run_last;
+    logic  empty;
+    logic  run_last;
     pair_t pair;
   } merge_elem_t;
 
   // Store read latency from request to data, in cycles
   localparam int unsigned STORE_RD_LAT = 3;
+
+  // Hit return path
+  localparam int unsigned HIT_DATA_W = 128;
+  localparam int unsigned HIT_USER_W = 42;
+  localparam int unsigned HIT_REC_W = HIT_DATA_W + HIT_USER_W;  // 170
+  localparam int unsigned SHADER_W = 16;
+  localparam int unsigned HIT_KEY_W = CTX_W + SHADER_W;  // 18
+  localparam int unsigned HIT_ENTRIES = 256;
+  localparam int unsigned HIT_ENTRY_W = 8;
+  localparam int unsigned HIT_BINS = 32;
+  localparam int unsigned HIT_BIN_W = 5;
+  localparam int unsigned HIT_NBINS_W = 6;  // 0..32
+  // Every bin slot keeps one reserved entry, so at most 224 entries hold hits
+  localparam int unsigned HIT_HELD_MAX = HIT_ENTRIES - HIT_BINS;  // 224
+  localparam int unsigned HIT_COUNT_W = 8;  // 0..224
+  localparam int unsigned HIT_PACKET_MAX = 16;
+  localparam int unsigned HIT_THRESHOLD_MIN = 16;
+  localparam int unsigned HIT_THRESHOLD_MAX = HIT_HELD_MAX;
+  localparam int unsigned HIT_TIMEOUT_W = 16;
+
+  // Hit TUSER fields
+  localparam int unsigned HIT_TUSER_ID_LSB = 0;
+  localparam int unsigned HIT_TUSER_CTX_LSB = 16;
+  localparam int unsigned HIT_TUSER_SHADER_LSB = 18;
+  localparam int unsigned HIT_TUSER_FLAGS_LSB = 34;
+
+  typedef struct packed {
+    logic [FLAGS_W-1:0] flags;
+    logic [SHADER_W-1:0] shader;
+    logic [CTX_W-1:0] ctx;
+    logic [RAY_ID_W-1:0] ray_id;
+  } hit_user_t;
+
+  typedef struct packed {
+    hit_user_t user;
+    logic [HIT_DATA_W-1:0] data;
+  } hit_rec_t;
+
+  // Hit key: context, then shader ID
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [SHADER_W-1:0] shader;
+  } hit_key_t;
+
+  typedef logic [HIT_ENTRY_W-1:0] hit_entry_t;
+
+  // One bin of a closed hit batch, as handed to the drain
+  typedef struct packed {
+    hit_key_t key;
+    logic [HIT_COUNT_W-1:0] count;
+    hit_entry_t head;
+  } hit_bin_t;
+
+  // Hit batch hand-over causes, in priority order for the counters
+  typedef enum logic [2:0] {
+    HIT_CLOSE_FILL     = 3'd0,
+    HIT_CLOSE_FLUSH    = 3'd1,
+    HIT_CLOSE_STANDING = 3'd2,
+    HIT_CLOSE_BINS     = 3'd3,
+    HIT_CLOSE_ENTRIES  = 3'd4,
+    HIT_CLOSE_TIMEOUT  = 3'd5
+  } hit_close_e;
 
   // Save record and AXI4 master
   localparam int unsigned AXI_ADDR_W = 32;
@@ -195,6 +258,10 @@ package ath_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h044;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h048;
   localparam logic [APB_ADDR_W-1:0] REG_FREE_COUNT = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] REG_HIT_THRESHOLD = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_HIT_TIMEOUT = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] REG_HIT_STATUS = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_HIT_HELD = 12'h054;
 
   // Per-context block at 0x100 + 0x20 * context
   localparam logic [APB_ADDR_W-1:0] REG_CTX_BASE = 12'h100;
@@ -223,11 +290,22 @@ package ath_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_OUT_STALL = 12'h230;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_RAYS_SAVED = 12'h234;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_RAYS_RESTORED = 12'h238;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_HITS_IN = 12'h240;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_HITS_OUT = 12'h244;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_PACKETS = 12'h248;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_HITS_DROPPED = 12'h24C;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_CLOSE_FILL = 12'h250;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_CLOSE_FLUSH = 12'h254;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_CLOSE_STANDING = 12'h258;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_CLOSE_BINS = 12'h25C;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_CLOSE_ENTRIES = 12'h260;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_CLOSE_TIMEOUT = 12'h264;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_OUT_STALL = 12'h268;
 
   // ID: "AT", then the release as major and minor version
   localparam logic [15:0] ID_CODE = 16'h4154;
   localparam logic [7:0] ID_MAJOR = 8'd1;
-  localparam logic [7:0] ID_MINOR = 8'd0;
+  localparam logic [7:0] ID_MINOR = 8'd1;
   localparam logic [31:0] ID_VALUE = {ID_CODE, ID_MAJOR, ID_MINOR};
 
   // Interrupt status bits
@@ -248,5 +326,7 @@ package ath_pkg;
   localparam logic [4:0] PREFIX_RESET = 5'd0;
   localparam logic [COUNT_W-1:0] QUOTA_MIN_RESET = 12'd0;
   localparam logic [COUNT_W-1:0] QUOTA_MAX_RESET = 12'd2048;
+  localparam logic [HIT_COUNT_W-1:0] HIT_THRESHOLD_RESET = 8'd128;
+  localparam logic [HIT_TIMEOUT_W-1:0] HIT_TIMEOUT_RESET = 16'd0;
 
 endpackage

@@ -19,4 +19,8 @@ rtl/ath_runmem.sv
 rtl/ath_merge_cell.sv
 rtl/ath_merge.sv
 rtl/ath_dispatch.sv
+rtl/ath_rfram.sv
+rtl/ath_hit_gather.sv
+rtl/ath_hit_store.sv
+rtl/ath_hit_drain.sv
 rtl/ath_rsu.sv

@@ -15,6 +15,17 @@ module ath_rsu
     output logic [   TDATA_W-1:0] o_pkt_tdata,
     output logic [   TUSER_W-1:0] o_pkt_tuser,
     output logic                  o_pkt_tlast,
+    // hit input, AXI4-Stream
+    input  logic                  i_hit_tvalid,
+    output logic                  o_hit_tready,
+    input  logic [HIT_DATA_W-1:0] i_hit_tdata,
+    input  logic [HIT_USER_W-1:0] i_hit_tuser,
+    // hit packet output, AXI4-Stream
+    output logic                  o_hitpkt_tvalid,
+    input  logic                  i_hitpkt_tready,
+    output logic [HIT_DATA_W-1:0] o_hitpkt_tdata,
+    output logic [HIT_USER_W-1:0] o_hitpkt_tuser,
+    output logic                  o_hitpkt_tlast,
     // configuration, APB4
     input  logic                  i_apb_psel,
     input  logic                  i_apb_penable,
@@ -184,6 +195,42 @@ module ath_rsu
   logic ev_cmd_error;
   logic ev_saved;
 
+  // Hit path
+  logic [HIT_COUNT_W-1:0] cfg_hit_threshold;
+  logic [HIT_TIMEOUT_W-1:0] cfg_hit_timeout;
+  logic hit_flush;
+  hit_rec_t hit_in_data;
+  logic hit_wr_valid;
+  hit_entry_t hit_wr_entry;
+  hit_rec_t hit_wr_data;
+  hit_entry_t hit_wr_link;
+  logic hit_hand_valid;
+  logic hit_hand_ready;
+  hit_bin_t hit_hand_bins[HIT_BINS];
+  logic [HIT_NBINS_W-1:0] hit_hand_nbins;
+  logic hit_rd_valid;
+  hit_entry_t hit_rd_entry;
+  hit_rec_t hit_rd_data;
+  hit_entry_t hit_rd_link;
+  logic hit_free_valid;
+  hit_entry_t hit_free_entry;
+  hit_rec_t hitpkt_data;
+  logic [HIT_COUNT_W-1:0] hits_held[N_CTX];
+  logic [HIT_COUNT_W-1:0] hit_open_count;
+  logic [HIT_COUNT_W-1:0] hit_free_entries;
+  logic [HIT_COUNT_W-1:0] hit_drain_entries;
+  logic hit_drain_busy;
+  logic hit_flush_pending;
+  logic ev_hit_in;
+  logic ev_hit_drop_in;
+  logic ev_hit_close;
+  hit_close_e ev_hit_close_cause;
+  logic ev_hit_out;
+  logic ev_hit_packet;
+  logic ev_hit_drop_out;
+  logic [CTX_W-1:0] hit_drop_ctx;
+  logic ev_hit_out_stall;
+
   // Port handshakes held off in reset
   logic rst_n_r;
   logic ray_ready;
@@ -197,6 +244,9 @@ module ath_rsu
   logic axi_bready;
   logic axi_arvalid;
   logic axi_rready;
+  logic hit_ready;
+  logic hitpkt_valid;
+  logic hitpkt_last;
 
   // i_rst_n goes into this one flip-flop only, so no output port follows an input port
   // combinationally. The units take their reset from it too, one cycle after the port, and
@@ -206,81 +256,103 @@ module ath_rsu
     rst_n_r <= i_rst_n;
   end
 
-  assign o_ray_tready  = rst_n_r && ray_ready;
-  assign o_pkt_tvalid  = rst_n_r && pkt_valid;
-  assign o_pkt_tlast   = rst_n_r && pkt_last;
-  assign o_apb_pready  = rst_n_r && apb_ready;
-  assign o_apb_pslverr = rst_n_r && apb_error;
-  assign o_irq         = rst_n_r && irq;
-  assign o_axi_awvalid = rst_n_r && axi_awvalid;
-  assign o_axi_wvalid  = rst_n_r && axi_wvalid;
-  assign o_axi_bready  = rst_n_r && axi_bready;
-  assign o_axi_arvalid = rst_n_r && axi_arvalid;
-  assign o_axi_rready  = rst_n_r && axi_rready;
+  assign o_ray_tready    = rst_n_r && ray_ready;
+  assign o_pkt_tvalid    = rst_n_r && pkt_valid;
+  assign o_pkt_tlast     = rst_n_r && pkt_last;
+  assign o_apb_pready    = rst_n_r && apb_ready;
+  assign o_apb_pslverr   = rst_n_r && apb_error;
+  assign o_irq           = rst_n_r && irq;
+  assign o_axi_awvalid   = rst_n_r && axi_awvalid;
+  assign o_axi_wvalid    = rst_n_r && axi_wvalid;
+  assign o_axi_bready    = rst_n_r && axi_bready;
+  assign o_axi_arvalid   = rst_n_r && axi_arvalid;
+  assign o_axi_rready    = rst_n_r && axi_rready;
+  assign o_hit_tready    = rst_n_r && hit_ready;
+  assign o_hitpkt_tvalid = rst_n_r && hitpkt_valid;
+  assign o_hitpkt_tlast  = rst_n_r && hitpkt_last;
 
   // Stream packing
-  assign ray_in_data   = payload_t'({i_ray_tuser, i_ray_tdata});
-  assign o_pkt_tdata   = pkt_data.data;
-  assign o_pkt_tuser   = pkt_data.user;
+  assign ray_in_data     = payload_t'({i_ray_tuser, i_ray_tdata});
+  assign o_pkt_tdata     = pkt_data.data;
+  assign o_pkt_tuser     = pkt_data.user;
+  assign hit_in_data     = hit_rec_t'({i_hit_tuser, i_hit_tdata});
+  assign o_hitpkt_tdata  = hitpkt_data.data;
+  assign o_hitpkt_tuser  = hitpkt_data.user;
 
   ath_regs u_regs (
-      .i_clk             (i_clk),
-      .i_rst_n           (rst_n_r),
-      .i_psel            (i_apb_psel),
-      .i_penable         (i_apb_penable),
-      .i_pwrite          (i_apb_pwrite),
-      .i_paddr           (i_apb_paddr),
-      .i_pwdata          (i_apb_pwdata),
-      .i_pstrb           (i_apb_pstrb),
-      .i_pprot           (i_apb_pprot),
-      .o_prdata          (o_apb_prdata),
-      .o_pready          (apb_ready),
-      .o_pslverr         (apb_error),
-      .o_irq             (irq),
-      .o_bypass          (cfg_bypass),
-      .o_ctx_exp         (cfg_ctx_exp),
-      .o_ctx_base        (cfg_ctx_base),
-      .o_quota_min       (cfg_quota_min),
-      .o_quota_max       (cfg_quota_max),
-      .o_threshold       (cfg_threshold),
-      .o_timeout         (cfg_timeout),
-      .o_watermark       (cfg_watermark),
-      .o_prefix_len      (cfg_prefix_len),
-      .o_cmd_valid       (cmd_valid),
-      .o_cmd             (cmd),
-      .o_cmd_ctx         (cmd_ctx),
-      .o_save_addr       (cmd_save_addr),
-      .o_restore_addr    (cmd_restore_addr),
-      .o_restore_count   (cmd_restore_count),
-      .i_ctx_state       (ctx_state),
-      .i_occupancy       (occupancy),
-      .i_free_count      (free_count),
-      .i_save_busy       (save_busy),
-      .i_restore_busy    (restore_busy),
-      .i_save_records    (save_records),
-      .i_restore_records (restore_records),
-      .i_batch_busy      (batch_busy),
-      .i_pass1_busy      (pass1_busy),
-      .i_pass2_busy      (pass2_busy),
-      .i_ev_ray_in       (ev_ray_in),
-      .i_ev_ray_out      (ev_ray_out),
-      .i_ev_packet       (ev_packet),
-      .i_ev_full_packet  (ev_full_packet),
-      .i_ev_drop_in      (ev_drop_in),
-      .i_ev_drop_out     (ev_drop_out),
-      .i_ev_nan          (ev_nan),
-      .i_ev_close        (ev_close),
-      .i_ev_close_cause  (ev_close_cause),
-      .i_ev_in_stall     (ev_in_stall),
-      .i_ev_out_stall    (ev_out_stall),
-      .i_ev_saved        (ev_saved),
-      .i_ev_restored     (ev_restored),
-      .i_ev_abort_done   (ev_abort_done),
-      .i_ev_save_done    (ev_save_done),
-      .i_ev_restore_done (ev_restore_done),
-      .i_ev_save_error   (ev_save_error),
-      .i_ev_restore_error(ev_restore_error),
-      .i_ev_cmd_error    (ev_cmd_error)
+      .i_clk               (i_clk),
+      .i_rst_n             (rst_n_r),
+      .i_psel              (i_apb_psel),
+      .i_penable           (i_apb_penable),
+      .i_pwrite            (i_apb_pwrite),
+      .i_paddr             (i_apb_paddr),
+      .i_pwdata            (i_apb_pwdata),
+      .i_pstrb             (i_apb_pstrb),
+      .i_pprot             (i_apb_pprot),
+      .o_prdata            (o_apb_prdata),
+      .o_pready            (apb_ready),
+      .o_pslverr           (apb_error),
+      .o_irq               (irq),
+      .o_bypass            (cfg_bypass),
+      .o_ctx_exp           (cfg_ctx_exp),
+      .o_ctx_base          (cfg_ctx_base),
+      .o_quota_min         (cfg_quota_min),
+      .o_quota_max         (cfg_quota_max),
+      .o_threshold         (cfg_threshold),
+      .o_timeout           (cfg_timeout),
+      .o_watermark         (cfg_watermark),
+      .o_prefix_len        (cfg_prefix_len),
+      .o_cmd_valid         (cmd_valid),
+      .o_cmd               (cmd),
+      .o_cmd_ctx           (cmd_ctx),
+      .o_save_addr         (cmd_save_addr),
+      .o_restore_addr      (cmd_restore_addr),
+      .o_restore_count     (cmd_restore_count),
+      .o_hit_threshold     (cfg_hit_threshold),
+      .o_hit_timeout       (cfg_hit_timeout),
+      .o_hit_flush         (hit_flush),
+      .i_ctx_state         (ctx_state),
+      .i_occupancy         (occupancy),
+      .i_free_count        (free_count),
+      .i_save_busy         (save_busy),
+      .i_restore_busy      (restore_busy),
+      .i_save_records      (save_records),
+      .i_restore_records   (restore_records),
+      .i_batch_busy        (batch_busy),
+      .i_pass1_busy        (pass1_busy),
+      .i_pass2_busy        (pass2_busy),
+      .i_ev_ray_in         (ev_ray_in),
+      .i_ev_ray_out        (ev_ray_out),
+      .i_ev_packet         (ev_packet),
+      .i_ev_full_packet    (ev_full_packet),
+      .i_ev_drop_in        (ev_drop_in),
+      .i_ev_drop_out       (ev_drop_out),
+      .i_ev_nan            (ev_nan),
+      .i_ev_close          (ev_close),
+      .i_ev_close_cause    (ev_close_cause),
+      .i_ev_in_stall       (ev_in_stall),
+      .i_ev_out_stall      (ev_out_stall),
+      .i_ev_saved          (ev_saved),
+      .i_ev_restored       (ev_restored),
+      .i_ev_abort_done     (ev_abort_done),
+      .i_ev_save_done      (ev_save_done),
+      .i_ev_restore_done   (ev_restore_done),
+      .i_ev_save_error     (ev_save_error),
+      .i_ev_restore_error  (ev_restore_error),
+      .i_ev_cmd_error      (ev_cmd_error),
+      .i_hits_held         (hits_held),
+      .i_hit_open_count    (hit_open_count),
+      .i_hit_free_entries  (hit_free_entries),
+      .i_hit_drain_busy    (hit_drain_busy),
+      .i_hit_flush_pending (hit_flush_pending),
+      .i_ev_hit_in         (ev_hit_in),
+      .i_ev_hit_out        (ev_hit_out),
+      .i_ev_hit_packet     (ev_hit_packet),
+      .i_ev_hit_drop_in    (ev_hit_drop_in),
+      .i_ev_hit_drop_out   (ev_hit_drop_out),
+      .i_ev_hit_close      (ev_hit_close),
+      .i_ev_hit_close_cause(ev_hit_close_cause),
+      .i_ev_hit_out_stall  (ev_hit_out_stall)
   );
 
   // An abort or save marker leaving the input for the key pipeline
@@ -299,6 +371,7 @@ module ath_rsu
       .o_ctx_state       (ctx_state),
       .i_occupancy       (occupancy),
       .i_dispatch_busy   (dispatch_busy),
+      .i_hits_held       (hits_held),
       .o_mark_valid      (mark_valid),
       .i_mark_ready      (mark_ready),
       .o_mark_cause      (mark_cause),
@@ -548,6 +621,80 @@ module ath_rsu
       .o_ev_out_stall  (ev_out_stall)
   );
 
+  ath_hit_gather u_hit_gather (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n_r),
+      .i_hit_valid     (i_hit_tvalid),
+      .o_hit_ready     (hit_ready),
+      .i_hit_data      (hit_in_data),
+      .i_ctx_state     (ctx_state),
+      .i_threshold     (cfg_hit_threshold),
+      .i_timeout       (cfg_hit_timeout),
+      .i_flush         (hit_flush),
+      .o_wr_valid      (hit_wr_valid),
+      .o_wr_entry      (hit_wr_entry),
+      .o_wr_data       (hit_wr_data),
+      .o_wr_link       (hit_wr_link),
+      .o_hand_valid    (hit_hand_valid),
+      .i_hand_ready    (hit_hand_ready),
+      .o_hand_bins     (hit_hand_bins),
+      .o_hand_nbins    (hit_hand_nbins),
+      .i_free_valid    (hit_free_valid),
+      .i_free_entry    (hit_free_entry),
+      .i_out_valid     (ev_hit_out),
+      .i_out_ctx       (hitpkt_data.user.ctx),
+      .i_drop_valid    (ev_hit_drop_out),
+      .i_drop_ctx      (hit_drop_ctx),
+      .o_held          (hits_held),
+      .o_open_count    (hit_open_count),
+      .o_free_entries  (hit_free_entries),
+      .o_flush_pending (hit_flush_pending),
+      .o_ev_hit_in     (ev_hit_in),
+      .o_ev_drop       (ev_hit_drop_in),
+      .o_ev_close      (ev_hit_close),
+      .o_ev_close_cause(ev_hit_close_cause)
+  );
+
+  ath_hit_store u_hit_store (
+      .i_clk     (i_clk),
+      .i_rst_n   (rst_n_r),
+      .i_wr_valid(hit_wr_valid),
+      .i_wr_entry(hit_wr_entry),
+      .i_wr_data (hit_wr_data),
+      .i_wr_link (hit_wr_link),
+      .i_rd_valid(hit_rd_valid),
+      .i_rd_entry(hit_rd_entry),
+      .o_rd_data (hit_rd_data),
+      .o_rd_link (hit_rd_link)
+  );
+
+  ath_hit_drain u_hit_drain (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n_r),
+      .i_hand_valid  (hit_hand_valid),
+      .o_hand_ready  (hit_hand_ready),
+      .i_hand_bins   (hit_hand_bins),
+      .i_hand_nbins  (hit_hand_nbins),
+      .o_rd_valid    (hit_rd_valid),
+      .o_rd_entry    (hit_rd_entry),
+      .i_rd_data     (hit_rd_data),
+      .i_rd_link     (hit_rd_link),
+      .i_ctx_state   (ctx_state),
+      .o_free_valid  (hit_free_valid),
+      .o_free_entry  (hit_free_entry),
+      .o_pkt_valid   (hitpkt_valid),
+      .i_pkt_ready   (i_hitpkt_tready),
+      .o_pkt_data    (hitpkt_data),
+      .o_pkt_last    (hitpkt_last),
+      .o_busy        (hit_drain_busy),
+      .o_entries     (hit_drain_entries),
+      .o_ev_hit_out  (ev_hit_out),
+      .o_ev_packet   (ev_hit_packet),
+      .o_ev_drop     (ev_hit_drop_out),
+      .o_drop_ctx    (hit_drop_ctx),
+      .o_ev_out_stall(ev_hit_out_stall)
+  );
+
 `ifndef SYNTHESIS
   // Slot conservation
   logic [COUNT_W+1:0] occupied_sum;
@@ -562,10 +709,18 @@ module ath_rsu
   assert property (@(posedge i_clk) disable iff (!rst_n_r)
       occupied_sum + (COUNT_W + 2)'(free_count) == (COUNT_W + 2)'(N_SLOTS));
 
+  // Hit entry conservation: free, in the open batch, handed to the drain and one reserved
+  // entry per bin slot
+  a_hit_entry_conservation :
+  assert property (@(posedge i_clk) disable iff (!rst_n_r)
+      32'(hit_free_entries) + 32'(hit_open_count) + 32'(hit_drain_entries) + HIT_BINS ==
+      HIT_ENTRIES);
+
   a_ports_quiet_in_reset :
   assert property (@(posedge i_clk) !rst_n_r |-> !o_ray_tready && !o_pkt_tvalid &&
       !o_pkt_tlast && !o_apb_pready && !o_apb_pslverr && !o_irq && !o_axi_awvalid && !o_axi_wvalid &&
-      !o_axi_bready && !o_axi_arvalid && !o_axi_rready);
+      !o_axi_bready && !o_axi_arvalid && !o_axi_rready && !o_hit_tready && !o_hitpkt_tvalid &&
+      !o_hitpkt_tlast);
 `endif
 
 endmodule
