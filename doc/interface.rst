@@ -783,7 +783,7 @@ The hit path has no interrupt cause of its own, and its drops do not set
 IRQ_STATUS.RAY_DROPPED.
 
 Hit path reset
-~~~~~
+~~~~~~~~~~~~~~
 
 Reset clears the hit path with the rest of the block. Every hit inside is lost, every
 bin and entry is free again, the held-hit counts read 0, and a pending hit-flush is
