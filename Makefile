@@ -6,7 +6,8 @@ SEED ?= 1
 JOBS ?= $(shell nproc)
 
 RTL_F := rtl/ath_rsu.f
-UNITS := ath_merge ath_rungen ath_runmem ath_keygen ath_ingest ath_store ath_batch ath_dispatch ath_regs ath_ctx ath_ctx_save ath_ctx_restore
+UNITS := ath_merge ath_rungen ath_runmem ath_keygen ath_ingest ath_store ath_batch ath_dispatch ath_regs ath_ctx ath_ctx_save ath_ctx_restore \
+	ath_hit_gather ath_hit_store ath_hit_drain
 
 SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -O2 -CFLAGS -O1

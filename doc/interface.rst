@@ -882,11 +882,12 @@ and CTRL return 0 with no error. Unused bits read 0 and are ignored on writes.
      - RW1C
      - [3:0] ABORT_DONE per context. [7:4] SAVE_DONE per context. [8] RESTORE_DONE.
        [9] SAVE_ERROR. [10] RESTORE_ERROR. [11] CMD_ERROR. [12] RAY_DROPPED.
-       [13] NAN_RAY. Reset 0
+       [13] NAN_RAY. [14] STRAY_B, a write response with no write burst due.
+       [15] STRAY_R, a read beat with no read burst due. Reset 0
    * - 0x048
      - IRQ_ENABLE
      - RW
-     - [13:0], reset 0
+     - [15:0], reset 0
    * - 0x04C
      - FREE_COUNT
      - RO

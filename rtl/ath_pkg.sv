@@ -317,7 +317,9 @@ package ath_pkg;
   localparam int unsigned IRQ_CMD_ERROR = 11;
   localparam int unsigned IRQ_RAY_DROPPED = 12;
   localparam int unsigned IRQ_NAN_RAY = 13;
-  localparam int unsigned IRQ_W = 14;
+  localparam int unsigned IRQ_STRAY_B = 14;  // write response with no write burst due
+  localparam int unsigned IRQ_STRAY_R = 15;  // read beat with no read burst due
+  localparam int unsigned IRQ_W = 16;
 
   // Register reset values
   localparam logic [BATCH_LEN_W-1:0] THRESHOLD_RESET = 11'd1024;
