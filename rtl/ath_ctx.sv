@@ -19,6 +19,7 @@ module ath_ctx
     output ctx_state_e o_ctx_state[N_CTX],
     input logic [COUNT_W-1:0] i_occupancy[N_CTX],
     input logic [N_CTX-1:0] i_dispatch_busy,
+    input logic [HIT_COUNT_W-1:0] i_hits_held[N_CTX],
     // close markers
     output logic o_mark_valid,
     input logic i_mark_ready,

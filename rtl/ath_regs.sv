@@ -36,6 +36,9 @@ module ath_regs
     output logic [AXI_ADDR_W-1:0] o_save_addr,
     output logic [AXI_ADDR_W-1:0] o_restore_addr,
     output logic [RECORD_COUNT_W-1:0] o_restore_count,
+    output logic [HIT_COUNT_W-1:0] o_hit_threshold,
+    output logic [HIT_TIMEOUT_W-1:0] o_hit_timeout,
+    output logic o_hit_flush,
     // status
     input ctx_state_e i_ctx_state[N_CTX],
     input logic [COUNT_W-1:0] i_occupancy[N_CTX],
@@ -66,8 +69,28 @@ module ath_regs
     input logic i_ev_restore_done,
     input logic i_ev_save_error,
     input logic i_ev_restore_error,
-    input logic i_ev_cmd_error
+    input logic i_ev_cmd_error,
+    // hit path
+    input logic [HIT_COUNT_W-1:0] i_hits_held[N_CTX],
+    input logic [HIT_COUNT_W-1:0] i_hit_open_count,
+    input logic [HIT_COUNT_W-1:0] i_hit_free_entries,
+    input logic i_hit_drain_busy,
+    input logic i_hit_flush_pending,
+    input logic i_ev_hit_in,
+    input logic i_ev_hit_out,
+    input logic i_ev_hit_packet,
+    input logic i_ev_hit_drop_in,
+    input logic i_ev_hit_drop_out,
+    input logic i_ev_hit_close,
+    input hit_close_e i_ev_hit_close_cause,
+    input logic i_ev_hit_out_stall
 );
+
+  // Hit path registers: interim values until the register file implements them
+  assign o_hit_threshold = HIT_THRESHOLD_RESET;
+  assign o_hit_timeout = HIT_TIMEOUT_RESET;
+  assign o_hit_flush = 1'b0;
+
 
   localparam int unsigned N_AXES = 3;
   localparam int unsigned ADDR_LSB_W = 4;
