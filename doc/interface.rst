@@ -1106,7 +1106,9 @@ testbench can check invariants that the ports cannot show. They keep their names
      - Held-hit count of context c, as in HIT_HELD
    * - ``ev_hit_close``, ``ev_hit_close_cause``
      - One-cycle pulse per hit batch hand-over with its cause
-       (``ath_pkg::hit_close_e``). The hit latency bound counts from here
+       (``ath_pkg::hit_close_e``). The hit latency bound counts from here. In that
+       cycle ``hit_open_count`` is the number of hits handed over, which are the oldest
+       admitted hits not yet handed over
    * - ``sorted_valid``, ``sorted_ready``, ``sorted_data``
      - The sorted stream into dispatch. ``sorted_data.batch_last`` marks the last
        ray of each batch and ``sorted_data.pair.slot`` its slot
