@@ -1,7 +1,7 @@
 `verilator_config
 // Package constants are shared; each unit uses only some of them
 lint_off -rule UNUSEDPARAM -file "*rtl/ath_pkg.sv"
-// One file holds the four macro models
+// One file holds every macro model
 lint_off -rule DECLFILENAME -file "*syn/fakeram_models.v"
 // These nets feed only assertions, which the synthesis build leaves out
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_ctx.sv" -match "*'mark_push_ready'*"
