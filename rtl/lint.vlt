@@ -13,3 +13,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_dispatch.sv" -match "*'beat_push_rea
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_dispatch.sv" -match "*'beat_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_rungen_stage.sv" -match "*'first_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_rungen_stage.sv" -match "*'second_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_hit_drain.sv" -match "*'beat_push_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_hit_drain.sv" -match "*'beat_count'*"
