@@ -740,6 +740,7 @@ module tb_ath_hit_drain;
     set_traffic(5'b11111, 60, 3, 10, 15, 20, HIT_HELD_MAX);
     run_batches("random after resets", 200);
 
+    $display("batches %0d, beats %0d, drops %0d", batches_handed, beats_out, drops);
     $display("packets of 16 %0d, ended by bin %0d, ended before a drop %0d", packets_full,
              packets_bin_end, packets_before_drop);
     $display("latency checks %0d (worst hits + %0d cycles), batch switches %0d (worst %0d cycles)",
