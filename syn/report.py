@@ -15,7 +15,7 @@ BITS_PER_SLOT_LIMIT = 360
 FLOP_PATTERN = re.compile(r"^(ASYNC_)?(DFF|SDF)")
 MULTIBIT_PATTERN = re.compile(r"^DFFHQN(H\d)?V\dX")
 LATCH_PATTERN = re.compile(r"^(DHL|DLL)")
-MACRO_PATTERN = re.compile(r"^fakeram\d*_(\d+)x(\d+)$")
+MACRO_PATTERN = re.compile(r"^fake(?:ram\d*|regfile)_(\d+)x(\d+)$")
 
 # "count area name" rows of yosys stat, where area is "-" when unknown
 STAT_ROW = re.compile(r"^\s+(\d+)\s+(?:-|[0-9.eE+-]+) (\s*)(\S+)$")

@@ -18,7 +18,7 @@ GATE_LIBS = $(addprefix $(GATE_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.g
 	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
 	SIMPLE_RVT_SS_nldm_211120.lib.gz)
 GATE_RAM_LIBS = $(addprefix $(GATE_LIB_DIR)/,fakeram7_256x256.lib fakeram7_256x32.lib \
-	fakeram7_256x34.lib fakeram_512x8.lib)
+	fakeram7_256x34.lib fakeram_512x8.lib fakeregfile_128x64.lib)
 
 # Top-level nets that tb_gate_rsu reads
 GATE_PROBES = rst_n_r free_count* occupancy* ev_close* sorted_valid sorted_ready sorted_data*
