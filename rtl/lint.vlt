@@ -1,7 +1,7 @@
 `verilator_config
 // Package constants are shared; each unit uses only some of them
 lint_off -rule UNUSEDPARAM -file "*rtl/ath_pkg.sv"
-// One file holds the four macro models
+// One file holds every macro model
 lint_off -rule DECLFILENAME -file "*syn/fakeram_models.v"
 // These nets feed only assertions, which the synthesis build leaves out
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_ctx.sv" -match "*'mark_push_ready'*"
@@ -13,3 +13,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_dispatch.sv" -match "*'beat_push_rea
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_dispatch.sv" -match "*'beat_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_rungen_stage.sv" -match "*'first_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_rungen_stage.sv" -match "*'second_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_hit_drain.sv" -match "*'beat_push_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_hit_drain.sv" -match "*'beat_count'*"
