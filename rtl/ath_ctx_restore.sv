@@ -1,7 +1,9 @@
 // Restore reader. It reads the records of a restore in INCR bursts and offers each record to the
 // input once its third beat has arrived, with the target context written into its TUSER. A burst
 // is requested only when the record buffer has room for all of its beats, so RREADY never drops.
-// After an error response or a stop we request nothing more and drop the beats still due.
+// After an error response or a stop we request nothing more and drop the beats still due. An R
+// beat counts only while a burst past its AR handshake still lacks beats, and any other beat is
+// taken, flagged and otherwise ignored.
 module ath_ctx_restore
   import ath_pkg::*;
 (
@@ -36,7 +38,8 @@ module ath_ctx_restore
     input logic [AXI_ID_W-1:0] i_axi_rid,
     input logic [AXI_DATA_W-1:0] i_axi_rdata,
     input logic [1:0] i_axi_rresp,
-    input logic i_axi_rlast
+    input logic i_axi_rlast,
+    output logic o_ev_stray
 );
 
   // Record buffer
@@ -107,10 +110,14 @@ module ath_ctx_restore
   logic [BURSTS_W-1:0] burst_count;
   logic [ARLEN_W-1:0] burst_beat_r;
   logic burst_end;
+  logic [BURSTS_W-1:0] ar_open_r;
+  logic r_due;
 
   // Read data side
   logic rready_r;
   logic beat;
+  logic beat_stray;
+  logic ev_stray_r;
   logic beat_error;
   beat_e sel_r;
   logic record_end;
@@ -132,7 +139,10 @@ module ath_ctx_restore
   assign ending = end_done || end_error || end_stop;
   assign stop_now = i_stop && busy_r && !ending;
 
-  assign beat = i_axi_rvalid && rready_r;
+  // AXI4 lets a slave send data only after the AR handshake, so a burst is due from the next cycle
+  assign r_due = (ar_open_r != '0);
+  assign beat = i_axi_rvalid && rready_r && r_due;
+  assign beat_stray = i_axi_rvalid && rready_r && !r_due;
   assign beat_error = beat && i_axi_rresp[1];
 
   // Burst plan, one cycle behind the address
@@ -237,6 +247,8 @@ module ath_ctx_restore
       arvalid_r <= 1'b0;
       rready_r <= 1'b0;
       burst_beat_r <= '0;
+      ar_open_r <= '0;
+      ev_stray_r <= 1'b0;
       sel_r <= BEAT_LOW;
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
@@ -264,6 +276,8 @@ module ath_ctx_restore
       end else if (beat) begin
         burst_beat_r <= burst_beat_r + 1'b1;
       end
+      ar_open_r  <= ar_open_r + BURSTS_W'(arvalid_r && i_axi_arready) - BURSTS_W'(burst_end);
+      ev_stray_r <= beat_stray;
 
       if (i_start) begin
         sel_r <= BEAT_LOW;
@@ -315,6 +329,7 @@ module ath_ctx_restore
   assign o_ev_done = end_done;
   assign o_ev_error = end_error;
   assign o_records = records_r;
+  assign o_ev_stray = ev_stray_r;
   assign o_ray_valid = (fill_r != '0);
   assign o_ray_data = mem_r[rd_ptr_r];
 
@@ -370,6 +385,8 @@ module ath_ctx_restore
       beats_due + RECORD_BEATS * 32'(fill_r) + (discard ? 0 : 32'(sel_r)) <= DEPTH_BEATS);
   a_beat_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat |-> burst_due && (beats_due != 0));
+  a_open_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_open_r <= burst_count);
   a_ray_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ray_valid && !i_ray_ready && !stop_now |=> o_ray_valid && $stable(

@@ -2,7 +2,8 @@
 // as three 16-byte beats each through one W output register, record n at SAVE_ADDR + 48 n. A
 // burst is cut at 16 beats or at the next 4 KB boundary, and its AW is issued only once all of its
 // beats are buffered. Each burst carries the count of records that end inside it, which is added
-// to o_records when the burst is acknowledged.
+// to o_records when the burst is acknowledged. A B response counts only once its burst has had
+// both its AW and its last W beat, and any other B is taken, flagged and otherwise ignored.
 module ath_ctx_save
   import ath_pkg::*;
 (
@@ -39,7 +40,8 @@ module ath_ctx_save
     input logic i_axi_bvalid,
     output logic o_axi_bready,
     input logic [AXI_ID_W-1:0] i_axi_bid,
-    input logic [1:0] i_axi_bresp
+    input logic [1:0] i_axi_bresp,
+    output logic o_ev_stray
 );
 
   // Buffer depth in records, the smallest that keeps W busy in every cycle at full rate
@@ -112,6 +114,11 @@ module ath_ctx_save
   logic [LEN_W-1:0] w_beat_r;
   logic [LEN_W-1:0] w_beat_nxt;
 
+  // Bursts past their AW handshake, and past their last W beat, whose B has not come
+  logic [OUT_W-1:0] aw_open_r;
+  logic [OUT_W-1:0] wlast_open_r;
+  logic b_due;
+
   // W output register
   logic w_valid_r;
   logic w_valid_nxt;
@@ -129,17 +136,22 @@ module ath_ctx_save
   logic failed_r;
   logic failed_nxt;
   logic ev_saved_r;
+  logic ev_stray_r;
 
   // Handshakes
   logic ray_take;
   logic ray_keep;
   logic b_take;
+  logic b_stray;
   logic b_fail;
   logic first_fail;
 
   assign ray_take = i_ray_valid && ready_r;
   assign ray_keep = ray_take && (!failed_r || i_start);
-  assign b_take = i_axi_bvalid && b_ready_r;
+  // AXI4 lets a slave answer only after both handshakes, so both counts hold from the next cycle
+  assign b_due = (aw_open_r != '0) && (wlast_open_r != '0);
+  assign b_take = i_axi_bvalid && b_ready_r && b_due;
+  assign b_stray = i_axi_bvalid && b_ready_r && !b_due;
   assign b_fail = b_take && i_axi_bresp[1];
   assign first_fail = b_fail && !failed_r;
 
@@ -328,6 +340,9 @@ module ath_ctx_save
       records_r <= '0;
       failed_r <= 1'b0;
       ev_saved_r <= 1'b0;
+      ev_stray_r <= 1'b0;
+      aw_open_r <= '0;
+      wlast_open_r <= '0;
     end else begin
       wr_ptr_r <= wr_ptr_nxt;
       rd_ptr_r <= rd_ptr_nxt;
@@ -353,6 +368,9 @@ module ath_ctx_save
       records_r <= records_nxt;
       failed_r <= failed_nxt;
       ev_saved_r <= w_valid_r && i_axi_wready && w_end_r;
+      ev_stray_r <= b_stray;
+      aw_open_r <= aw_open_r + OUT_W'(aw_valid_r && i_axi_awready) - OUT_W'(b_take);
+      wlast_open_r <= wlast_open_r + OUT_W'(w_valid_r && i_axi_wready && w_last_r) - OUT_W'(b_take);
     end
   end
 
@@ -374,6 +392,7 @@ module ath_ctx_save
   assign o_failed = failed_r || first_fail;
   assign o_records = records_r;
   assign o_ev_saved = ev_saved_r;
+  assign o_ev_stray = ev_stray_r;
   assign o_ray_ready = ready_r;
 
   assign o_axi_awvalid = aw_valid_r;
@@ -437,7 +456,7 @@ module ath_ctx_save
         end
       end
       mon_outstanding_r <= mon_outstanding_r + (OUT_W + 1)'(o_axi_awvalid && i_axi_awready) -
-          (OUT_W + 1)'(i_axi_bvalid && o_axi_bready);
+          (OUT_W + 1)'(b_take);
       if (i_start) begin
         mon_error_seen_r <= 1'b0;
       end else if (o_error) begin
@@ -479,8 +498,10 @@ module ath_ctx_save
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       mon_outstanding_r <= (OUT_W + 1)'(AXI_OUTSTANDING));
   a_b_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take |-> mon_outstanding_r != '0);
+  a_b_due_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_axi_bvalid && o_axi_bready |-> mon_outstanding_r != '0);
+      (aw_open_r <= outstanding_r) && (wlast_open_r <= outstanding_r));
   a_error_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_error |-> !mon_error_seen_r);
   a_no_overflow :

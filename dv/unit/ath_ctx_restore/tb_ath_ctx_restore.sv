@@ -38,6 +38,7 @@ module tb_ath_ctx_restore;
   logic busy;
   logic ev_done;
   logic ev_error;
+  logic ev_stray;
   logic [RECORD_COUNT_W-1:0] records;
   logic ray_valid;
   logic ray_ready;
@@ -87,7 +88,8 @@ module tb_ath_ctx_restore;
       .i_axi_rid    (axi_rid),
       .i_axi_rdata  (axi_rdata),
       .i_axi_rresp  (axi_rresp),
-      .i_axi_rlast  (axi_rlast)
+      .i_axi_rlast  (axi_rlast),
+      .o_ev_stray   (ev_stray)
   );
 
   initial clk = 1'b0;
@@ -148,6 +150,15 @@ module tb_ath_ctx_restore;
   int most_outstanding;
   int page_cut_bursts;
   int short_bursts;
+
+  // Stray R beats, sent only while no burst is past its AR handshake
+  int stray_r_percent;
+  bit stray_r_now;
+  bit stray_r_expect;
+  int strays_sent;
+  int stray_events;
+  int cov_stray_idle;
+  int cov_stray_with_ar;
 
   // Slave and sink state
   burst_t bursts[$];
@@ -396,10 +407,18 @@ module tb_ath_ctx_restore;
       axi_arready <= 1'b0;
       ray_ready <= 1'b0;
       stop <= 1'b0;
+      stray_r_now = 1'b0;
+      stray_r_expect = 1'b0;
     end else begin
       bit offered;
+      bit stray_next;
+      bit arready_next;
       reset_cycles = 0;
       check_timeline();
+      check(ev_stray === stray_r_expect, $sformatf("o_ev_stray %b, expected %b", ev_stray,
+                                                    stray_r_expect));
+      if (ev_stray === 1'b1) stray_events++;
+      stray_r_expect = 1'b0;
 
       // End of the restore
       if (running && end_known && cycle == end_cycle) begin
@@ -426,7 +445,10 @@ module tb_ath_ctx_restore;
         due_at_stop = beats_due();
       end
       if (axi_arvalid && axi_arready) take_ar();
-      if (axi_rvalid) begin
+      if (axi_rvalid && stray_r_now) begin
+        check(axi_rready === 1'b1, "stray R beat offered with RREADY low");
+        stray_r_expect = 1'b1;
+      end else if (axi_rvalid) begin
         check(axi_rready === 1'b1, "R beat offered with RREADY low");
         if (axi_rready) take_beat();
       end
@@ -460,8 +482,23 @@ module tb_ath_ctx_restore;
         axi_rid <= '0;
         offered = 1'b1;
       end
+      // A stray beat in the next cycle, possibly the cycle of the first AR handshake
+      arready_next = full_rate || ($urandom_range(99) < arready_percent);
+      stray_next = 1'b0;
+      if (!offered && bursts.size() == 0 && $urandom_range(99) < stray_r_percent) begin
+        axi_rdata <= random_beat();
+        axi_rresp <= 2'($urandom);
+        axi_rlast <= 1'($urandom);
+        axi_rid <= 4'($urandom);
+        offered = 1'b1;
+        stray_next = 1'b1;
+        strays_sent++;
+        if (!running) cov_stray_idle++;
+        if (axi_arvalid && !axi_arready && arready_next) cov_stray_with_ar++;
+      end
+      stray_r_now = stray_next;
       axi_rvalid  <= offered;
-      axi_arready <= full_rate || ($urandom_range(99) < arready_percent);
+      axi_arready <= arready_next;
 
       if (sink_alternate) ray_ready <= !ray_ready;
       else ray_ready <= full_rate || ($urandom_range(99) < sink_percent);
@@ -688,6 +725,13 @@ module tb_ath_ctx_restore;
     failed = 0;
     done_pulses = 0;
     error_pulses = 0;
+    stray_r_percent = 0;
+    stray_r_now = 1'b0;
+    stray_r_expect = 1'b0;
+    strays_sent = 0;
+    stray_events = 0;
+    cov_stray_idle = 0;
+    cov_stray_with_ar = 0;
     most_outstanding = 0;
     page_cut_bursts = 0;
     short_bursts = 0;
@@ -763,6 +807,26 @@ module tb_ath_ctx_restore;
     run_stop_quiet("stop with nothing due, ray taken in the stop cycle", 32'h000b_f800, 1'b1);
     set_random(70, 1, 12, 20, 70);
     run_clean("restore after a stop with nothing due", 32'h000b_fc00, 30, 1);
+
+    // Stray beats between and around bursts, each taken and ignored
+    stray_r_percent = 40;
+    set_random(40, 2, 14, 20, 70);
+    repeat (30) @(negedge clk);
+    run_clean("stray beats, random", 32'h000d_0000, 150, 1);
+    set_random(10, 1, 3, 0, 100);
+    run_clean("stray beats, slow AR", 32'h000d_4000, 60, 2);
+    set_random(70, 1, 12, 20, 70);
+    run_error("stray beats, error response", 32'h000d_8000, 80, 3 * 30 + 2, AXI_RESP_SLVERR, 0);
+    run_stop("stray beats, stop", 32'h000d_c000, 120, 10, 0);
+    stray_r_percent = 0;
+    repeat (4) @(negedge clk);
+    check(stray_events == strays_sent && strays_sent > 30, $sformatf(
+          "%0d stray events for %0d stray beats", stray_events, strays_sent));
+    check(cov_stray_idle > 0 && cov_stray_with_ar > 0, $sformatf(
+          "stray beats while idle %0d, in the cycle of an AR handshake %0d", cov_stray_idle,
+          cov_stray_with_ar));
+    $display("stray beats: %0d, %0d while idle, %0d in the cycle of an AR handshake", strays_sent,
+             cov_stray_idle, cov_stray_with_ar);
 
     // Reset in the middle of a restore
     begin_restore(32'h000c_0000, 200, 2);

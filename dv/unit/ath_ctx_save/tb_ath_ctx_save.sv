@@ -23,6 +23,7 @@ module tb_ath_ctx_save;
   logic failed_out;
   logic [RECORD_COUNT_W-1:0] records;
   logic ev_saved;
+  logic ev_stray;
 
   // Rays
   logic ray_valid;
@@ -80,7 +81,8 @@ module tb_ath_ctx_save;
       .i_axi_bvalid (axi_bvalid),
       .o_axi_bready (axi_bready),
       .i_axi_bid    (axi_bid),
-      .i_axi_bresp  (axi_bresp)
+      .i_axi_bresp  (axi_bresp),
+      .o_ev_stray   (ev_stray)
   );
 
   // Clock and watchdog
@@ -125,6 +127,7 @@ module tb_ath_ctx_save;
   int w_stall_cycles = 0;  // WREADY low this long from the error response
   bit end_drained = 1'b0;
   bit aw_hold_to_error = 1'b0;  // AWREADY low from the first AW handshake to the error response
+  int stray_b_pct = 0;  // chance per cycle of a stray B while no response is due
 
   // ---------------------------------------------------------------------------------------------
   // Slave and scoreboard state of the current save
@@ -203,6 +206,16 @@ module tb_ath_ctx_save;
   int cov_held_bursts = 0;
   int cov_error_meets_drain = 0;
 
+  // Stray B responses
+  bit stray_b_now = 1'b0;
+  bit expect_ev_stray = 1'b0;
+  int strays_sent = 0;
+  int stray_events = 0;
+  int cov_stray_idle = 0;
+  int cov_stray_aw_only = 0;
+  int cov_stray_w_only = 0;
+  int cov_stray_slverr = 0;
+
   function automatic logic [AXI_DATA_W-1:0] record_beat(input payload_t ray, input int beat);
     case (beat)
       0: return ray.data[AXI_DATA_W-1:0];
@@ -223,6 +236,12 @@ module tb_ath_ctx_save;
     return payload_t'({
       $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
     });
+  endfunction
+
+  // A response is due for the oldest burst without one once both its AW and its last W beat
+  // have been taken in an earlier cycle
+  function automatic bit b_due();
+    return b_next < bursts.size() && bursts[b_next].taken && bursts[b_next].w_done;
   endfunction
 
   function automatic int w_pending_count();
@@ -309,6 +328,7 @@ module tb_ath_ctx_save;
       clear_save_model();
       expect_records = 0;
       expect_ev_saved = 1'b0;
+      expect_ev_stray = 1'b0;
       ray_taken = 1'b0;
       writer_free_prev = 1'b0;
     end else begin
@@ -326,6 +346,10 @@ module tb_ath_ctx_save;
       expect_true(ev_saved === expect_ev_saved, $sformatf(
                   "o_ev_saved %b, expected %b", ev_saved, expect_ev_saved));
       if (ev_saved === 1'b1) ev_saved_count++;
+      expect_true(ev_stray === expect_ev_stray, $sformatf(
+                  "o_ev_stray %b, expected %b", ev_stray, expect_ev_stray));
+      if (ev_stray === 1'b1) stray_events++;
+      expect_ev_stray = 1'b0;
 
       // Idle only when nothing is due
       if (idle === 1'b1) begin
@@ -478,13 +502,23 @@ module tb_ath_ctx_save;
       end
 
       // Whether the writer could issue a burst in this cycle
-      writer_free = !failed_before && !(axi_bvalid && axi_bready && axi_bresp[1]) &&
+      writer_free = !failed_before && !(axi_bvalid && axi_bready && !stray_b_now && axi_bresp[1]) &&
           (!axi_awvalid || axi_awready) && (bursts.size() - b_next < AXI_OUTSTANDING);
 
       // B channel. BREADY is a flip-flop, so it rises one cycle after the reset.
       if (run_cycles > 0) expect_true(axi_bready === 1'b1, "BREADY high outside reset");
       run_cycles++;
-      if (axi_bvalid && axi_bready) begin
+      if (axi_bvalid && axi_bready && stray_b_now) begin
+        // Taken and ignored: no burst retires, no error, no record
+        expect_true(error === 1'b0, "o_error from a stray response");
+        expect_ev_stray = 1'b1;
+        if (outstanding == 0 && w_burst >= bursts.size()) cov_stray_idle++;
+        if (b_next < bursts.size() && bursts[b_next].taken && !bursts[b_next].w_done)
+          cov_stray_aw_only++;
+        if (b_next < bursts.size() && !bursts[b_next].taken && bursts[b_next].w_done)
+          cov_stray_w_only++;
+        if (axi_bresp[1]) cov_stray_slverr++;
+      end else if (axi_bvalid && axi_bready) begin
         burst_t b;
         b = bursts[b_next];
         outstanding--;
@@ -567,6 +601,7 @@ module tb_ath_ctx_save;
       ray_valid = 1'b0;
       drained = 1'b0;
       axi_bvalid = 1'b0;
+      stray_b_now = 1'b0;
       axi_awready = 1'($urandom);
       axi_wready = 1'($urandom);
     end else begin
@@ -596,10 +631,16 @@ module tb_ath_ctx_save;
       axi_awready = ($urandom_range(0, 99) < aw_ready_pct) &&
           !(aw_hold_to_error && bursts.size() != 0 && bursts[0].taken && error_cycle < 0);
       axi_wready = (cycle >= w_hold_until) && ($urandom_range(0, 99) < w_ready_pct);
+      stray_b_now = 1'b0;
       if (b_next < bursts.size() && bursts[b_next].b_scheduled && cycle >= bursts[b_next].b_due)
       begin
         axi_bvalid = 1'b1;
         axi_bresp  = bursts[b_next].resp;
+      end else if (!b_due() && $urandom_range(0, 99) < stray_b_pct) begin
+        axi_bvalid = 1'b1;
+        axi_bresp = 2'($urandom);
+        stray_b_now = 1'b1;
+        strays_sent++;
       end else begin
         axi_bvalid = 1'b0;
         axi_bresp  = 2'($urandom);
@@ -948,6 +989,39 @@ module tb_ath_ctx_save;
     end_case("error_meets_drain", e);
   endtask
 
+  // Stray responses while idle, between AW and the last W beat, and with W ahead of AW. Each is
+  // taken with no effect, whatever its BRESP, and the saves around them complete exactly.
+  task automatic case_stray_b();
+    int e;
+    int sent_before;
+    begin_case(e);
+    sent_before = strays_sent;
+    stray_b_pct = 30;
+    repeat (40) @(negedge clk);
+    set_traffic(50, 20, 0, 12, 80, 1'b1);
+    clean_save("stray_random", 32'h000D_0000, 200);
+    set_traffic(30, 90, 2, 6, 100, 1'b0);
+    clean_save("stray_aw_slow", 32'h000D_8FD0, 120);
+    set_traffic(100, 100, 0, 0, 100, 1'b0);
+    clean_save("stray_full_rate", 32'h000E_0000, 100);
+    set_traffic(3, 100, 0, 2, 100, 1'b0);
+    clean_save("stray_aw_late", 32'h000E_4000, 60);
+    set_traffic(70, 50, 0, 10, 90, 1'b0);
+    error_save("stray_with_error", 32'h000E_8000, 150, 2, AXI_RESP_SLVERR, 1'b0, 0);
+    stray_b_pct = 0;
+    repeat (4) @(negedge clk);
+    expect_true(stray_events == strays_sent, $sformatf(
+                "%0d stray events for %0d stray responses", stray_events, strays_sent));
+    expect_true(strays_sent - sent_before > 50, "stray responses sent");
+    expect_true(cov_stray_idle > 0 && cov_stray_aw_only > 0 && cov_stray_w_only > 0 &&
+                cov_stray_slverr > 0, $sformatf(
+                "stray responses idle %0d, after AW only %0d, after W only %0d, SLVERR %0d",
+                cov_stray_idle, cov_stray_aw_only, cov_stray_w_only, cov_stray_slverr));
+    $display("stray responses: %0d, idle %0d, after AW only %0d, after W only %0d",
+             strays_sent - sent_before, cov_stray_idle, cov_stray_aw_only, cov_stray_w_only);
+    end_case("stray_b", e);
+  endtask
+
   task automatic case_reset_mid_save();
     int e;
     begin_case(e);
@@ -990,6 +1064,7 @@ module tb_ath_ctx_save;
     case_error_middle();
     case_after_failure();
     case_error_meets_drain();
+    case_stray_b();
     case_reset_mid_save();
 
     $display("tb_ath_ctx_save: %0d passed, %0d failed, %0d errors", passed, failed, errors);
