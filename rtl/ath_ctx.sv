@@ -1,8 +1,9 @@
 // Per-context state machine, close marker queue and the two AXI4 engines. Each software command
 // is judged against the state before the cycle it arrives in, and flush, abort and save send a
 // close marker that waits in a small queue until ingest takes it. A saving context hands its
-// rays to the save writer and returns to disabled once it has drained and the writer is idle,
-// while the restore reader feeds saved records back to ingest for an active context.
+// rays to the save writer and returns to disabled once its rays have drained, it holds no hit
+// and the writer is idle, while the restore reader feeds saved records back to ingest for an
+// active context.
 module ath_ctx
   import ath_pkg::*;
 (
@@ -80,7 +81,9 @@ module ath_ctx
     output logic o_ev_save_error,
     output logic o_ev_restore_error,
     output logic o_ev_cmd_error,
-    output logic o_ev_saved
+    output logic o_ev_saved,
+    output logic o_ev_stray_b,
+    output logic o_ev_stray_r
 );
 
   // At most one flush and one abort or save marker per context wait at a clock edge. The FIFO
@@ -171,14 +174,16 @@ module ath_ctx
   // command can arrive in, so its busy flag alone covers the whole restore.
   assign restore_running = reader_busy;
 
+  logic [N_CTX-1:0] rays_drained;
   logic [N_CTX-1:0] drained;
   logic [N_CTX-1:0] restore_into;
   logic [N_CTX-1:0] failed_save;
   logic [N_CTX-1:0] abort_complete;
 
   for (genvar c = 0; c < N_CTX; c++) begin : g_complete
-    assign drained[c] = !mark_waiting_r[c] && !mark_inside_r[c] && (i_occupancy[c] == '0) &&
-        !i_dispatch_busy[c];
+    assign rays_drained[c] = !mark_waiting_r[c] && !mark_inside_r[c] &&
+        (i_occupancy[c] == '0) && !i_dispatch_busy[c];
+    assign drained[c] = rays_drained[c] && (i_hits_held[c] == '0);
     assign restore_into[c] = restore_running && (restore_ctx_r == CTX_W'(c));
     assign failed_save[c] = save_failed_r && (save_ctx_r == CTX_W'(c));
     assign abort_complete[c] = (state_r[c] == CTX_ABORTING) && drained[c] && !restore_into[c] &&
@@ -371,7 +376,7 @@ module ath_ctx
       .i_rst_n      (i_rst_n),
       .i_start      (save_start),
       .i_addr       (i_save_addr),
-      .i_drained    (save_busy_r && drained[save_ctx_r]),
+      .i_drained    (save_busy_r && rays_drained[save_ctx_r]),
       .o_idle       (writer_idle),
       .o_error      (writer_error),
       .o_failed     (writer_failed),
@@ -397,7 +402,8 @@ module ath_ctx
       .i_axi_bvalid (i_axi_bvalid),
       .o_axi_bready (o_axi_bready),
       .i_axi_bid    (i_axi_bid),
-      .i_axi_bresp  (i_axi_bresp)
+      .i_axi_bresp  (i_axi_bresp),
+      .o_ev_stray   (o_ev_stray_b)
   );
 
   assign o_save_ready = i_rst_n && writer_ray_ready;
@@ -432,7 +438,8 @@ module ath_ctx
       .i_axi_rid    (i_axi_rid),
       .i_axi_rdata  (i_axi_rdata),
       .i_axi_rresp  (i_axi_rresp),
-      .i_axi_rlast  (i_axi_rlast)
+      .i_axi_rlast  (i_axi_rlast),
+      .o_ev_stray   (o_ev_stray_r)
   );
 
   assign o_restore_valid = i_rst_n && reader_ray_valid;

@@ -27,6 +27,7 @@ module tb_ath_ctx;
   ctx_state_e ctx_state[N_CTX];
   logic [COUNT_W-1:0] occupancy[N_CTX];
   logic [N_CTX-1:0] dispatch_busy;
+  logic [HIT_COUNT_W-1:0] hits_held[N_CTX];
 
   // Markers
   logic mark_valid;
@@ -91,6 +92,8 @@ module tb_ath_ctx;
   logic ev_restore_error;
   logic ev_cmd_error;
   logic ev_saved;
+  logic ev_stray_b;
+  logic ev_stray_r;
 
   ath_ctx u_dut (
       .i_clk             (clk),
@@ -104,6 +107,7 @@ module tb_ath_ctx;
       .o_ctx_state       (ctx_state),
       .i_occupancy       (occupancy),
       .i_dispatch_busy   (dispatch_busy),
+      .i_hits_held       (hits_held),
       .o_mark_valid      (mark_valid),
       .i_mark_ready      (mark_ready),
       .o_mark_cause      (mark_cause),
@@ -159,7 +163,9 @@ module tb_ath_ctx;
       .o_ev_save_error   (ev_save_error),
       .o_ev_restore_error(ev_restore_error),
       .o_ev_cmd_error    (ev_cmd_error),
-      .o_ev_saved        (ev_saved)
+      .o_ev_saved        (ev_saved),
+      .o_ev_stray_b      (ev_stray_b),
+      .o_ev_stray_r      (ev_stray_r)
   );
 
   // Engine ports
@@ -385,11 +391,14 @@ module tb_ath_ctx;
                 "restore busy %b, model %b", restore_busy, model_restore_running()));
     model_check(ev_restore_done === reader_done && ev_restore_error === reader_error,
                 "restore events pass through");
+    // The responders here answer only bursts that are due
+    model_check(ev_stray_b === 1'b0 && ev_stray_r === 1'b0, "no stray response event");
   endtask
 
   task automatic model_step(output bit start_save, output bit start_restore);
     logic [N_CTX-1:0] abort_done_next;
     logic [N_CTX-1:0] save_done_next;
+    logic [N_CTX-1:0] rays_drained;
     logic [N_CTX-1:0] drained;
     logic [N_CTX-1:0] restore_into;
     logic save_error_next;
@@ -436,7 +445,8 @@ module tb_ath_ctx;
     // Completions and the write error, with the marker accepted in an earlier cycle
     for (int c = 0; c < N_CTX; c++) begin
       bit failed_here;
-      drained[c] = !waiting_before[c] && occupancy[c] == 0 && !dispatch_busy[c];
+      rays_drained[c] = !waiting_before[c] && occupancy[c] == 0 && !dispatch_busy[c];
+      drained[c] = rays_drained[c] && hits_held[c] == 0;
       restore_into[c] = running && m_restore_ctx == c;
       failed_here = save_failed_before && save_ctx_before == c;
       if (state_before[c] == CTX_ABORTING && drained[c] && !restore_into[c] &&
@@ -520,10 +530,10 @@ module tb_ath_ctx;
     model_check(writer_start === start_save, $sformatf(
                 "save start %b, model %b", writer_start, start_save));
     if (start_save) model_check(writer_addr === save_addr, "save start address");
-    model_check(
-        writer_drained === (save_busy_before && drained[save_ctx_before]), $sformatf(
-        "writer drained %b, model %b", writer_drained, save_busy_before && drained[save_ctx_before]
-        ));
+    // The writer waits for rays only, never for hits
+    model_check(writer_drained === (save_busy_before && rays_drained[save_ctx_before]), $sformatf(
+                "writer drained %b, model %b", writer_drained,
+                save_busy_before && rays_drained[save_ctx_before]));
     model_check(reader_start === start_restore, $sformatf(
                 "restore start %b, model %b", reader_start, start_restore));
     if (start_restore) begin
@@ -1772,6 +1782,112 @@ module tb_ath_ctx;
     mark_ready = 1'b0;
   endtask
 
+  // ABORT and SAVE complete only in a cycle with no held hit as well, and in the first cycle in
+  // which every condition holds. The writer's final burst does not wait for the hits.
+  task automatic test_held_hits();
+    int c = 3;
+    axi_fast();
+    mark_ready = 1'b1;
+
+    // Abort: hits held after the rays are gone
+    set_load(c, 0, 1'b0);
+    hits_held[c] = 8'd5;
+    send(CMD_ENABLE, c);
+    send(CMD_ABORT, c);
+    drain_markers();
+    wait_markers_passed();
+    idle(10);
+    check(ctx_state[c] == CTX_ABORTING && ev_abort_done == '0, "held hits hold the abort");
+    hits_held[c] = 8'd1;
+    idle(3);
+    check(ctx_state[c] == CTX_ABORTING, "one held hit holds the abort");
+    hits_held[c] = 8'd0;
+    @(negedge clk);
+    check(ctx_state[c] == CTX_DISABLED, "abort completes in the cycle the last hit leaves");
+    check(ev_abort_done == 4'(1 << c), "ABORT_DONE one cycle after DISABLED");
+    @(negedge clk);
+
+    // Abort: the hits and the last slot go in one cycle, after cycles in which each alone held it
+    send(CMD_ENABLE, c);
+    set_load(c, 3, 1'b0);
+    hits_held[c] = 8'd2;
+    send(CMD_ABORT, c);
+    drain_markers();
+    wait_markers_passed();
+    idle(2);
+    hits_held[c] = 8'd0;
+    idle(3);
+    check(ctx_state[c] == CTX_ABORTING, "occupancy holds the abort with no hit held");
+    hits_held[c] = 8'd7;
+    set_load(c, 0, 1'b0);
+    idle(3);
+    check(ctx_state[c] == CTX_ABORTING, "held hits hold the abort with no slot held");
+    set_load(c, 0, 1'b1);
+    hits_held[c] = 8'd0;
+    idle(3);
+    check(ctx_state[c] == CTX_ABORTING, "dispatch holds the abort with no hit held");
+    set_load(c, 0, 1'b0);
+    hits_held[c] = 8'd0;
+    @(negedge clk);
+    hits_held[c] = 8'd9;
+    check(ctx_state[c] == CTX_DISABLED, "abort completes in the first cycle all conditions hold");
+    check(ev_abort_done == 4'(1 << c), "one ABORT_DONE");
+    @(negedge clk);
+    check(ctx_state[c] == CTX_DISABLED && ev_abort_done == '0, "held hits after completion");
+    hits_held[c] = 8'd0;
+
+    // Hits of another context do not hold it
+    send(CMD_ENABLE, c);
+    hits_held[0] = 8'd200;
+    hits_held[1] = 8'd1;
+    send(CMD_ABORT, c);
+    drain_markers();
+    wait_markers_passed();
+    idle(2);
+    check(ctx_state[c] == CTX_DISABLED, "hits of other contexts do not hold the abort");
+    hits_held[0] = 8'd0;
+    hits_held[1] = 8'd0;
+
+    // Save: the rays are written, the final short burst goes out while hits are held, and the
+    // save completes in the cycle the last hit leaves
+    hits_held[c] = 8'd4;
+    start_save(c, 5, SAVE_AREA + 32'h0000_6000);
+    drain_markers();
+    wait_markers_passed();
+    idle(200);
+    check(occupancy[c] == 0 && !dispatch_busy[c] && writer_idle, "rays saved, writer idle");
+    check(sv_aw_beats == 15, $sformatf("final short burst written with hits held, %0d beats",
+                                       sv_aw_beats));
+    check(ctx_state[c] == CTX_SAVING && ev_save_done == '0, "held hits hold the save");
+    hits_held[c] = 8'd0;
+    @(negedge clk);
+    check(ctx_state[c] == CTX_DISABLED && ev_save_done == 4'(1 << c),
+          "save completes in the cycle the last hit leaves");
+    check(save_records == 5, $sformatf("SAVE_RECORDS %0d after 5 rays", save_records));
+    divert_on = 1'b0;
+    @(negedge clk);
+
+    // Save: the last hit leaves in the cycle of the last response
+    hits_held[c] = 8'd1;
+    b_hold = 1'b1;
+    start_save(c, 7, SAVE_AREA + 32'h0000_7000);
+    drain_markers();
+    wait_markers_passed();
+    idle(100);
+    check(ctx_state[c] == CTX_SAVING && !writer_idle, "responses and hits hold the save");
+    b_hold = 1'b0;
+    while (!writer_idle) begin
+      @(negedge clk);
+    end
+    check(ctx_state[c] == CTX_SAVING, "hits hold the save once the writer is idle");
+    idle(4);
+    hits_held[c] = 8'd0;
+    @(negedge clk);
+    check(ctx_state[c] == CTX_DISABLED && ev_save_done == 4'(1 << c), "save done after the hit");
+    divert_on  = 1'b0;
+    mark_ready = 1'b0;
+  endtask
+
   // SAVE refusals: engine busy, restore target, and acceptance right after a completion
   task automatic test_save_refusals();
     axi_fast();
@@ -2099,6 +2215,8 @@ module tb_ath_ctx;
         if ($urandom_range(0, 7) == 0)
           occupancy[c] = ($urandom_range(0, 2) == 0) ? 12'($urandom_range(1, 40)) : 12'd0;
         if ($urandom_range(0, 5) == 0) dispatch_busy[c] = 1'($urandom);
+        if ($urandom_range(0, 9) == 0)
+          hits_held[c] = ($urandom_range(0, 2) == 0) ? 8'($urandom_range(1, 224)) : 8'd0;
       end
     end
     @(negedge clk);
@@ -2110,6 +2228,7 @@ module tb_ath_ctx;
     mark_ready = 1'b1;
     for (int c = 0; c < N_CTX; c++) begin
       if (!dispatch_owns(c)) set_load(c, 0, 1'b0);
+      hits_held[c] = '0;
     end
     divert_follow = 1'b1;
     wait_save_idle("random");
@@ -2345,6 +2464,7 @@ module tb_ath_ctx;
     axi_rresp = '0;
     axi_rlast = 1'b0;
     for (int c = 0; c < N_CTX; c++) occupancy[c] = '0;
+    for (int c = 0; c < N_CTX; c++) hits_held[c] = '0;
     dispatch_busy = '0;
     reset_dut(4);
 
@@ -2354,6 +2474,7 @@ module tb_ath_ctx;
     test_marker_order();
     test_abort_completion();
     test_save_completion();
+    test_held_hits();
     test_save_refusals();
     test_save_error();
     test_restore();
