@@ -301,6 +301,7 @@ package ath_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_CLOSE_ENTRIES = 12'h260;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_CLOSE_TIMEOUT = 12'h264;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_OUT_STALL = 12'h268;
+  localparam int unsigned REG_CNT_INDEX_W = 5;  // words 0x200 to 0x27C
 
   // ID: "AT", then the release as major and minor version
   localparam logic [15:0] ID_CODE = 16'h4154;

@@ -1,7 +1,8 @@
 // APB4 register file: configuration, context commands, status, interrupts and counters.
 // We decode in the first access cycle, apply a write at its end and answer from flip-flops in
 // the second, so every access has one wait state. A write is merged under PSTRB and checked
-// before anything changes. A registered sum of the quota minimums keeps that check short.
+// before anything changes. A registered sum of the quota minimums keeps that check short, and
+// the counters sit in their own bank.
 module ath_regs
   import ath_pkg::*;
 (
@@ -70,6 +71,8 @@ module ath_regs
     input logic i_ev_save_error,
     input logic i_ev_restore_error,
     input logic i_ev_cmd_error,
+    input logic i_ev_stray_b,
+    input logic i_ev_stray_r,
     // hit path
     input logic [HIT_COUNT_W-1:0] i_hits_held[N_CTX],
     input logic [HIT_COUNT_W-1:0] i_hit_open_count,
@@ -86,12 +89,6 @@ module ath_regs
     input logic i_ev_hit_out_stall
 );
 
-  // Hit path registers: interim values until the register file implements them
-  assign o_hit_threshold = HIT_THRESHOLD_RESET;
-  assign o_hit_timeout = HIT_TIMEOUT_RESET;
-  assign o_hit_flush = 1'b0;
-
-
   localparam int unsigned N_AXES = 3;
   localparam int unsigned ADDR_LSB_W = 4;
   localparam int unsigned SAVE_ADDR_W = AXI_ADDR_W - ADDR_LSB_W;
@@ -102,8 +99,7 @@ module ath_regs
   localparam int unsigned QUOTA_MAX_LSB = 16;
   localparam int unsigned CMD_CTX_LSB = 8;
   localparam int unsigned CTX_STATE_LSB = 4;
-  localparam int unsigned CNT_W = 32;
-  localparam int unsigned CNT_INC_W = 2;
+  localparam logic [OPCODE_W-1:0] OPCODE_HIT_FLUSH = 4'd7;
 
   // Legal ranges
   localparam int unsigned THRESHOLD_MIN = 64;
@@ -112,25 +108,6 @@ module ath_regs
   localparam int unsigned PREFIX_MAX = MORTON_W;
   localparam int unsigned QUOTA_LIMIT = N_SLOTS;
   localparam int unsigned QUOTA_MIN_TOTAL = BATCH_MAX;
-
-  // Counter indices follow the counter addresses
-  localparam int unsigned N_CNT = 15;
-  localparam int unsigned CNT_IDX_W = 4;
-  localparam int unsigned CNT_RAYS_IN = int'(REG_CNT_RAYS_IN[5:2]);
-  localparam int unsigned CNT_RAYS_OUT = int'(REG_CNT_RAYS_OUT[5:2]);
-  localparam int unsigned CNT_PACKETS = int'(REG_CNT_PACKETS[5:2]);
-  localparam int unsigned CNT_FULL_PACKETS = int'(REG_CNT_FULL_PACKETS[5:2]);
-  localparam int unsigned CNT_RAYS_DROPPED = int'(REG_CNT_RAYS_DROPPED[5:2]);
-  localparam int unsigned CNT_NAN_RAYS = int'(REG_CNT_NAN_RAYS[5:2]);
-  localparam int unsigned CNT_CLOSE_FILL = int'(REG_CNT_CLOSE_FILL[5:2]);
-  localparam int unsigned CNT_CLOSE_MARKER = int'(REG_CNT_CLOSE_MARKER[5:2]);
-  localparam int unsigned CNT_CLOSE_TIMEOUT = int'(REG_CNT_CLOSE_TIMEOUT[5:2]);
-  localparam int unsigned CNT_CLOSE_PRESSURE = int'(REG_CNT_CLOSE_PRESSURE[5:2]);
-  localparam int unsigned CNT_CLOSE_STANDING = int'(REG_CNT_CLOSE_STANDING[5:2]);
-  localparam int unsigned CNT_IN_STALL = int'(REG_CNT_IN_STALL[5:2]);
-  localparam int unsigned CNT_OUT_STALL = int'(REG_CNT_OUT_STALL[5:2]);
-  localparam int unsigned CNT_RAYS_SAVED = int'(REG_CNT_RAYS_SAVED[5:2]);
-  localparam int unsigned CNT_RAYS_RESTORED = int'(REG_CNT_RAYS_RESTORED[5:2]);
 
   // Byte lane merge under PSTRB
   function automatic logic [APB_DATA_W-1:0] merge_lanes(input logic [APB_DATA_W-1:0] old_value,
@@ -148,6 +125,8 @@ module ath_regs
   logic [TIMEOUT_W-1:0] timeout_r;
   logic [COUNT_W-1:0] watermark_r;
   logic [PREFIX_W-1:0] prefix_r;
+  logic [HIT_COUNT_W-1:0] hit_threshold_r;
+  logic [HIT_TIMEOUT_W-1:0] hit_timeout_r;
   logic [SAVE_ADDR_W-1:0] save_addr_r;
   logic [SAVE_ADDR_W-1:0] restore_addr_r;
   logic [RECORD_COUNT_W-1:0] restore_count_r;
@@ -161,8 +140,8 @@ module ath_regs
   logic [COUNT_W-1:0] quota_min_r[N_CTX];
   logic [COUNT_W-1:0] quota_max_r[N_CTX];
   logic [QUOTA_SUM_W-1:0] quota_sum_r;
-  logic [CNT_W-1:0] cnt_r[N_CNT];
   logic cmd_valid_r;
+  logic hit_flush_r;
   cmd_e cmd_r;
   logic [CTX_W-1:0] cmd_ctx_r;
 
@@ -174,79 +153,90 @@ module ath_regs
 
   assign access_first = i_psel && i_penable && !pready_r;
   assign write_access = access_first && i_pwrite;
-  assign read_access = access_first && !i_pwrite;
+  assign read_access  = access_first && !i_pwrite;
 
   // Address decode
-  logic hit_id;
-  logic hit_ctrl;
-  logic hit_threshold;
-  logic hit_timeout;
-  logic hit_watermark;
-  logic hit_prefix;
-  logic hit_cmd;
-  logic hit_save_addr;
-  logic hit_restore_addr;
-  logic hit_restore_count;
-  logic hit_save_records;
-  logic hit_restore_records;
-  logic hit_status;
-  logic hit_irq_status;
-  logic hit_irq_enable;
-  logic hit_free_count;
+  logic sel_id;
+  logic sel_ctrl;
+  logic sel_threshold;
+  logic sel_timeout;
+  logic sel_watermark;
+  logic sel_prefix;
+  logic sel_hit_threshold;
+  logic sel_hit_timeout;
+  logic sel_cmd;
+  logic sel_save_addr;
+  logic sel_restore_addr;
+  logic sel_restore_count;
+  logic sel_save_records;
+  logic sel_restore_records;
+  logic sel_status;
+  logic sel_irq_status;
+  logic sel_irq_enable;
+  logic sel_free_count;
+  logic sel_hit_status;
+  logic sel_hit_held;
   logic in_ctx_block;
   logic [CTX_W-1:0] ctx_sel;
   logic [APB_ADDR_W-1:0] ctx_offset;
-  logic hit_ctx_cfg;
-  logic hit_ctx_exp;
-  logic [N_AXES-1:0] hit_ctx_base;
-  logic hit_ctx_quota;
-  logic hit_ctx_occ;
+  logic sel_ctx_cfg;
+  logic sel_ctx_exp;
+  logic [N_AXES-1:0] sel_ctx_base;
+  logic sel_ctx_quota;
+  logic sel_ctx_occ;
   logic in_cnt_block;
-  logic [CNT_IDX_W-1:0] cnt_sel;
-  logic hit_cnt;
+  logic cnt_mapped;
+  logic [APB_DATA_W-1:0] cnt_data;
+  logic sel_cnt;
   logic mapped;
   logic read_only;
 
-  assign hit_id = (i_paddr == REG_ID);
-  assign hit_ctrl = (i_paddr == REG_CTRL);
-  assign hit_threshold = (i_paddr == REG_THRESHOLD);
-  assign hit_timeout = (i_paddr == REG_TIMEOUT);
-  assign hit_watermark = (i_paddr == REG_WATERMARK);
-  assign hit_prefix = (i_paddr == REG_PREFIX);
-  assign hit_cmd = (i_paddr == REG_CMD);
-  assign hit_save_addr = (i_paddr == REG_SAVE_ADDR);
-  assign hit_restore_addr = (i_paddr == REG_RESTORE_ADDR);
-  assign hit_restore_count = (i_paddr == REG_RESTORE_COUNT);
-  assign hit_save_records = (i_paddr == REG_SAVE_RECORDS);
-  assign hit_restore_records = (i_paddr == REG_RESTORE_RECORDS);
-  assign hit_status = (i_paddr == REG_STATUS);
-  assign hit_irq_status = (i_paddr == REG_IRQ_STATUS);
-  assign hit_irq_enable = (i_paddr == REG_IRQ_ENABLE);
-  assign hit_free_count = (i_paddr == REG_FREE_COUNT);
+  assign sel_id = (i_paddr == REG_ID);
+  assign sel_ctrl = (i_paddr == REG_CTRL);
+  assign sel_threshold = (i_paddr == REG_THRESHOLD);
+  assign sel_timeout = (i_paddr == REG_TIMEOUT);
+  assign sel_watermark = (i_paddr == REG_WATERMARK);
+  assign sel_prefix = (i_paddr == REG_PREFIX);
+  assign sel_hit_threshold = (i_paddr == REG_HIT_THRESHOLD);
+  assign sel_hit_timeout = (i_paddr == REG_HIT_TIMEOUT);
+  assign sel_cmd = (i_paddr == REG_CMD);
+  assign sel_save_addr = (i_paddr == REG_SAVE_ADDR);
+  assign sel_restore_addr = (i_paddr == REG_RESTORE_ADDR);
+  assign sel_restore_count = (i_paddr == REG_RESTORE_COUNT);
+  assign sel_save_records = (i_paddr == REG_SAVE_RECORDS);
+  assign sel_restore_records = (i_paddr == REG_RESTORE_RECORDS);
+  assign sel_status = (i_paddr == REG_STATUS);
+  assign sel_irq_status = (i_paddr == REG_IRQ_STATUS);
+  assign sel_irq_enable = (i_paddr == REG_IRQ_ENABLE);
+  assign sel_free_count = (i_paddr == REG_FREE_COUNT);
+  assign sel_hit_status = (i_paddr == REG_HIT_STATUS);
+  assign sel_hit_held = (i_paddr == REG_HIT_HELD);
 
   // Context blocks sit at 0x100, 0x120, 0x140 and 0x160
   assign in_ctx_block = (i_paddr[APB_ADDR_W-1:7] == REG_CTX_BASE[APB_ADDR_W-1:7]);
   assign ctx_sel = i_paddr[6:5];
   assign ctx_offset = {7'd0, i_paddr[4:0]};
-  assign hit_ctx_cfg = in_ctx_block && (ctx_offset == REG_CTX_CFG);
-  assign hit_ctx_exp = in_ctx_block && (ctx_offset == REG_CTX_EXP);
-  assign hit_ctx_base[0] = in_ctx_block && (ctx_offset == REG_CTX_BASE_X);
-  assign hit_ctx_base[1] = in_ctx_block && (ctx_offset == REG_CTX_BASE_Y);
-  assign hit_ctx_base[2] = in_ctx_block && (ctx_offset == REG_CTX_BASE_Z);
-  assign hit_ctx_quota = in_ctx_block && (ctx_offset == REG_CTX_QUOTA);
-  assign hit_ctx_occ = in_ctx_block && (ctx_offset == REG_CTX_OCC);
+  assign sel_ctx_cfg = in_ctx_block && (ctx_offset == REG_CTX_CFG);
+  assign sel_ctx_exp = in_ctx_block && (ctx_offset == REG_CTX_EXP);
+  assign sel_ctx_base[0] = in_ctx_block && (ctx_offset == REG_CTX_BASE_X);
+  assign sel_ctx_base[1] = in_ctx_block && (ctx_offset == REG_CTX_BASE_Y);
+  assign sel_ctx_base[2] = in_ctx_block && (ctx_offset == REG_CTX_BASE_Z);
+  assign sel_ctx_quota = in_ctx_block && (ctx_offset == REG_CTX_QUOTA);
+  assign sel_ctx_occ = in_ctx_block && (ctx_offset == REG_CTX_OCC);
 
-  // Counters at 0x200 to 0x238
-  assign in_cnt_block = (i_paddr[APB_ADDR_W-1:6] == REG_CNT_RAYS_IN[APB_ADDR_W-1:6]);
-  assign cnt_sel = i_paddr[5:2];
-  assign hit_cnt = in_cnt_block && (i_paddr[1:0] == 2'd0) && (cnt_sel < CNT_IDX_W'(N_CNT));
+  // Counters at 0x200 to 0x238 and 0x240 to 0x268
+  localparam int unsigned CNT_LSB = REG_CNT_INDEX_W + 2;
 
-  assign read_only = hit_id || hit_save_records || hit_restore_records || hit_status ||
-      hit_free_count || hit_ctx_occ || hit_cnt;
-  assign mapped = read_only || hit_ctrl || hit_threshold || hit_timeout || hit_watermark ||
-      hit_prefix || hit_cmd || hit_save_addr || hit_restore_addr || hit_restore_count ||
-      hit_irq_status || hit_irq_enable || hit_ctx_cfg || hit_ctx_exp || (|hit_ctx_base) ||
-      hit_ctx_quota;
+  assign in_cnt_block = (i_paddr[APB_ADDR_W-1:CNT_LSB] == REG_CNT_RAYS_IN[APB_ADDR_W-1:CNT_LSB]);
+  assign sel_cnt = in_cnt_block && (i_paddr[1:0] == 2'd0) && cnt_mapped;
+
+  // Every other decode compares the whole address, so an unaligned address maps nowhere
+  assign read_only = sel_id || sel_save_records || sel_restore_records || sel_status ||
+      sel_free_count || sel_hit_status || sel_hit_held || sel_ctx_occ || sel_cnt;
+  assign mapped = read_only || sel_ctrl || sel_threshold || sel_timeout || sel_watermark ||
+      sel_prefix || sel_hit_threshold || sel_hit_timeout || sel_cmd || sel_save_addr ||
+      sel_restore_addr || sel_restore_count || sel_irq_status || sel_irq_enable || sel_ctx_cfg ||
+      sel_ctx_exp || (|sel_ctx_base) || sel_ctx_quota;
 
   // Merged write values
   // The merged words carry bus bits that a register does not hold
@@ -255,6 +245,8 @@ module ath_regs
   logic [APB_DATA_W-1:0] wr_timeout;
   logic [APB_DATA_W-1:0] wr_watermark;
   logic [APB_DATA_W-1:0] wr_prefix;
+  logic [APB_DATA_W-1:0] wr_hit_threshold;
+  logic [APB_DATA_W-1:0] wr_hit_timeout;
   logic [APB_DATA_W-1:0] wr_plain;
   logic [APB_DATA_W-1:0] wr_save_addr;
   logic [APB_DATA_W-1:0] wr_restore_addr;
@@ -270,6 +262,8 @@ module ath_regs
   assign wr_timeout = merge_lanes(APB_DATA_W'(timeout_r), i_pwdata, i_pstrb);
   assign wr_watermark = merge_lanes(APB_DATA_W'(watermark_r), i_pwdata, i_pstrb);
   assign wr_prefix = merge_lanes(APB_DATA_W'(prefix_r), i_pwdata, i_pstrb);
+  assign wr_hit_threshold = merge_lanes(APB_DATA_W'(hit_threshold_r), i_pwdata, i_pstrb);
+  assign wr_hit_timeout = merge_lanes(APB_DATA_W'(hit_timeout_r), i_pwdata, i_pstrb);
   assign wr_save_addr = merge_lanes({save_addr_r, 4'd0}, i_pwdata, i_pstrb);
   assign wr_restore_addr = merge_lanes({restore_addr_r, 4'd0}, i_pwdata, i_pstrb);
   assign wr_restore_count = merge_lanes(APB_DATA_W'(restore_count_r), i_pwdata, i_pstrb);
@@ -290,6 +284,7 @@ module ath_regs
   logic [BATCH_LEN_W-1:0] new_threshold;
   logic [COUNT_W-1:0] new_watermark;
   logic [PREFIX_W-1:0] new_prefix;
+  logic [HIT_COUNT_W-1:0] new_hit_threshold;
   logic [OPCODE_W-1:0] new_opcode;
   logic [COUNT_W-1:0] new_min;
   logic [COUNT_W-1:0] new_max;
@@ -297,6 +292,7 @@ module ath_regs
   logic bad_threshold;
   logic bad_watermark;
   logic bad_prefix;
+  logic bad_hit_threshold;
   logic bad_opcode;
   logic bad_quota;
   logic write_error;
@@ -305,6 +301,7 @@ module ath_regs
   assign new_threshold = wr_threshold[BATCH_LEN_W-1:0];
   assign new_watermark = wr_watermark[COUNT_W-1:0];
   assign new_prefix = wr_prefix[PREFIX_W-1:0];
+  assign new_hit_threshold = wr_hit_threshold[HIT_COUNT_W-1:0];
   assign new_opcode = wr_plain[OPCODE_W-1:0];
   assign new_min = wr_ctx_quota[COUNT_W-1:0];
   assign new_max = wr_ctx_quota[QUOTA_MAX_LSB+:COUNT_W];
@@ -314,17 +311,22 @@ module ath_regs
       (new_threshold > BATCH_LEN_W'(THRESHOLD_MAX));
   assign bad_watermark = (new_watermark > COUNT_W'(WATERMARK_MAX));
   assign bad_prefix = (new_prefix > PREFIX_W'(PREFIX_MAX));
-  assign bad_opcode = (new_opcode == '0) || (new_opcode > OPCODE_W'(6));
+  assign bad_hit_threshold = (new_hit_threshold < HIT_COUNT_W'(HIT_THRESHOLD_MIN)) ||
+      (new_hit_threshold > HIT_COUNT_W'(HIT_THRESHOLD_MAX));
+  assign bad_opcode = (new_opcode == '0) || (new_opcode > OPCODE_HIT_FLUSH);
   assign bad_quota = (new_min > new_max) || (new_max == '0) || (new_max > COUNT_W'(QUOTA_LIMIT)) ||
       (new_quota_sum > QUOTA_SUM_W'(QUOTA_MIN_TOTAL));
 
-  assign write_error = !mapped || read_only || (hit_threshold && bad_threshold) ||
-      (hit_watermark && bad_watermark) || (hit_prefix && bad_prefix) || (hit_cmd && bad_opcode) ||
-      (hit_ctx_quota && bad_quota);
+  assign write_error = !mapped || read_only || (sel_threshold && bad_threshold) ||
+      (sel_watermark && bad_watermark) || (sel_prefix && bad_prefix) ||
+      (sel_hit_threshold && bad_hit_threshold) || (sel_cmd && bad_opcode) ||
+      (sel_ctx_quota && bad_quota);
   assign write_ok = write_access && !write_error;
 
   // Read mux
   logic [APB_DATA_W-1:0] status_word;
+  logic [APB_DATA_W-1:0] hit_status_word;
+  logic [APB_DATA_W-1:0] hit_held_word;
   logic [APB_DATA_W-1:0] read_data;
 
   always_comb begin
@@ -340,35 +342,50 @@ module ath_regs
   end
 
   always_comb begin
+    hit_status_word = '0;
+    hit_status_word[HIT_COUNT_W-1:0] = i_hit_open_count;
+    hit_status_word[HIT_COUNT_W+:HIT_COUNT_W] = i_hit_free_entries;
+    hit_status_word[16] = i_hit_drain_busy;
+    hit_status_word[17] = i_hit_flush_pending;
+    for (int c = 0; c < N_CTX; c++) begin
+      hit_held_word[HIT_COUNT_W*c+:HIT_COUNT_W] = i_hits_held[c];
+    end
+  end
+
+  always_comb begin
     read_data = '0;
-    if (hit_id) read_data = ID_VALUE;
-    if (hit_threshold) read_data = APB_DATA_W'(threshold_r);
-    if (hit_timeout) read_data = APB_DATA_W'(timeout_r);
-    if (hit_watermark) read_data = APB_DATA_W'(watermark_r);
-    if (hit_prefix) read_data = APB_DATA_W'(prefix_r);
-    if (hit_save_addr) read_data = {save_addr_r, 4'd0};
-    if (hit_restore_addr) read_data = {restore_addr_r, 4'd0};
-    if (hit_restore_count) read_data = APB_DATA_W'(restore_count_r);
-    if (hit_save_records) read_data = APB_DATA_W'(i_save_records);
-    if (hit_restore_records) read_data = APB_DATA_W'(i_restore_records);
-    if (hit_status) read_data = status_word;
-    if (hit_irq_status) read_data = APB_DATA_W'(irq_status_r);
-    if (hit_irq_enable) read_data = APB_DATA_W'(irq_enable_r);
-    if (hit_free_count) read_data = APB_DATA_W'(i_free_count);
-    if (hit_ctx_cfg) begin
+    if (sel_id) read_data = ID_VALUE;
+    if (sel_threshold) read_data = APB_DATA_W'(threshold_r);
+    if (sel_timeout) read_data = APB_DATA_W'(timeout_r);
+    if (sel_watermark) read_data = APB_DATA_W'(watermark_r);
+    if (sel_prefix) read_data = APB_DATA_W'(prefix_r);
+    if (sel_hit_threshold) read_data = APB_DATA_W'(hit_threshold_r);
+    if (sel_hit_timeout) read_data = APB_DATA_W'(hit_timeout_r);
+    if (sel_save_addr) read_data = {save_addr_r, 4'd0};
+    if (sel_restore_addr) read_data = {restore_addr_r, 4'd0};
+    if (sel_restore_count) read_data = APB_DATA_W'(restore_count_r);
+    if (sel_save_records) read_data = APB_DATA_W'(i_save_records);
+    if (sel_restore_records) read_data = APB_DATA_W'(i_restore_records);
+    if (sel_status) read_data = status_word;
+    if (sel_irq_status) read_data = APB_DATA_W'(irq_status_r);
+    if (sel_irq_enable) read_data = APB_DATA_W'(irq_enable_r);
+    if (sel_free_count) read_data = APB_DATA_W'(i_free_count);
+    if (sel_hit_status) read_data = hit_status_word;
+    if (sel_hit_held) read_data = hit_held_word;
+    if (sel_ctx_cfg) begin
       read_data[0] = bypass_r[ctx_sel];
       read_data[CTX_STATE_LSB+:2] = i_ctx_state[ctx_sel];
     end
-    if (hit_ctx_exp) read_data = APB_DATA_W'(exp_r[ctx_sel]);
+    if (sel_ctx_exp) read_data = APB_DATA_W'(exp_r[ctx_sel]);
     for (int axis = 0; axis < N_AXES; axis++) begin
-      if (hit_ctx_base[axis]) read_data = APB_DATA_W'(base_r[ctx_sel][axis]);
+      if (sel_ctx_base[axis]) read_data = APB_DATA_W'(base_r[ctx_sel][axis]);
     end
-    if (hit_ctx_quota) begin
+    if (sel_ctx_quota) begin
       read_data[COUNT_W-1:0] = quota_min_r[ctx_sel];
       read_data[QUOTA_MAX_LSB+:COUNT_W] = quota_max_r[ctx_sel];
     end
-    if (hit_ctx_occ) read_data = APB_DATA_W'(i_occupancy[ctx_sel]);
-    if (hit_cnt) read_data = cnt_r[cnt_sel];
+    if (sel_ctx_occ) read_data = APB_DATA_W'(i_occupancy[ctx_sel]);
+    if (sel_cnt) read_data = cnt_data;
   end
 
   // Response registers
@@ -399,19 +416,23 @@ module ath_regs
       timeout_r <= TIMEOUT_RESET;
       watermark_r <= WATERMARK_RESET;
       prefix_r <= PREFIX_RESET;
+      hit_threshold_r <= HIT_THRESHOLD_RESET;
+      hit_timeout_r <= HIT_TIMEOUT_RESET;
       save_addr_r <= '0;
       restore_addr_r <= '0;
       restore_count_r <= '0;
       irq_enable_r <= '0;
     end else if (write_ok) begin
-      if (hit_threshold) threshold_r <= new_threshold;
-      if (hit_timeout) timeout_r <= wr_timeout[TIMEOUT_W-1:0];
-      if (hit_watermark) watermark_r <= new_watermark;
-      if (hit_prefix) prefix_r <= new_prefix;
-      if (hit_save_addr) save_addr_r <= wr_save_addr[AXI_ADDR_W-1:ADDR_LSB_W];
-      if (hit_restore_addr) restore_addr_r <= wr_restore_addr[AXI_ADDR_W-1:ADDR_LSB_W];
-      if (hit_restore_count) restore_count_r <= wr_restore_count[RECORD_COUNT_W-1:0];
-      if (hit_irq_enable) irq_enable_r <= wr_irq_enable[IRQ_W-1:0];
+      if (sel_threshold) threshold_r <= new_threshold;
+      if (sel_timeout) timeout_r <= wr_timeout[TIMEOUT_W-1:0];
+      if (sel_watermark) watermark_r <= new_watermark;
+      if (sel_prefix) prefix_r <= new_prefix;
+      if (sel_hit_threshold) hit_threshold_r <= new_hit_threshold;
+      if (sel_hit_timeout) hit_timeout_r <= wr_hit_timeout[HIT_TIMEOUT_W-1:0];
+      if (sel_save_addr) save_addr_r <= wr_save_addr[AXI_ADDR_W-1:ADDR_LSB_W];
+      if (sel_restore_addr) restore_addr_r <= wr_restore_addr[AXI_ADDR_W-1:ADDR_LSB_W];
+      if (sel_restore_count) restore_count_r <= wr_restore_count[RECORD_COUNT_W-1:0];
+      if (sel_irq_enable) irq_enable_r <= wr_irq_enable[IRQ_W-1:0];
     end
   end
 
@@ -425,12 +446,12 @@ module ath_regs
       quota_max_r <= '{default: QUOTA_MAX_RESET};
       quota_sum_r <= QUOTA_SUM_W'(N_CTX * QUOTA_MIN_RESET);
     end else if (write_ok) begin
-      if (hit_ctx_cfg) bypass_r[ctx_sel] <= wr_ctx_cfg[0];
-      if (hit_ctx_exp) exp_r[ctx_sel] <= wr_ctx_exp[EXP_W-1:0];
+      if (sel_ctx_cfg) bypass_r[ctx_sel] <= wr_ctx_cfg[0];
+      if (sel_ctx_exp) exp_r[ctx_sel] <= wr_ctx_exp[EXP_W-1:0];
       for (int axis = 0; axis < N_AXES; axis++) begin
-        if (hit_ctx_base[axis]) base_r[ctx_sel][axis] <= wr_ctx_base[axis][BASE_W-1:0];
+        if (sel_ctx_base[axis]) base_r[ctx_sel][axis] <= wr_ctx_base[axis][BASE_W-1:0];
       end
-      if (hit_ctx_quota) begin
+      if (sel_ctx_quota) begin
         quota_min_r[ctx_sel] <= new_min;
         quota_max_r[ctx_sel] <= new_max;
         quota_sum_r <= new_quota_sum;
@@ -438,8 +459,13 @@ module ath_regs
     end
   end
 
-  // Commands
+  // Commands. HIT_FLUSH goes to the hit gather and not to the context unit.
   cmd_e cmd_decoded;
+  logic cmd_write;
+  logic hit_flush_write;
+
+  assign hit_flush_write = write_ok && sel_cmd && (new_opcode == OPCODE_HIT_FLUSH);
+  assign cmd_write = write_ok && sel_cmd && !hit_flush_write;
 
   always_comb begin
     case (new_opcode)
@@ -455,11 +481,13 @@ module ath_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cmd_valid_r <= 1'b0;
+      hit_flush_r <= 1'b0;
       cmd_r <= CMD_ENABLE;
       cmd_ctx_r <= '0;
     end else begin
-      cmd_valid_r <= write_ok && hit_cmd;
-      if (write_ok && hit_cmd) begin
+      cmd_valid_r <= cmd_write;
+      hit_flush_r <= hit_flush_write;
+      if (cmd_write) begin
         cmd_r <= cmd_decoded;
         cmd_ctx_r <= wr_plain[CMD_CTX_LSB+:CTX_W];
       end
@@ -478,12 +506,14 @@ module ath_regs
     irq_set[IRQ_SAVE_ERROR] = i_ev_save_error;
     irq_set[IRQ_RESTORE_ERROR] = i_ev_restore_error;
     irq_set[IRQ_CMD_ERROR] = i_ev_cmd_error;
-    irq_set[IRQ_RAY_DROPPED] = i_ev_drop_in;
+    irq_set[IRQ_RAY_DROPPED] = i_ev_drop_in || i_ev_drop_out;
     irq_set[IRQ_NAN_RAY] = i_ev_nan;
+    irq_set[IRQ_STRAY_B] = i_ev_stray_b;
+    irq_set[IRQ_STRAY_R] = i_ev_stray_r;
   end
 
   // A set wins over a clear in the same cycle
-  assign irq_clear = (write_ok && hit_irq_status) ? wr_plain[IRQ_W-1:0] : '0;
+  assign irq_clear = (write_ok && sel_irq_status) ? wr_plain[IRQ_W-1:0] : '0;
   assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
 
   always_ff @(posedge i_clk) begin
@@ -498,43 +528,38 @@ module ath_regs
 
   // Counters
   logic counter_clear;
-  logic [CNT_INC_W-1:0] cnt_inc[N_CNT];
 
-  assign counter_clear = write_ok && hit_ctrl && wr_plain[0];
+  assign counter_clear = write_ok && sel_ctrl && wr_plain[0];
 
-  always_comb begin
-    cnt_inc = '{default: '0};
-    cnt_inc[CNT_RAYS_IN] = CNT_INC_W'(i_ev_ray_in);
-    cnt_inc[CNT_RAYS_OUT] = CNT_INC_W'(i_ev_ray_out);
-    cnt_inc[CNT_PACKETS] = CNT_INC_W'(i_ev_packet);
-    cnt_inc[CNT_FULL_PACKETS] = CNT_INC_W'(i_ev_full_packet);
-    cnt_inc[CNT_RAYS_DROPPED] = CNT_INC_W'(i_ev_drop_in) + CNT_INC_W'(i_ev_drop_out);
-    cnt_inc[CNT_NAN_RAYS] = CNT_INC_W'(i_ev_nan);
-    cnt_inc[CNT_IN_STALL] = CNT_INC_W'(i_ev_in_stall);
-    cnt_inc[CNT_OUT_STALL] = CNT_INC_W'(i_ev_out_stall);
-    cnt_inc[CNT_RAYS_SAVED] = CNT_INC_W'(i_ev_saved);
-    cnt_inc[CNT_RAYS_RESTORED] = CNT_INC_W'(i_ev_restored);
-    if (i_ev_close) begin
-      case (i_ev_close_cause)
-        CLOSE_FILL: cnt_inc[CNT_CLOSE_FILL] = 1;
-        CLOSE_MARKER: cnt_inc[CNT_CLOSE_MARKER] = 1;
-        CLOSE_TIMEOUT: cnt_inc[CNT_CLOSE_TIMEOUT] = 1;
-        CLOSE_PRESSURE: cnt_inc[CNT_CLOSE_PRESSURE] = 1;
-        CLOSE_STANDING: cnt_inc[CNT_CLOSE_STANDING] = 1;
-        default: ;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || counter_clear) begin
-      cnt_r <= '{default: '0};
-    end else begin
-      for (int i = 0; i < N_CNT; i++) begin
-        cnt_r[i] <= cnt_r[i] + CNT_W'(cnt_inc[i]);
-      end
-    end
-  end
+  ath_regs_counters u_counters (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_clear             (counter_clear),
+      .i_rd_index          (i_paddr[2+:REG_CNT_INDEX_W]),
+      .o_rd_mapped         (cnt_mapped),
+      .o_rd_data           (cnt_data),
+      .i_ev_ray_in         (i_ev_ray_in),
+      .i_ev_drop_in        (i_ev_drop_in),
+      .i_ev_drop_out       (i_ev_drop_out),
+      .i_ev_nan            (i_ev_nan),
+      .i_ev_close          (i_ev_close),
+      .i_ev_close_cause    (i_ev_close_cause),
+      .i_ev_in_stall       (i_ev_in_stall),
+      .i_ev_restored       (i_ev_restored),
+      .i_ev_ray_out        (i_ev_ray_out),
+      .i_ev_packet         (i_ev_packet),
+      .i_ev_full_packet    (i_ev_full_packet),
+      .i_ev_out_stall      (i_ev_out_stall),
+      .i_ev_saved          (i_ev_saved),
+      .i_ev_hit_in         (i_ev_hit_in),
+      .i_ev_hit_out        (i_ev_hit_out),
+      .i_ev_hit_packet     (i_ev_hit_packet),
+      .i_ev_hit_drop_in    (i_ev_hit_drop_in),
+      .i_ev_hit_drop_out   (i_ev_hit_drop_out),
+      .i_ev_hit_close      (i_ev_hit_close),
+      .i_ev_hit_close_cause(i_ev_hit_close_cause),
+      .i_ev_hit_out_stall  (i_ev_hit_out_stall)
+  );
 
   // Outputs
   assign o_irq = irq_r;
@@ -553,6 +578,9 @@ module ath_regs
   assign o_save_addr = {save_addr_r, 4'd0};
   assign o_restore_addr = {restore_addr_r, 4'd0};
   assign o_restore_count = restore_count_r;
+  assign o_hit_threshold = hit_threshold_r;
+  assign o_hit_timeout = hit_timeout_r;
+  assign o_hit_flush = i_rst_n && hit_flush_r;
 
   // PPROT carries no meaning here
   logic unused_pprot;
@@ -578,26 +606,13 @@ module ath_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_valid |=> !o_cmd_valid);
 
   a_cmd_from_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_valid |-> $past(
-      write_ok && hit_cmd
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_valid |-> $past(cmd_write));
 
-  // An explicit previous value, because $past of an unpacked array element misbehaves in
-  // Verilator
-  for (genvar i = 0; i < N_CNT; i++) begin : g_cnt_step
-    logic [CNT_W-1:0] count_prev_r;
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        count_prev_r <= '0;
-      end else begin
-        count_prev_r <= cnt_r[i];
-      end
-    end
+  a_hit_flush_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hit_flush |=> !o_hit_flush);
 
-    a_cnt_step :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (cnt_r[i] == '0) || ((cnt_r[i] - count_prev_r) <= CNT_W'(2)));
-  end
+  a_hit_flush_not_cmd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_hit_flush && o_cmd_valid));
 
   a_quota_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -616,8 +631,10 @@ module ath_regs
   ) && $stable(
       prefix_r
   ) && $stable(
+      hit_threshold_r
+  ) && $stable(
       quota_sum_r
-  ) && !o_cmd_valid);
+  ) && !o_cmd_valid && !o_hit_flush);
 `endif
 
 endmodule

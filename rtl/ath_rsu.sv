@@ -194,6 +194,8 @@ module ath_rsu
   logic ev_restore_error;
   logic ev_cmd_error;
   logic ev_saved;
+  logic ev_stray_b;
+  logic ev_stray_r;
 
   // Hit path
   logic [HIT_COUNT_W-1:0] cfg_hit_threshold;
@@ -340,6 +342,8 @@ module ath_rsu
       .i_ev_save_error     (ev_save_error),
       .i_ev_restore_error  (ev_restore_error),
       .i_ev_cmd_error      (ev_cmd_error),
+      .i_ev_stray_b        (ev_stray_b),
+      .i_ev_stray_r        (ev_stray_r),
       .i_hits_held         (hits_held),
       .i_hit_open_count    (hit_open_count),
       .i_hit_free_entries  (hit_free_entries),
@@ -427,7 +431,9 @@ module ath_rsu
       .o_ev_save_error   (ev_save_error),
       .o_ev_restore_error(ev_restore_error),
       .o_ev_cmd_error    (ev_cmd_error),
-      .o_ev_saved        (ev_saved)
+      .o_ev_saved        (ev_saved),
+      .o_ev_stray_b      (ev_stray_b),
+      .o_ev_stray_r      (ev_stray_r)
   );
 
   ath_ingest u_ingest (

@@ -1,3 +1,4 @@
 rtl/ath_pkg.sv
+rtl/ath_regs_counters.sv
 rtl/ath_regs.sv
 dv/unit/ath_regs/tb_ath_regs.sv

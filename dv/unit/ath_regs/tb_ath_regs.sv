@@ -4,7 +4,8 @@ module tb_ath_regs;
 
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam int unsigned RANDOM_ACCESSES = 6000;
-  localparam int unsigned N_COUNTERS = 15;
+  localparam int unsigned N_RAY_COUNTERS = 15;
+  localparam int unsigned N_COUNTERS = 26;
 
   // Event inputs, driven as one vector
   typedef struct packed {
@@ -27,6 +28,16 @@ module tb_ath_regs;
     logic save_error;
     logic restore_error;
     logic cmd_error;
+    logic stray_b;
+    logic stray_r;
+    logic hit_in;
+    logic hit_out;
+    logic hit_packet;
+    logic hit_drop_in;
+    logic hit_drop_out;
+    logic hit_close;
+    logic [2:0] hit_close_cause;
+    logic hit_out_stall;
   } events_t;
 
   logic clk;
@@ -61,6 +72,9 @@ module tb_ath_regs;
   logic [AXI_ADDR_W-1:0] save_addr;
   logic [AXI_ADDR_W-1:0] restore_addr;
   logic [RECORD_COUNT_W-1:0] restore_count;
+  logic [HIT_COUNT_W-1:0] hit_threshold;
+  logic [HIT_TIMEOUT_W-1:0] hit_timeout;
+  logic hit_flush;
 
   // Status
   ctx_state_e ctx_state[N_CTX];
@@ -73,6 +87,11 @@ module tb_ath_regs;
   logic batch_busy;
   logic pass1_busy;
   logic pass2_busy;
+  logic [HIT_COUNT_W-1:0] hits_held[N_CTX];
+  logic [HIT_COUNT_W-1:0] hit_open_count;
+  logic [HIT_COUNT_W-1:0] hit_free_entries;
+  logic hit_drain_busy;
+  logic hit_flush_pending;
 
   localparam int unsigned EVENTS_W = $bits(events_t);
 
@@ -109,6 +128,9 @@ module tb_ath_regs;
       .o_save_addr       (save_addr),
       .o_restore_addr    (restore_addr),
       .o_restore_count   (restore_count),
+      .o_hit_threshold   (hit_threshold),
+      .o_hit_timeout     (hit_timeout),
+      .o_hit_flush       (hit_flush),
       .i_ctx_state       (ctx_state),
       .i_occupancy       (occupancy),
       .i_free_count      (free_count),
@@ -137,7 +159,22 @@ module tb_ath_regs;
       .i_ev_restore_done (ev.restore_done),
       .i_ev_save_error   (ev.save_error),
       .i_ev_restore_error(ev.restore_error),
-      .i_ev_cmd_error    (ev.cmd_error || stub_cmd_error)
+      .i_ev_cmd_error    (ev.cmd_error || stub_cmd_error),
+      .i_ev_stray_b      (ev.stray_b),
+      .i_ev_stray_r      (ev.stray_r),
+      .i_hits_held       (hits_held),
+      .i_hit_open_count  (hit_open_count),
+      .i_hit_free_entries(hit_free_entries),
+      .i_hit_drain_busy  (hit_drain_busy),
+      .i_hit_flush_pending(hit_flush_pending),
+      .i_ev_hit_in       (ev.hit_in),
+      .i_ev_hit_out      (ev.hit_out),
+      .i_ev_hit_packet   (ev.hit_packet),
+      .i_ev_hit_drop_in  (ev.hit_drop_in),
+      .i_ev_hit_drop_out (ev.hit_drop_out),
+      .i_ev_hit_close    (ev.hit_close),
+      .i_ev_hit_close_cause(hit_close_e'(ev.hit_close_cause)),
+      .i_ev_hit_out_stall(ev.hit_out_stall)
   );
 
   // Clock and watchdog
@@ -174,6 +211,8 @@ module tb_ath_regs;
   logic [31:0] m_timeout;
   logic [31:0] m_watermark;
   logic [31:0] m_prefix;
+  logic [31:0] m_hit_threshold;
+  logic [31:0] m_hit_timeout;
   logic [31:0] m_save_addr;
   logic [31:0] m_restore_addr;
   logic [31:0] m_restore_count;
@@ -186,6 +225,8 @@ module tb_ath_regs;
   logic [31:0] m_ctx_quota[N_CTX];
   logic [31:0] m_cnt[N_COUNTERS];
   logic m_cmd_valid;
+  logic m_hit_flush;
+  bit m_clear_prev;
   int m_cmd_opcode;
   int m_cmd_ctx;
   logic m_pready;
@@ -200,6 +241,8 @@ module tb_ath_regs;
     m_timeout = 0;
     m_watermark = 64;
     m_prefix = 0;
+    m_hit_threshold = 128;
+    m_hit_timeout = 0;
     m_save_addr = 0;
     m_restore_addr = 0;
     m_restore_count = 0;
@@ -214,6 +257,8 @@ module tb_ath_regs;
     end
     for (int i = 0; i < N_COUNTERS; i++) m_cnt[i] = 0;
     m_cmd_valid = 0;
+    m_hit_flush = 0;
+    m_clear_prev = 0;
     m_cmd_opcode = 0;
     m_cmd_ctx = 0;
     m_pready = 0;
@@ -236,6 +281,19 @@ module tb_ath_regs;
     value[11] = pass1_busy;
     value[12] = pass2_busy;
     return value;
+  endfunction
+
+  function automatic logic [31:0] hit_status_value();
+    return {14'd0, hit_flush_pending, hit_drain_busy, hit_free_entries, hit_open_count};
+  endfunction
+
+  function automatic logic [31:0] hit_held_value();
+    return {hits_held[3], hits_held[2], hits_held[1], hits_held[0]};
+  endfunction
+
+  // Counter n of the model at its address: ray counters from 0x200, hit counters from 0x240
+  function automatic logic [11:0] counter_addr(input int n);
+    return (n < N_RAY_COUNTERS) ? 12'(12'h200 + 4 * n) : 12'(12'h240 + 4 * (n - N_RAY_COUNTERS));
   endfunction
 
   // Register kinds
@@ -287,9 +345,13 @@ module tb_ath_regs;
       value = m_cnt[(a-'h200)/4];
       return K_RO;
     end
+    if (a >= 'h240 && a <= 'h268 && a % 4 == 0) begin
+      value = m_cnt[N_RAY_COUNTERS+(a-'h240)/4];
+      return K_RO;
+    end
     case (a)
       'h000: begin
-        value = 32'h4154_0100;
+        value = 32'h4154_0101;
         return K_RO;
       end
       'h004: begin
@@ -314,6 +376,16 @@ module tb_ath_regs;
       'h014: begin
         value = m_prefix;
         mask  = 32'h1F;
+        return K_RW;
+      end
+      'h018: begin
+        value = m_hit_threshold;
+        mask  = 32'hFF;
+        return K_RW;
+      end
+      'h01C: begin
+        value = m_hit_timeout;
+        mask  = 32'hFFFF;
         return K_RW;
       end
       'h020: begin
@@ -349,16 +421,24 @@ module tb_ath_regs;
       end
       'h044: begin
         value = m_irq_status;
-        mask  = 32'h3FFF;
+        mask  = 32'hFFFF;
         return K_W1C;
       end
       'h048: begin
         value = m_irq_enable;
-        mask  = 32'h3FFF;
+        mask  = 32'hFFFF;
         return K_RW;
       end
       'h04C: begin
         value = 32'(free_count);
+        return K_RO;
+      end
+      'h050: begin
+        value = hit_status_value();
+        return K_RO;
+      end
+      'h054: begin
+        value = hit_held_value();
         return K_RO;
       end
       default: return K_UNMAPPED;
@@ -384,7 +464,8 @@ module tb_ath_regs;
       'h008:   return stored < 64 || stored > 1024;
       'h010:   return stored > 2048;
       'h014:   return stored > 30;
-      'h020:   return stored[3:0] < 1 || stored[3:0] > 6;
+      'h018:   return stored < 16 || stored > 224;
+      'h020:   return stored[3:0] < 1 || stored[3:0] > 7;
       default: ;
     endcase
     if (a >= 'h100 && a < 'h180 && a % 'h20 == 'h14) begin
@@ -420,10 +501,16 @@ module tb_ath_regs;
       'h00C:   m_timeout = stored;
       'h010:   m_watermark = stored;
       'h014:   m_prefix = stored;
+      'h018:   m_hit_threshold = stored;
+      'h01C:   m_hit_timeout = stored;
       'h020: begin
-        m_cmd_valid = 1;
-        m_cmd_opcode = stored[3:0];
-        m_cmd_ctx = stored[9:8];
+        if (stored[3:0] == 7) begin
+          m_hit_flush = 1;
+        end else begin
+          m_cmd_valid = 1;
+          m_cmd_opcode = stored[3:0];
+          m_cmd_ctx = stored[9:8];
+        end
       end
       'h024:   m_save_addr = stored;
       'h028:   m_restore_addr = stored;
@@ -463,6 +550,9 @@ module tb_ath_regs;
     model_check(32'(timeout) === m_timeout, "o_timeout");
     model_check(32'(watermark) === m_watermark, "o_watermark");
     model_check(32'(prefix_len) === m_prefix, "o_prefix_len");
+    model_check(32'(hit_threshold) === m_hit_threshold, "o_hit_threshold");
+    model_check(32'(hit_timeout) === m_hit_timeout, "o_hit_timeout");
+    model_check(hit_flush === m_hit_flush, "o_hit_flush");
     model_check(save_addr === m_save_addr, "o_save_addr");
     model_check(restore_addr === m_restore_addr, "o_restore_addr");
     model_check(32'(restore_count) === m_restore_count, "o_restore_count");
@@ -488,7 +578,7 @@ module tb_ath_regs;
   always @(posedge clk) begin
     if (!rst_n) begin
       model_check(!m_reset_seen || (pready === 1'b0 && pslverr === 1'b0 && prdata === '0 &&
-                                    cmd_valid === 1'b0 && irq === 1'b0),
+                                    cmd_valid === 1'b0 && hit_flush === 1'b0 && irq === 1'b0),
                   "PREADY, PSLVERR, PRDATA, command and interrupt low in reset");
       m_reset_seen = 1;
       model_reset();
@@ -506,6 +596,7 @@ module tb_ath_regs;
       model_compare();
       irq_next = |(m_irq_status & m_irq_enable);
       m_cmd_valid = 0;
+      m_hit_flush = 0;
       clear_counters = 0;
 
       // First access cycle: decode, apply a write, and answer in the next cycle
@@ -530,20 +621,30 @@ module tb_ath_regs;
         m_prdata  = 0;
       end
 
-      // Events
+      // Events. Output and save events arrive a cycle after they happened, so one that arrives
+      // in the cycle after a clear's decode cycle belongs to the decode cycle and is lost.
       if (!clear_counters) begin
         m_cnt[0] += 32'(ev.ray_in);
-        m_cnt[1] += 32'(ev.ray_out);
-        m_cnt[2] += 32'(ev.packet);
-        m_cnt[3] += 32'(ev.full_packet);
         m_cnt[4] += 32'(ev.drop_in) + 32'(ev.drop_out);
         m_cnt[5] += 32'(ev.nan);
         if (ev.close && ev.close_cause <= 4) m_cnt[6+ev.close_cause] += 1;
         m_cnt[11] += 32'(ev.in_stall);
-        m_cnt[12] += 32'(ev.out_stall);
-        m_cnt[13] += 32'(ev.saved);
         m_cnt[14] += 32'(ev.restored);
+        m_cnt[15] += 32'(ev.hit_in);
+        m_cnt[16] += 32'(ev.hit_out);
+        m_cnt[17] += 32'(ev.hit_packet);
+        m_cnt[18] += 32'(ev.hit_drop_in) + 32'(ev.hit_drop_out);
+        if (ev.hit_close && ev.hit_close_cause <= 5) m_cnt[19+ev.hit_close_cause] += 1;
+        m_cnt[25] += 32'(ev.hit_out_stall);
+        if (!m_clear_prev) begin
+          m_cnt[1] += 32'(ev.ray_out);
+          m_cnt[2] += 32'(ev.packet);
+          m_cnt[3] += 32'(ev.full_packet);
+          m_cnt[12] += 32'(ev.out_stall);
+          m_cnt[13] += 32'(ev.saved);
+        end
       end
+      m_clear_prev = clear_counters;
       set_bits = 0;
       set_bits[3:0] = ev.abort_done;
       set_bits[7:4] = ev.save_done;
@@ -551,8 +652,10 @@ module tb_ath_regs;
       set_bits[9] = ev.save_error;
       set_bits[10] = ev.restore_error;
       set_bits[11] = ev.cmd_error || stub_cmd_error;
-      set_bits[12] = ev.drop_in;
+      set_bits[12] = ev.drop_in || ev.drop_out;
       set_bits[13] = ev.nan;
+      set_bits[14] = ev.stray_b;
+      set_bits[15] = ev.stray_r;
       m_irq_status |= set_bits;
       m_irq = irq_next;
     end
@@ -686,6 +789,16 @@ module tb_ath_regs;
     end
   end
 
+  int hit_flush_pulses = 0;
+  int flush_off_ready = 0;
+  always @(posedge clk) begin
+    if (rst_n && hit_flush) begin
+      hit_flush_pulses++;
+      if (!(pready && psel && penable && pwrite && paddr == REG_CMD)) flush_off_ready++;
+      if (cmd_valid) flush_off_ready++;
+    end
+  end
+
   // Context unit stand-in: a state change shows in the cycle after the command, and a refused
   // command raises CMD_ERROR one cycle after that
   bit ctx_stub_on = 0;
@@ -729,15 +842,24 @@ module tb_ath_regs;
     batch_busy <= 1'b0;
     pass1_busy <= 1'b0;
     pass2_busy <= 1'b0;
+    for (int c = 0; c < N_CTX; c++) hits_held[c] <= '0;
+    hit_open_count <= '0;
+    hit_free_entries <= 8'd224;
+    hit_drain_busy <= 1'b0;
+    hit_flush_pending <= 1'b0;
   endtask
 
   task automatic test_reset_values();
-    apb_read(REG_ID, 32'h4154_0100);
+    apb_read(REG_ID, 32'h4154_0101);
     apb_read(REG_CTRL, 32'h0);
     apb_read(REG_THRESHOLD, 32'd1024);
     apb_read(REG_TIMEOUT, 32'd0);
     apb_read(REG_WATERMARK, 32'd64);
     apb_read(REG_PREFIX, 32'd0);
+    apb_read(REG_HIT_THRESHOLD, 32'd128);
+    apb_read(REG_HIT_TIMEOUT, 32'd0);
+    apb_read(REG_HIT_STATUS, 32'h0000_E000);
+    apb_read(REG_HIT_HELD, 32'd0);
     apb_read(REG_CMD, 32'd0);
     apb_read(REG_SAVE_ADDR, 32'd0);
     apb_read(REG_RESTORE_ADDR, 32'd0);
@@ -757,9 +879,11 @@ module tb_ath_regs;
       apb_read(CTX_BLOCK[c] + REG_CTX_QUOTA, 32'h0800_0000);
       apb_read(CTX_BLOCK[c] + REG_CTX_OCC, 32'd0);
     end
-    for (int i = 0; i < N_COUNTERS; i++) apb_read(REG_CNT_RAYS_IN + 12'(4 * i), 32'd0);
+    for (int i = 0; i < N_COUNTERS; i++) apb_read(counter_addr(i), 32'd0);
     check(threshold == 11'd1024 && timeout == 0 && watermark == 12'd64 && prefix_len == 0,
           "global configuration outputs at reset");
+    check(hit_threshold == 8'd128 && hit_timeout == 16'd0 && hit_flush == 1'b0,
+          "hit path outputs at reset");
     check(bypass == 0 && save_addr == 0 && restore_addr == 0 && restore_count == 0,
           "bypass and command outputs at reset");
     for (int c = 0; c < N_CTX; c++) begin
@@ -813,11 +937,27 @@ module tb_ath_regs;
     apb_read(REG_RESTORE_COUNT, 32'hFF00);
     check(restore_count == 16'hFF00, "o_restore_count");
     apb_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
-    apb_read(REG_IRQ_ENABLE, 32'h3FFF);
+    apb_read(REG_IRQ_ENABLE, 32'hFFFF);
     apb_write(REG_IRQ_ENABLE, 32'h0, 4'b0010);
     apb_read(REG_IRQ_ENABLE, 32'h00FF);
     apb_write(REG_IRQ_ENABLE, 32'h0);
     apb_read(REG_IRQ_ENABLE, 32'h0);
+
+    // Hit batch threshold and timeout
+    apb_write(REG_HIT_THRESHOLD, 32'hFFFF_FF60);
+    apb_read(REG_HIT_THRESHOLD, 32'h60);
+    check(hit_threshold == 8'h60, "o_hit_threshold after write");
+    apb_write(REG_HIT_THRESHOLD, 32'h0000_0020, 4'b0001);
+    apb_read(REG_HIT_THRESHOLD, 32'h20);
+    apb_write(REG_HIT_THRESHOLD, 32'h0000_00FF, 4'b1110);
+    apb_read(REG_HIT_THRESHOLD, 32'h20);
+    apb_write(REG_HIT_TIMEOUT, 32'h9876_FEDC);
+    apb_read(REG_HIT_TIMEOUT, 32'hFEDC);
+    apb_write(REG_HIT_TIMEOUT, 32'h0000_1200, 4'b0010);
+    apb_read(REG_HIT_TIMEOUT, 32'h12DC);
+    apb_write(REG_HIT_TIMEOUT, 32'hFFFF_FF00, 4'b0101);
+    apb_read(REG_HIT_TIMEOUT, 32'h1200);
+    check(hit_timeout == 16'h1200, "o_hit_timeout");
 
     // No strobes: a legal write that changes nothing
     apb_write(REG_THRESHOLD, 32'h0000_0000, 4'b0000);
@@ -875,6 +1015,25 @@ module tb_ath_regs;
     apb_write(REG_PREFIX, 32'd0);
     apb_read(REG_PREFIX, 32'd0);
 
+    // Hit threshold: 16 to 224, checked on the merged value
+    apb_write(REG_HIT_THRESHOLD, 32'd16);
+    apb_read(REG_HIT_THRESHOLD, 32'd16);
+    apb_write(REG_HIT_THRESHOLD, 32'd15, 4'hF, 1'b1);
+    apb_write(REG_HIT_THRESHOLD, 32'd0, 4'hF, 1'b1);
+    apb_write(REG_HIT_THRESHOLD, 32'd225, 4'hF, 1'b1);
+    apb_write(REG_HIT_THRESHOLD, 32'd255, 4'hF, 1'b1);
+    apb_read(REG_HIT_THRESHOLD, 32'd16);
+    check(hit_threshold == 8'd16, "o_hit_threshold kept after refused writes");
+    apb_write(REG_HIT_THRESHOLD, 32'd224);
+    apb_read(REG_HIT_THRESHOLD, 32'd224);
+    apb_write(REG_HIT_THRESHOLD, 32'h0000_0100, 4'hF, 1'b1);
+    apb_read(REG_HIT_THRESHOLD, 32'd224);
+    apb_write(REG_HIT_THRESHOLD, 32'h0000_0108, 4'b0010);
+    apb_read(REG_HIT_THRESHOLD, 32'd224);
+    apb_write(REG_HIT_THRESHOLD, 32'h0000_0108, 4'b0001, 1'b1);
+    apb_read(REG_HIT_THRESHOLD, 32'd224);
+    apb_write(REG_HIT_THRESHOLD, 32'd128);
+
     // Quota: MIN > MAX, MAX = 0, MAX > 2048
     apb_write(CTX_BLOCK[0] + REG_CTX_QUOTA, {16'd100, 16'd101}, 4'hF, 1'b1);
     apb_write(CTX_BLOCK[0] + REG_CTX_QUOTA, {16'd0, 16'd0}, 4'hF, 1'b1);
@@ -923,11 +1082,10 @@ module tb_ath_regs;
 
   task automatic test_unmapped_and_read_only();
     logic [11:0] unmapped[$] = '{
-        12'h018,
-        12'h01C,
         12'h038,
         12'h03C,
-        12'h050,
+        12'h058,
+        12'h05C,
         12'h0FC,
         12'h11C,
         12'h13C,
@@ -935,13 +1093,16 @@ module tb_ath_regs;
         12'h180,
         12'h1FC,
         12'h23C,
-        12'h240,
+        12'h26C,
+        12'h27C,
+        12'h280,
         12'h300,
         12'hFFC,
         12'h001,
         12'h00A,
         12'h102,
-        12'h201
+        12'h201,
+        12'h243
     };
     logic [11:0] read_only[$] = '{
         REG_ID,
@@ -949,6 +1110,8 @@ module tb_ath_regs;
         REG_RESTORE_RECORDS,
         REG_STATUS,
         REG_FREE_COUNT,
+        REG_HIT_STATUS,
+        REG_HIT_HELD,
         12'h118,
         12'h138,
         12'h158,
@@ -962,15 +1125,97 @@ module tb_ath_regs;
       apb_write(read_only[i], 32'h0000_0000, 4'hF, 1'b1);
       apb_write(read_only[i], 32'hFFFF_FFFF, 4'b0000, 1'b1);
     end
-    apb_read(REG_ID, 32'h4154_0100);
+    apb_read(REG_ID, 32'h4154_0101);
     for (int i = 0; i < N_COUNTERS; i++) begin
-      apb_write(REG_CNT_RAYS_IN + 12'(4 * i), 32'h1234_5678, 4'hF, 1'b1);
-      apb_read(REG_CNT_RAYS_IN + 12'(4 * i), 32'd0);
+      apb_write(counter_addr(i), 32'h1234_5678, 4'hF, 1'b1);
+      apb_read(counter_addr(i), 32'd0);
     end
     // CMD and CTRL read as zero with no error
     apb_read(REG_CMD, 32'd0);
     apb_read(REG_CTRL, 32'd0);
-    check(cmd_pulses == 0, "no command from refused writes");
+    check(cmd_pulses == 0 && hit_flush_pulses == 0, "no command from refused writes");
+  endtask
+
+  // An address that is not a multiple of 4 is unmapped: PSLVERR on reads and writes, and no
+  // write takes effect. The model follows every output, so a stray effect shows there too.
+  task automatic test_unaligned();
+    events_t e;
+    logic [11:0] writable[$] = '{
+        REG_CTRL,
+        REG_THRESHOLD,
+        REG_TIMEOUT,
+        REG_WATERMARK,
+        REG_PREFIX,
+        REG_HIT_THRESHOLD,
+        REG_HIT_TIMEOUT,
+        REG_CMD,
+        REG_SAVE_ADDR,
+        REG_RESTORE_ADDR,
+        REG_RESTORE_COUNT,
+        REG_IRQ_STATUS,
+        REG_IRQ_ENABLE,
+        12'h100,
+        12'h124,
+        12'h148,
+        12'h16C,
+        12'h170,
+        12'h174
+    };
+    logic [11:0] readable[$] = '{
+        REG_ID,
+        REG_STATUS,
+        REG_FREE_COUNT,
+        REG_HIT_STATUS,
+        REG_HIT_HELD,
+        12'h118,
+        REG_CNT_RAYS_IN,
+        REG_CNT_RAYS_RESTORED,
+        REG_CNT_HITS_IN,
+        REG_CNT_HIT_OUT_STALL
+    };
+    int pulses_before = cmd_pulses;
+    int flushes_before = hit_flush_pulses;
+
+    // Counters and interrupt bits to lose if an unaligned CTRL or IRQ_STATUS write acted
+    e = '0;
+    e.ray_in = 1;
+    e.cmd_error = 1;
+    e.hit_in = 1;
+    pulse(e);
+    apb_write(REG_IRQ_ENABLE, 32'h0000_0800);
+    foreach (writable[i]) begin
+      for (int offset = 1; offset < 4; offset++) begin
+        logic [31:0] data;
+        case (writable[i])
+          REG_CTRL: data = 32'h0101_0101;
+          REG_CMD: data = 32'h0707_0707;
+          REG_THRESHOLD: data = 32'h0000_0140;
+          REG_HIT_THRESHOLD: data = 32'h0000_0040;
+          REG_WATERMARK: data = 32'h0000_0100;
+          REG_PREFIX: data = 32'h0000_0003;
+          default: data = 32'hFFFF_FFFF;
+        endcase
+        apb_write(writable[i] + 12'(offset), data, 4'hF, 1'b1);
+        apb_read(writable[i] + 12'(offset), 32'd0, 1'b1);
+      end
+    end
+    foreach (readable[i]) begin
+      for (int offset = 1; offset < 4; offset++) begin
+        apb_read(readable[i] + 12'(offset), 32'd0, 1'b1);
+      end
+    end
+    check(cmd_pulses == pulses_before && hit_flush_pulses == flushes_before,
+          "no command from unaligned CMD writes");
+    apb_read(REG_CNT_RAYS_IN, 32'd1);
+    apb_read(REG_CNT_HITS_IN, 32'd1);
+    apb_read(REG_IRQ_STATUS, 32'h0000_0800);
+    apb_read(REG_IRQ_ENABLE, 32'h0000_0800);
+    apb_read(REG_THRESHOLD, 32'd1024);
+    apb_read(REG_HIT_THRESHOLD, 32'd128);
+    check(irq == 1'b1, "o_irq kept by unaligned writes");
+    apb_write(REG_IRQ_ENABLE, 32'h0);
+    apb_write(REG_IRQ_STATUS, 32'hFFFF);
+    apb_write(REG_CTRL, 32'h1);
   endtask
 
   task automatic test_live_status();
@@ -998,6 +1243,24 @@ module tb_ath_regs;
     apb_read(CTX_BLOCK[0] + REG_CTX_CFG, 32'h10);
     apb_read(CTX_BLOCK[1] + REG_CTX_CFG, 32'h20);
     apb_read(CTX_BLOCK[2] + REG_CTX_CFG, 32'h30);
+    // Hit path status
+    hits_held[0] <= 8'd1;
+    hits_held[1] <= 8'd224;
+    hits_held[2] <= 8'h5A;
+    hits_held[3] <= 8'h80;
+    hit_open_count <= 8'd97;
+    hit_free_entries <= 8'd3;
+    hit_drain_busy <= 1'b1;
+    hit_flush_pending <= 1'b0;
+    @(posedge clk);
+    apb_read(REG_HIT_HELD, 32'h805A_E001);
+    apb_read(REG_HIT_STATUS, 32'h0001_0361);
+    hit_drain_busy <= 1'b0;
+    hit_flush_pending <= 1'b1;
+    hit_open_count <= 8'd224;
+    hit_free_entries <= 8'd0;
+    @(posedge clk);
+    apb_read(REG_HIT_STATUS, 32'h0002_00E0);
     // STATE is read-only within a writable register
     apb_write(CTX_BLOCK[1] + REG_CTX_CFG, 32'h0000_0001);
     apb_read(CTX_BLOCK[1] + REG_CTX_CFG, 32'h21);
@@ -1021,65 +1284,160 @@ module tb_ath_regs;
     ev = '0;
   endtask
 
+  // Every event alone, three rounds, then all together. Expected counts come from the register
+  // map: one per event, two for the drop counters when both drops come in one cycle.
   task automatic test_counters();
     events_t e;
+    events_t one[$];
     logic [31:0] expect_cnt[N_COUNTERS];
+    int map[$];
     for (int i = 0; i < N_COUNTERS; i++) expect_cnt[i] = 0;
 
-    // Each counter alone, then all together
     for (int round = 0; round < 3; round++) begin
+      one.delete();
+      map.delete();
       e = '0;
       e.ray_in = 1;
-      pulse(e);
+      one.push_back(e);
+      map.push_back(0);
       e = '0;
       e.ray_out = 1;
-      pulse(e);
+      one.push_back(e);
+      map.push_back(1);
       e = '0;
       e.packet = 1;
-      pulse(e);
+      one.push_back(e);
+      map.push_back(2);
       e = '0;
       e.full_packet = 1;
-      pulse(e);
+      one.push_back(e);
+      map.push_back(3);
       e = '0;
       e.drop_in = 1;
-      pulse(e);
+      one.push_back(e);
+      map.push_back(4);
       e = '0;
       e.drop_out = 1;
-      pulse(e);
+      one.push_back(e);
+      map.push_back(4);
       e = '0;
       e.nan = 1;
-      pulse(e);
-      for (int cause = 0; cause < 8; cause++) begin
+      one.push_back(e);
+      map.push_back(5);
+      for (int cause = 0; cause < 5; cause++) begin
         e = '0;
         e.close = 1;
         e.close_cause = 3'(cause);
-        pulse(e);
+        one.push_back(e);
+        map.push_back(6 + cause);
       end
       e = '0;
-      e.close_cause = 3'd2;
-      pulse(e);
-      e = '0;
       e.in_stall = 1;
-      pulse(e);
+      one.push_back(e);
+      map.push_back(11);
       e = '0;
       e.out_stall = 1;
-      pulse(e);
+      one.push_back(e);
+      map.push_back(12);
       e = '0;
       e.saved = 1;
-      pulse(e);
+      one.push_back(e);
+      map.push_back(13);
       e = '0;
       e.restored = 1;
+      one.push_back(e);
+      map.push_back(14);
+      e = '0;
+      e.hit_in = 1;
+      one.push_back(e);
+      map.push_back(15);
+      e = '0;
+      e.hit_out = 1;
+      one.push_back(e);
+      map.push_back(16);
+      e = '0;
+      e.hit_packet = 1;
+      one.push_back(e);
+      map.push_back(17);
+      e = '0;
+      e.hit_drop_in = 1;
+      one.push_back(e);
+      map.push_back(18);
+      e = '0;
+      e.hit_drop_out = 1;
+      one.push_back(e);
+      map.push_back(18);
+      for (int cause = 0; cause < 6; cause++) begin
+        e = '0;
+        e.hit_close = 1;
+        e.hit_close_cause = 3'(cause);
+        one.push_back(e);
+        map.push_back(19 + cause);
+      end
+      e = '0;
+      e.hit_out_stall = 1;
+      one.push_back(e);
+      map.push_back(25);
+      foreach (one[i]) begin
+        pulse(one[i]);
+        expect_cnt[map[i]]++;
+        // Each counter moves alone
+        if (round == 0) begin
+          for (int n = 0; n < N_COUNTERS; n++) apb_read(counter_addr(n), expect_cnt[n]);
+        end
+      end
+    end
+
+    // Causes with no counter, and a cause with no close, count nothing
+    for (int cause = 5; cause < 8; cause++) begin
+      e = '0;
+      e.close = 1;
+      e.close_cause = 3'(cause);
       pulse(e);
     end
-    for (int i = 0; i < N_COUNTERS; i++) expect_cnt[i] = (i == 4) ? 6 : 3;
+    for (int cause = 6; cause < 8; cause++) begin
+      e = '0;
+      e.hit_close = 1;
+      e.hit_close_cause = 3'(cause);
+      pulse(e);
+    end
+    e = '0;
+    e.close_cause = 3'd2;
+    e.hit_close_cause = 3'd1;
+    pulse(e);
+    for (int n = 0; n < N_COUNTERS; n++) apb_read(counter_addr(n), expect_cnt[n]);
 
-    // Both drops in one cycle add two
+    // Both drops in one cycle add two, on either path
     e = '0;
     e.drop_in = 1;
     e.drop_out = 1;
+    e.hit_drop_in = 1;
+    e.hit_drop_out = 1;
     pulse(e);
     expect_cnt[4] += 2;
-    e = '0;
+    expect_cnt[18] += 2;
+    repeat (5) pulse(all_events());
+    for (int n = 0; n < N_COUNTERS; n++) begin
+      if (n == 4 || n == 18) expect_cnt[n] += 10;
+      else if ((n >= 6 && n <= 9) || (n >= 19 && n <= 23)) expect_cnt[n] += 0;
+      else expect_cnt[n] += 5;
+    end
+    for (int n = 0; n < N_COUNTERS; n++) apb_read(counter_addr(n), expect_cnt[n]);
+
+    // CTRL writes of zero and with no strobe clear nothing
+    apb_write(REG_CTRL, 32'hFFFF_FFFE);
+    apb_write(REG_CTRL, 32'h0000_0001, 4'b0000);
+    apb_read(REG_CNT_RAYS_IN, expect_cnt[0]);
+    apb_read(REG_CNT_RAYS_DROPPED, expect_cnt[4]);
+    apb_read(REG_CNT_HITS_DROPPED, expect_cnt[18]);
+
+    // Events around a clear
+    test_clear_timing();
+  endtask
+
+  // Every event input high, closes by STANDING and TIMEOUT
+  function automatic events_t all_events();
+    events_t e = '0;
     e.ray_in = 1;
     e.ray_out = 1;
     e.packet = 1;
@@ -1093,30 +1451,74 @@ module tb_ath_regs;
     e.out_stall = 1;
     e.saved = 1;
     e.restored = 1;
-    repeat (5) pulse(e);
-    for (int i = 0; i < N_COUNTERS; i++) begin
-      if (i == 4) expect_cnt[i] += 10;
-      else if (i < 6 || i > 10 || i == 10) expect_cnt[i] += 5;
+    e.hit_in = 1;
+    e.hit_out = 1;
+    e.hit_packet = 1;
+    e.hit_drop_in = 1;
+    e.hit_drop_out = 1;
+    e.hit_close = 1;
+    e.hit_close_cause = 3'd5;
+    e.hit_out_stall = 1;
+    return e;
+  endfunction
+
+  // A CTRL write with events driven in the cycles before, at and after its decode cycle
+  task automatic clear_with_events(input events_t early, input events_t at_decode,
+                                   input events_t after1, input events_t after2);
+    @(negedge clk);
+    ev = early;
+    fork
+      apb_write(REG_CTRL, 32'h0000_0001);
+      begin
+        // The decode cycle starts at the edge that ends the setup cycle
+        @(posedge clk iff (psel === 1'b1 && penable === 1'b0));
+        #1 ev = at_decode;
+        @(posedge clk);
+        #1 ev = after1;
+        @(posedge clk);
+        #1 ev = after2;
+        @(posedge clk);
+        #1 ev = '0;
+      end
+    join
+  endtask
+
+  // The counters count exactly the events of the cycles after the decode cycle. Output and save
+  // events reach the register file one cycle after they happen, so their input in the cycle after
+  // decode stands for an event of the decode cycle and is lost, and their input two cycles after
+  // counts. Every other event input counts from the cycle after decode.
+  task automatic test_clear_timing();
+    events_t e;
+    bit late[N_COUNTERS];
+    int now_count;
+    int late_count;
+    e = all_events();
+    for (int n = 0; n < N_COUNTERS; n++) late[n] = (n == 1 || n == 2 || n == 3 || n == 12 || n == 13);
+
+    // Only the cycle after decode carries events
+    clear_with_events('0, '0, e, '0);
+    for (int n = 0; n < N_COUNTERS; n++) begin
+      now_count = (n == 4 || n == 18) ? 2 : ((n >= 6 && n <= 9) || (n >= 19 && n <= 23)) ? 0 : 1;
+      apb_read(counter_addr(n), late[n] ? 32'd0 : 32'(now_count));
     end
-    for (int i = 0; i < N_COUNTERS; i++) apb_read(REG_CNT_RAYS_IN + 12'(4 * i), expect_cnt[i]);
 
-    // CTRL writes of zero and with no strobe clear nothing
-    apb_write(REG_CTRL, 32'hFFFF_FFFE);
-    apb_write(REG_CTRL, 32'h0000_0001, 4'b0000);
-    apb_read(REG_CNT_RAYS_IN, expect_cnt[0]);
-    apb_read(REG_CNT_RAYS_DROPPED, expect_cnt[4]);
+    // Only the second cycle after decode
+    clear_with_events('0, '0, '0, e);
+    for (int n = 0; n < N_COUNTERS; n++) begin
+      now_count = (n == 4 || n == 18) ? 2 : ((n >= 6 && n <= 9) || (n >= 19 && n <= 23)) ? 0 : 1;
+      apb_read(counter_addr(n), 32'(now_count));
+    end
 
-    // Clear wins over an event in the same cycle
-    access_events = e;
-    apb_write(REG_CTRL, 32'h0000_0001);
-    for (int i = 0; i < N_COUNTERS; i++) apb_read(REG_CNT_RAYS_IN + 12'(4 * i), 32'd0);
+    // The cycle before and the decode cycle are lost on every counter
+    clear_with_events(e, e, '0, '0);
+    for (int n = 0; n < N_COUNTERS; n++) apb_read(counter_addr(n), 32'd0);
 
-    // Events in the cycle after the clear count
-    access_events = '0;
-    apb_write(REG_CTRL, 32'h0000_0001);
-    pulse(e);
-    for (int i = 0; i < N_COUNTERS; i++) begin
-      apb_read(REG_CNT_RAYS_IN + 12'(4 * i), (i == 4) ? 32'd2 : (i >= 6 && i <= 9) ? 32'd0 : 32'd1);
+    // Every cycle: one event from each of the two cycles after decode
+    clear_with_events(e, e, e, e);
+    for (int n = 0; n < N_COUNTERS; n++) begin
+      now_count = (n == 4 || n == 18) ? 4 : ((n >= 6 && n <= 9) || (n >= 19 && n <= 23)) ? 0 : 2;
+      late_count = now_count / 2;
+      apb_read(counter_addr(n), late[n] ? 32'(late_count) : 32'(now_count));
     end
     apb_write(REG_CTRL, 32'h0000_0001);
   endtask
@@ -1150,9 +1552,25 @@ module tb_ath_regs;
     e.cmd_error = 1;
     pulse(e);
     apb_read(REG_IRQ_STATUS, 32'h0FFF);
+
+    // Hit path events set no bit
+    e = '0;
+    e.hit_in = 1;
+    e.hit_out = 1;
+    e.hit_packet = 1;
+    e.hit_drop_in = 1;
+    e.hit_drop_out = 1;
+    e.hit_close = 1;
+    e.hit_out_stall = 1;
+    pulse(e);
+    apb_read(REG_IRQ_STATUS, 32'h0FFF);
+
+    // A drop at dispatch sets RAY_DROPPED as a discard at the input does
     e = '0;
     e.drop_out = 1;
     pulse(e);
+    apb_read(REG_IRQ_STATUS, 32'h1FFF);
+    apb_write(REG_IRQ_STATUS, 32'h0000_1000);
     apb_read(REG_IRQ_STATUS, 32'h0FFF);
     e = '0;
     e.drop_in = 1;
@@ -1162,21 +1580,34 @@ module tb_ath_regs;
     e.nan = 1;
     pulse(e);
     apb_read(REG_IRQ_STATUS, 32'h3FFF);
+    e = '0;
+    e.stray_b = 1;
+    pulse(e);
+    apb_read(REG_IRQ_STATUS, 32'h7FFF);
+    e = '0;
+    e.stray_r = 1;
+    pulse(e);
+    apb_read(REG_IRQ_STATUS, 32'hFFFF);
     check(irq == 1'b0, "no irq while every bit is disabled");
 
     // W1C with strobes, and writing 0 clears nothing
     apb_write(REG_IRQ_STATUS, 32'h0000_0000);
-    apb_read(REG_IRQ_STATUS, 32'h3FFF);
+    apb_read(REG_IRQ_STATUS, 32'hFFFF);
     apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF, 4'b0001);
-    apb_read(REG_IRQ_STATUS, 32'h3F00);
+    apb_read(REG_IRQ_STATUS, 32'hFF00);
     apb_write(REG_IRQ_STATUS, 32'h0000_0100);
-    apb_read(REG_IRQ_STATUS, 32'h3E00);
+    apb_read(REG_IRQ_STATUS, 32'hFE00);
+    apb_write(REG_IRQ_STATUS, 32'h0000_4000);
+    apb_read(REG_IRQ_STATUS, 32'hBE00);
 
     // A set and a clear in the same cycle leave the bit set
     e = '0;
     e.cmd_error = 1;
+    e.stray_r = 1;
     access_events = e;
-    apb_write(REG_IRQ_STATUS, 32'h0000_3E00);
+    apb_write(REG_IRQ_STATUS, 32'h0000_BE00);
+    apb_read(REG_IRQ_STATUS, 32'h8800);
+    apb_write(REG_IRQ_STATUS, 32'h0000_8000);
     apb_read(REG_IRQ_STATUS, 32'h0800);
     e = '0;
     e.abort_done = 4'b0001;
@@ -1207,7 +1638,7 @@ module tb_ath_regs;
     check(last_irq == 1'b1, "o_irq still high in the cycle the enable drops");
     #1;
     check(irq == 1'b0, "o_irq low one cycle after the enable drops");
-    apb_write(REG_IRQ_ENABLE, 32'h0000_3FFF);
+    apb_write(REG_IRQ_ENABLE, 32'h0000_FFFF);
     check(last_irq == 1'b0, "o_irq low in the cycle the enable rises");
     #1;
     check(irq == 1'b1, "o_irq high one cycle after the enable rises");
@@ -1231,15 +1662,21 @@ module tb_ath_regs;
         CMD_RESTORE
     };
     int pulses_before;
+    int flushes_before;
     for (int opcode = 0; opcode < 16; opcode++) begin
       for (int c = 0; c < N_CTX; c++) begin
         bit legal = (opcode >= 1 && opcode <= 6);
+        bit flush = (opcode == 7);
         pulses_before = cmd_pulses;
-        apb_write(REG_CMD, 32'hFFFF_F0F0 | 32'(opcode) | 32'(c << 8), 4'hF, !legal);
+        flushes_before = hit_flush_pulses;
+        apb_write(REG_CMD, 32'hFFFF_F0F0 | 32'(opcode) | 32'(c << 8), 4'hF, !legal && !flush);
         // The pulse came with PREADY, in the last cycle of the access
         #1;
         check(cmd_pulses == pulses_before + (legal ? 1 : 0), $sformatf(
               "one command per write of opcode %0d", opcode));
+        check(hit_flush_pulses == flushes_before + (flush ? 1 : 0), $sformatf(
+              "one hit flush per write of opcode %0d", opcode));
+        check(hit_flush == 1'b0, "o_hit_flush lasts one cycle");
         if (legal) begin
           check(cmd_seen == expect_cmd[opcode] && cmd_ctx_seen == c, $sformatf(
                 "o_cmd for opcode %0d context %0d", opcode, c));
@@ -1247,7 +1684,8 @@ module tb_ath_regs;
         check(cmd_valid == 1'b0, "o_cmd_valid lasts one cycle");
         @(posedge clk);
         #1;
-        check(cmd_pulses == pulses_before + (legal ? 1 : 0), "no second command");
+        check(cmd_pulses == pulses_before + (legal ? 1 : 0) &&
+              hit_flush_pulses == flushes_before + (flush ? 1 : 0), "no second command");
       end
     end
 
@@ -1272,6 +1710,19 @@ module tb_ath_regs;
           "two commands in a row");
     check(cmd_off_ready == 0, $sformatf("%0d command pulses outside the PREADY cycle of a CMD write",
                                         cmd_off_ready));
+
+    // HIT_FLUSH back to back with other commands, each in its own cycle
+    pulses_before = cmd_pulses;
+    flushes_before = hit_flush_pulses;
+    apb_write(REG_CMD, 32'h0000_0307);
+    apb_write(REG_CMD, 32'h0000_0103);
+    apb_write(REG_CMD, 32'h0000_0007, 4'b0001);
+    @(posedge clk);
+    #1;
+    check(cmd_pulses == pulses_before + 1 && cmd_seen == CMD_FLUSH &&
+          hit_flush_pulses == flushes_before + 2, "HIT_FLUSH between other commands");
+    check(flush_off_ready == 0, $sformatf("%0d hit flush pulses outside the PREADY cycle",
+                                          flush_off_ready));
   endtask
 
   // A command's effect on STATUS and CMD_ERROR shows in the very next access
@@ -1317,7 +1768,8 @@ module tb_ath_regs;
       REG_THRESHOLD: return $urandom_range(40, 1100);
       REG_WATERMARK: return $urandom_range(1900, 2100);
       REG_PREFIX: return $urandom_range(25, 31);
-      REG_CMD: return $urandom_range(0, 7) | ($urandom_range(0, 3) << 8);
+      REG_HIT_THRESHOLD: return $urandom_range(10, 230);
+      REG_CMD: return $urandom_range(0, 8) | ($urandom_range(0, 3) << 8);
       REG_CTRL: return (pick < 5) ? 32'd1 : 32'd0;
       default: ;
     endcase
@@ -1347,6 +1799,15 @@ module tb_ath_regs;
         12'h048,
         12'h04C,
         12'h018,
+        12'h01C,
+        12'h050,
+        12'h054,
+        12'h058,
+        12'h019,
+        12'h052,
+        12'h23C,
+        12'h241,
+        12'h26C,
         12'h1FC,
         12'h003
     };
@@ -1354,7 +1815,7 @@ module tb_ath_regs;
       for (int offset = 0; offset < 'h20; offset += 4)
       random_addrs.push_back(CTX_BLOCK[c] + 12'(offset));
     end
-    for (int i = 0; i < 16; i++) random_addrs.push_back(12'h200 + 12'(4 * i));
+    for (int i = 0; i < N_COUNTERS; i++) random_addrs.push_back(counter_addr(i));
     fork
       begin
         for (int n = 0; n < accesses; n++) begin
@@ -1374,6 +1835,9 @@ module tb_ath_regs;
             {save_busy, restore_busy, batch_busy, pass1_busy, pass2_busy} <= 5'($urandom);
             save_records <= 16'($urandom);
             restore_records <= 16'($urandom);
+            for (int c = 0; c < N_CTX; c++) hits_held[c] <= 8'($urandom);
+            {hit_open_count, hit_free_entries} <= 16'($urandom);
+            {hit_drain_busy, hit_flush_pending} <= 2'($urandom);
           end
         end
         stop_events = 1;
@@ -1382,7 +1846,7 @@ module tb_ath_regs;
         while (!stop_events) begin
           @(negedge clk);
           // Events sparse enough that W1C clears are seen to work
-          if ($urandom_range(0, 3) == 0) ev = events_t'(EVENTS_W'($urandom));
+          if ($urandom_range(0, 3) == 0) ev = events_t'(EVENTS_W'({$urandom, $urandom}));
           else ev = '0;
         end
         @(negedge clk);
@@ -1396,7 +1860,7 @@ module tb_ath_regs;
   task automatic test_reset_mid_traffic();
     events_t e;
     apb_write(REG_THRESHOLD, 32'd500);
-    apb_write(REG_IRQ_ENABLE, 32'h3FFF);
+    apb_write(REG_IRQ_ENABLE, 32'hFFFF);
     e = '0;
     e.ray_in = 1;
     e.nan = 1;
@@ -1472,6 +1936,7 @@ module tb_ath_regs;
     test_read_write_strobes();
     test_refused_writes();
     test_unmapped_and_read_only();
+    test_unaligned();
     test_live_status();
     test_counters();
     test_irq();
