@@ -1,6 +1,8 @@
 // Event counters of the register file, 32 bits each, with their read mux. Every counter counts
-// the events of the cycles after a clear's decode cycle. The output and save events reach us one
-// cycle after they happen, so we drop theirs in the cycle after the clear as well.
+// the events of the cycles after a clear's decode cycle, and a read returns the events of the
+// cycles before its own. The output and save events reach us one cycle after they happen, so we
+// drop theirs in the cycle after a clear, and a read of their counters adds the event arriving
+// in its cycle.
 module ath_regs_counters
   import ath_pkg::*;
 (
@@ -114,9 +116,9 @@ module ath_regs_counters
     inc_late[CNT_RAYS_SAVED] = INC_W'(i_ev_saved);
   end
 
-  // Counters
+  // Counters, and their values with the late event of this cycle
   logic [CNT_W-1:0] cnt_r[N_CNT];
-  logic [INC_W-1:0] inc[N_CNT];
+  logic [CNT_W-1:0] view[N_CNT];
   logic clear_r;
 
   always_ff @(posedge i_clk) begin
@@ -127,10 +129,9 @@ module ath_regs_counters
     end
   end
 
-  // No counter has both kinds of event, so an OR merges them
   always_comb begin
     for (int i = 0; i < N_CNT; i++) begin
-      inc[i] = inc_now[i] | (clear_r ? '0 : inc_late[i]);
+      view[i] = cnt_r[i] + (clear_r ? '0 : CNT_W'(inc_late[i]));
     end
   end
 
@@ -139,7 +140,7 @@ module ath_regs_counters
       cnt_r <= '{default: '0};
     end else begin
       for (int i = 0; i < N_CNT; i++) begin
-        cnt_r[i] <= cnt_r[i] + CNT_W'(inc[i]);
+        cnt_r[i] <= view[i] + CNT_W'(inc_now[i]);
       end
     end
   end
@@ -150,7 +151,7 @@ module ath_regs_counters
   assign o_rd_mapped = (i_rd_index < REG_CNT_INDEX_W'(RAY_WORDS)) ||
       ((i_rd_index >= REG_CNT_INDEX_W'(HIT_FIRST)) && (i_rd_index <= REG_CNT_INDEX_W'(HIT_LAST)));
   assign rd_slot = (i_rd_index < REG_CNT_INDEX_W'(HIT_FIRST)) ? i_rd_index : i_rd_index - 1'b1;
-  assign o_rd_data = o_rd_mapped ? cnt_r[rd_slot] : '0;
+  assign o_rd_data = o_rd_mapped ? view[rd_slot] : '0;
 
 `ifndef SYNTHESIS
   for (genvar i = 0; i < N_CNT; i++) begin : g_one_kind

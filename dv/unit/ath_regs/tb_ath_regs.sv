@@ -296,6 +296,20 @@ module tb_ath_regs;
     return (n < N_RAY_COUNTERS) ? 12'(12'h200 + 4 * n) : 12'(12'h240 + 4 * (n - N_RAY_COUNTERS));
   endfunction
 
+  // A read returns the events of the cycles before its decode cycle. An output or save event
+  // input in the decode cycle belongs to the cycle before, so the read includes it.
+  function automatic logic [31:0] late_pending(input int n);
+    if (m_clear_prev) return 0;
+    case (n)
+      1: return 32'(ev.ray_out);
+      2: return 32'(ev.packet);
+      3: return 32'(ev.full_packet);
+      12: return 32'(ev.out_stall);
+      13: return 32'(ev.saved);
+      default: return 0;
+    endcase
+  endfunction
+
   // Register kinds
   typedef enum int {
     K_UNMAPPED,
@@ -342,7 +356,7 @@ module tb_ath_regs;
       endcase
     end
     if (a >= 'h200 && a <= 'h238 && a % 4 == 0) begin
-      value = m_cnt[(a-'h200)/4];
+      value = m_cnt[(a-'h200)/4] + late_pending((a - 'h200) / 4);
       return K_RO;
     end
     if (a >= 'h240 && a <= 'h268 && a % 4 == 0) begin
@@ -1519,6 +1533,17 @@ module tb_ath_regs;
       now_count = (n == 4 || n == 18) ? 4 : ((n >= 6 && n <= 9) || (n >= 19 && n <= 23)) ? 0 : 2;
       late_count = now_count / 2;
       apb_read(counter_addr(n), late[n] ? 32'(late_count) : 32'(now_count));
+    end
+
+    // A read decoded with an event input: an output or save event arriving then happened in the
+    // cycle before and is read, any other event is not yet. The clear before each read leaves one
+    // event of each kind, two drops on each drop counter.
+    for (int n = 0; n < N_COUNTERS; n++) begin
+      logic [31:0] base;
+      base = (n == 4 || n == 18) ? 2 : ((n >= 6 && n <= 9) || (n >= 19 && n <= 23)) ? 0 : 1;
+      clear_with_events('0, '0, '0, e);
+      access_events = e;
+      apb_read(counter_addr(n), late[n] ? base + 1 : base);
     end
     apb_write(REG_CTRL, 32'h0000_0001);
   endtask
