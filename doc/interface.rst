@@ -297,8 +297,9 @@ With cells x = 1, y = 2, z = 3 the Morton code is ``0b011_101`` = 29. A directio
 (-1.0, 2.0, -0.0) gives octant ``3'b101``, so the key is
 ``{2'b10, 3'b101, 30'd29}`` = 0x5_4000_001D.
 
-Configuration written while a context is active applies to rays that enter the key
-pipeline after the write, and rays already inside keep the values they started with.
+A ray takes CTX_EXP and CTX_BASE when it enters the key pipeline and keeps them, so a
+write while the context is active changes only later rays (see `Configuration
+changes`_).
 
 Contexts
 --------
@@ -334,12 +335,14 @@ state when it reaches the head of the input buffer, which is one cycle after its
 handshake at the earliest, and the state is checked again in every cycle that the ray
 waits there for a slot. So a ray of a disabled context accepted in the cycle before an
 ENABLE takes effect can be admitted. A discarded ray never takes a slot, increments
-CNT_RAYS_DROPPED and sets IRQ_STATUS.RAY_DROPPED. Rays are never refused at the input
+CNT_RAYS_DROPPED and sets IRQ_STATUS.RAY_DROPPED. It does not count in CNT_NAN_RAYS or set
+NAN_RAY, even when it holds a NaN. Rays are never refused at the input
 for their context, so a misbehaving shader cannot block the stream.
 
-Software changes states with the CMD register. The context unit decides each command
-in the cycle it arrives, from the state before that cycle's update. A refused command
-has no effect except setting IRQ_STATUS.CMD_ERROR.
+Software changes states with the CMD register. A CMD write decoded in cycle d reaches
+the context unit in cycle d+1, which decides it from the state before that cycle's
+update, and a new state shows in STATUS from cycle d+2. A refused command has no effect
+except setting IRQ_STATUS.CMD_ERROR.
 
 .. list-table::
    :header-rows: 1
@@ -392,6 +395,20 @@ it, and a FLUSH in the cycle in which the input takes the waiting flush marker s
 marker of its own. No accepted command loses its marker, however long the input holds
 the markers off.
 
+The marker of a FLUSH, ABORT or SAVE decoded in cycle d is offered to the input from
+cycle d+2, or later if markers of earlier commands wait ahead of it. The input takes
+the stream, restore and marker sources round robin, one per cycle, and the source after
+the last winner goes first: after a stream ray the order is restore, marker, stream,
+after a restored ray it is marker, stream, restore, and after a marker it is stream,
+restore, marker. Nothing is taken in a cycle in which the two-entry input buffer is
+full. The rays accepted at the stream input before the cycle in which the input takes
+the marker are ahead of it, no ray is accepted in that cycle, and the later rays are
+behind it. So every ray accepted in cycle d+1 or earlier, the decode cycle and the cycle
+before it included, is ahead of the marker. For example, with a ray offered in every
+cycle, no restore running, room in the buffer and a stream ray as the last winner, the
+input takes the marker in cycle d+2 with ``o_ray_tready`` low. The rays accepted up to cycle d+1 are ahead of it and the rays accepted from
+cycle d+3 are behind it.
+
 An aborting context returns to DISABLED and sets IRQ_STATUS.ABORT_DONE for it when all
 of these hold in one cycle: its close marker has passed the input into the key
 pipeline, it holds no slot (CTX_OCC is 0), dispatch holds none of its rays, no
@@ -404,7 +421,14 @@ closed by the standing cause (see `Batches`_), so an abort always completes with
 timeout disabled.
 
 Disabling an active context is immediate. Its rays still inside are dropped at
-dispatch and their slots are freed, with no interrupt.
+dispatch and their slots are freed. Each of them counts in CNT_RAYS_DROPPED and sets
+RAY_DROPPED, and no completion bit is set. Dispatch may already have taken rays of the
+context before the DISABLE shows (see `Packets`_). For a DISABLE decoded in cycle d,
+a ray that dispatch takes in cycle d+1 or earlier is still output, and every ray it
+takes from cycle d+2 on is dropped. At most ten rays of the context can be output after
+cycle d+1, because dispatch holds at most ten rays at a time, two in each of its input
+registers, one waiting for its TLAST decision and five in its read pipeline and output
+buffer.
 
 Quotas
 ------
@@ -494,9 +518,13 @@ ended. This caps bypass at a quarter of the output while a batch streams.
 
 The fate of a ray is decided by its context's state when dispatch takes it: ACTIVE
 rays are output, SAVING rays are diverted to the save writer, and DISABLED or ABORTING
-rays are dropped. Dispatch frees a ray's slot once its payload has been read, and a
+rays are dropped. Dispatch takes a sorted ray in the cycle of its handshake on the
+sorted stream (``sorted_valid`` and ``sorted_ready`` both high) and a bypass ray in the
+cycle it leaves the bypass FIFO, and the fate comes from the state that STATUS shows in
+that cycle. A state that changes at the end of cycle n therefore decides the rays taken
+from cycle n+1 on. Dispatch frees a ray's slot once its payload has been read, and a
 dropped ray's slot without a read, in the order the rays were taken. It never waits on
-the input side.
+the input side. Every drop counts in CNT_RAYS_DROPPED and sets IRQ_STATUS.RAY_DROPPED.
 
 Example with PREFIX 0: sorted rays with (context, octant) of (0,1) × 20, then (0,2) × 3
 give packets of 16, 4 and 3 rays. With PREFIX 3, rays whose Morton codes are 0x0000_0000,
@@ -542,7 +570,20 @@ AxCACHE ``4'b0011`` and AxPROT 0. A burst has at most 16 beats and never crosses
 is outstanding from its AW handshake to its B response and a read burst from its AR
 handshake to its last R beat. Responses come back in order because all use one ID.
 WSTRB is all ones. OKAY and EXOKAY responses are successes, SLVERR and DECERR are
-errors. BID, RID and RLAST are not checked.
+errors. BID, RID and RLAST are not checked, and the last R beat of a burst is the one
+numbered ARLEN + 1. BREADY and RREADY are high in every cycle outside reset.
+
+A write response is due from the cycle after both the AW handshake and the handshake of
+the last W beat (WLAST) of a burst without a response have taken place, in either order,
+until that burst's B handshake. A read burst is due from the cycle after its AR
+handshake until its last beat. A B handshake in a cycle in which no write response is
+due is stray, and so is an R beat in a cycle in which no read burst is due. AXI4 lets a
+slave answer only after the address and the last data beat, so a B in the cycle of the
+later of these two handshakes, or before it, never counts for that burst, and an R beat
+in the cycle of its burst's AR handshake never counts for that burst. A stray response is taken and ignored, whatever its BRESP or
+RRESP: no burst completes, no record or beat is counted and the engine's state does not
+change. It sets IRQ_STATUS.STRAY_B or STRAY_R, which a register read decoded two cycles
+after the stray handshake, or later, finds set.
 
 The save writer issues an AW only when every W beat of the burst is in its buffer, so
 WVALID never drops inside a burst. The first W beat of a burst is offered no earlier
@@ -567,14 +608,14 @@ should stop the shaders sending the context's rays before it saves it. SAVE clea
 SAVE_RECORDS, which then counts the records whose bursts have been acknowledged with
 OKAY.
 
-The context has drained when its close marker has passed the input into the key
-pipeline, it holds no slot (CTX_OCC is 0), dispatch holds none of its rays and it
-holds no hit (see `Contexts and the hit path`_). The
+The context's rays have drained when its close marker has passed the input into the
+key pipeline, it holds no slot (CTX_OCC is 0) and dispatch holds none of its rays. The
 marker passes only after every ray accepted before it has been admitted or discarded,
 so a ray of the context that waits at the input for a slot when SAVE arrives is saved
-too. The save completes in the first
-cycle in which the context has drained, the save writer holds no data and no write
-response is due. The context then returns to DISABLED and SAVE_DONE is set for it.
+too. The writer's final short burst waits only for the rays. The save completes in the
+first cycle in which the context's rays have drained, it holds no hit (see `Contexts
+and the hit path`_), the save writer holds no data and every burst it issued has had its
+response. The context then returns to DISABLED and SAVE_DONE is set for it.
 SAVE_RECORDS gives the number of records written and stays stable until the next save
 starts.
 
@@ -583,10 +624,15 @@ cycle after the response, the writer issues no new burst, still sends the W beat
 every burst already issued and discards the rest of its data and every ray diverted
 to it later. Dispatch drops the context's remaining rays and frees their slots, and
 counts them in CNT_RAYS_DROPPED. Rays that were already diverted to the writer and are
-discarded there are not counted. Once
-the context has drained and no write response is due, the context returns to DISABLED
-and SAVE_ERROR is set. ABORT_DONE is not set for it. SAVE_RECORDS then holds the
-number of records acknowledged with OKAY before the first error.
+discarded there are neither counted nor flagged. With the error response's B handshake
+in cycle n, the context's rays that dispatch takes in cycle n or earlier are diverted,
+and those it takes from cycle n+1 on are dropped (see `Packets`_). Rays of the context
+that are at the input head without a slot in cycle n+1 or later are discarded there and
+counted too. Once
+the context's rays have drained, it holds no hit and every issued burst has had its
+response, the context returns to DISABLED and SAVE_ERROR is set. ABORT_DONE is not set
+for it. SAVE_RECORDS then holds the number of records acknowledged with OKAY before the
+first error.
 
 Restore
 ~~~~~~~
@@ -801,8 +847,10 @@ come from flip-flops together with PREADY.
 
 A byte lane whose PSTRB bit is 0 keeps its old value, and the legality checks apply to
 the merged value. PSLVERR is set, and nothing changes, for an access to an unmapped
-address, a write to a read-only register, and a write of an illegal value. Reads of CMD
-and CTRL return 0 with no error. Unused bits read 0 and are ignored on writes.
+address, a write to a read-only register, and a write of an illegal value. Every address
+that is not a multiple of 4 is unmapped, for reads and writes alike, even next to a
+register. Reads of CMD and CTRL return 0 with no error. Unused bits read 0 and are
+ignored on writes.
 
 .. list-table::
    :header-rows: 1
@@ -820,8 +868,7 @@ and CTRL return 0 with no error. Unused bits read 0 and are ignored on writes.
    * - 0x004
      - CTRL
      - WO
-     - [0] COUNTER_CLEAR. Writing 1 clears every counter. An event in the same cycle
-       is lost
+     - [0] COUNTER_CLEAR. Writing 1 clears every counter (see `Counters`_)
    * - 0x008
      - THRESHOLD
      - RW
@@ -881,9 +928,10 @@ and CTRL return 0 with no error. Unused bits read 0 and are ignored on writes.
      - IRQ_STATUS
      - RW1C
      - [3:0] ABORT_DONE per context. [7:4] SAVE_DONE per context. [8] RESTORE_DONE.
-       [9] SAVE_ERROR. [10] RESTORE_ERROR. [11] CMD_ERROR. [12] RAY_DROPPED.
-       [13] NAN_RAY. [14] STRAY_B, a write response with no write burst due.
-       [15] STRAY_R, a read beat with no read burst due. Reset 0
+       [9] SAVE_ERROR. [10] RESTORE_ERROR. [11] CMD_ERROR. [12] RAY_DROPPED, set by
+       every ray counted in CNT_RAYS_DROPPED. [13] NAN_RAY, set by every ray counted in
+       CNT_NAN_RAYS. [14] STRAY_B, a write response with no write burst due.
+       [15] STRAY_R, a read beat with no read burst due (see `Bursts`_). Reset 0
    * - 0x048
      - IRQ_ENABLE
      - RW
@@ -1006,13 +1054,94 @@ and CTRL return 0 with no error. Unused bits read 0 and are ignored on writes.
      - RO
      - Cycles with hit packet TVALID high and TREADY low
 
-Counters are 32 bits and wrap. IRQ_STATUS bits are set by hardware events and cleared
-by writing 1. A command's effect on STATUS and CMD_ERROR can be read in the access
-right after the CMD write. ABORT_DONE is set one cycle after STATUS shows the context
-DISABLED. A flush marker is counted against no context. ``o_irq`` is registered: it is high in the cycle after
+IRQ_STATUS bits are set by hardware events and cleared by writing 1. A command's effect
+on STATUS and CMD_ERROR can be read in the access right after the CMD write. ABORT_DONE
+is set one cycle after STATUS shows the context DISABLED. A flush marker is counted
+against no context. ``o_irq`` is registered: it is high in the cycle after
 (IRQ_STATUS & IRQ_ENABLE) becomes non-zero and low in the cycle after it becomes 0.
 
 The C header ``sw/ath_rsu_regs.h`` gives the same map.
+
+Counters
+~~~~~~~~
+
+Counters are 32 bits and wrap. Every event belongs to the cycle in which it happens at
+a port or in a unit, as listed below, and a cycle with two drops adds 2. A
+COUNTER_CLEAR decoded in cycle d sets every counter to 0, and from then on the counters
+count exactly the events of cycles d+1 and later. Events of cycle d and earlier are
+never counted after the clear. A read decoded in cycle r returns the events of the
+cycles before r. For example, with one packet beat transferred in every cycle,
+CNT_RAYS_OUT read in an access decoded in cycle d+10 holds 9.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Counters
+     - Cycle of the event
+   * - CNT_RAYS_IN, CNT_NAN_RAYS, CNT_RAYS_RESTORED
+     - The ray takes a slot at the head of the input buffer
+   * - CNT_RAYS_OUT, CNT_PACKETS, CNT_FULL_PACKETS
+     - The beat's handshake on the packet output
+   * - CNT_RAYS_DROPPED
+     - The ray is discarded at the head of the input buffer, or dispatch frees the slot
+       of a dropped ray
+   * - CNT_CLOSE_*
+     - The ``ev_close`` pulse of the close
+   * - CNT_IN_STALL, CNT_OUT_STALL, CNT_HIT_OUT_STALL
+     - The stalled cycle at the port
+   * - CNT_RAYS_SAVED
+     - The handshake of the record's last W beat
+   * - CNT_HITS_IN
+     - The hit's handshake on the hit input
+   * - CNT_HITS_OUT, CNT_HIT_PACKETS
+     - The beat's handshake on the hit packet output
+   * - CNT_HITS_DROPPED
+     - The hit's handshake on the hit input, or the drain drops the hit
+   * - CNT_HIT_CLOSE_*
+     - The ``ev_hit_close`` pulse of the hand-over
+
+Configuration changes
+~~~~~~~~~~~~~~~~~~~~~
+
+A write decoded in cycle d stores its value at the end of that cycle. The table gives the
+first decisions that use it. A ray that has already used a value keeps it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Register
+     - Takes effect
+   * - CTX_EXP, CTX_BASE_X, _Y, _Z
+     - For rays that enter the key pipeline in cycle d+1 or later. This includes every
+       ray accepted at the input in cycle d−1 or later. A ray accepted earlier that
+       waited at the input head for a slot can still get the new value
+   * - CTX_CFG.BYPASS
+     - For rays that leave the key pipeline for the batch unit in cycle d+1 or later,
+       which includes every ray accepted at the input after cycle d
+   * - CTX_QUOTA
+     - For slot grants from cycle d+2. A ray that gets its slot in cycle d+1 is judged
+       by the old quota. If the write changes MIN, a ray gets a slot in cycle d+2 only if
+       its context holds fewer slots than its new minimum (and than its maximum), and
+       the full rule of `Quotas`_ applies from cycle d+3
+   * - THRESHOLD
+     - For every ray that joins the open batch in cycle d+1 or later, so a value below
+       the open batch's count closes the batch with its next ray
+   * - TIMEOUT
+     - For the timeout check of cycle d+1 and later. The count from the batch's first
+       ray is not restarted, so a value no larger than the cycles counted so far closes
+       a batch that is filling the sort memory in cycle d+1, and 0 stops the timeout at
+       once
+   * - WATERMARK
+     - For the pressure check of cycle d+1 and later
+   * - PREFIX
+     - For every packet decision in front of a ray that dispatch takes from the sorted
+       stream after cycle d. A decision between two rays taken earlier can use either
+       value, depending on the output backpressure
+   * - HIT_THRESHOLD, HIT_TIMEOUT
+     - For the hand-over decision of cycle d+1 and later. The timeout's count from the
+       batch's first hit is not restarted
 
 Where requests meet
 -------------------
@@ -1025,8 +1154,8 @@ Where requests meet
      - Outcome
    * - A hardware event sets an IRQ_STATUS bit while software writes 1 to clear it
      - The bit stays set
-   * - A counter event while software writes CTRL.COUNTER_CLEAR
-     - The counter is cleared and the event is lost
+   * - A counter event in the decode cycle of a CTRL.COUNTER_CLEAR write
+     - The counter is cleared and the event is lost. Events of the next cycle count
    * - A ray dropped at the input and one dropped at dispatch
      - CNT_RAYS_DROPPED increases by 2
    * - A command while the context's state changes in the same cycle (for example
@@ -1041,7 +1170,7 @@ Where requests meet
    * - The stream and restore both offer a ray
      - Round robin between the two
    * - A configuration write while rays of the context are inside
-     - Rays that enter the key pipeline after the write use the new value
+     - Later decisions use the new value, as in `Configuration changes`_
    * - THRESHOLD written below the open batch's count
      - The batch closes with its next ray
    * - A close marker and the THRESHOLD-th ray close the same batch

@@ -94,8 +94,11 @@ with the reset.
 Completion
 ----------
 
-Context c has drained when its marker has passed ingest, ``i_occupancy[c]`` is 0 and
-``i_dispatch_busy[c]`` is low. Taking the marker into ingest's input buffer is not
+Context c's rays have drained when its marker has passed ingest, ``i_occupancy[c]`` is 0
+and ``i_dispatch_busy[c]`` is low. The context has drained when, on top of that, it holds
+no hit (``i_hits_held[c]`` is 0), because a completed abort or save must not leave hits
+behind that could come out as results of the context's next work. Taking the marker
+into ingest's input buffer is not
 enough, because a ray accepted just before it can still sit at the buffer head waiting
 for a slot while the context's occupancy is 0. A save that completed then would leave
 that ray to be discarded at the head. So the top level pulses ``i_mark_passed`` with the
@@ -122,6 +125,10 @@ the completion until then. The marker must have passed in an earlier cycle, beca
    * - ABORTING after a write error
      - Drained, no restore into c running, and the writer's ``o_idle`` is high
      - DISABLED, SAVE_ERROR
+
+Every condition is looked at in the same cycle, so the context completes in the first
+cycle in which all of them hold. For example, with occupancy reaching 0 in cycle a and the last held hit leaving
+in cycle b > a, the context completes in cycle b and STATUS shows DISABLED from b+1.
 
 The write error wins over a completion in the same cycle, so a context always passes
 through ABORTING after a failed save. The writer raises ``o_error`` in the cycle of the
@@ -150,8 +157,9 @@ Engines
    * - Writer ``i_start``, ``i_addr``
      - Pulsed in the cycle a SAVE is accepted, with SAVE_ADDR of that cycle
    * - Writer ``i_drained``
-     - The save engine is busy and its context has drained. The writer writes its last,
-       short burst only then
+     - The save engine is busy and its context's rays have drained. The writer writes its
+       last, short burst only then. Held hits do not hold this back, because they never
+       reach the writer
    * - Writer ``o_idle``
      - No data held, no W beat owed and no response due
    * - Writer ``o_error``, ``o_failed``
@@ -173,7 +181,9 @@ Engines
 
 STATUS bit 8 is ``save_busy_r`` or a SAVE_DONE or SAVE_ERROR pulse on its way, and bit
 9 is the reader's ``o_busy``. SAVE_RECORDS,
-RESTORE_RECORDS and the CNT_RAYS_SAVED event come from the engines.
+RESTORE_RECORDS and the CNT_RAYS_SAVED event come from the engines, and so do the stray
+response events (``o_ev_stray_b`` and ``o_ev_stray_r``), which we pass to ``ath_regs``
+untouched.
 
 A reset clears every register here and in both engines, so a save or restore in
 progress is forgotten and both record counts read 0. The top level holds every AXI4
@@ -233,4 +243,8 @@ record held on offer, and in the cycle its last record is taken), commands in th
 of a write error or of a restore's end, a FLUSH in the cycle the waiting flush leaves a
 full marker queue, a round trip through memory into another context, 60,000 random
 cycles and a reset in the middle of a save and a restore. The scoreboard fails on any
-record taken after a stop and on a record still offered in the cycle after it.
+record taken after a stop and on a record still offered in the cycle after it. Held hits
+are driven at random in the random cycles, and a directed test holds an abort and a
+save with hits alone, with each other condition alone, and releases them all in one
+cycle. The responders answer only bursts that are due, so the stray events must stay low
+throughout.
