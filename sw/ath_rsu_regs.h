@@ -9,6 +9,8 @@
 #define ATH_RSU_TIMEOUT             0x00Cu
 #define ATH_RSU_WATERMARK           0x010u
 #define ATH_RSU_PREFIX              0x014u
+#define ATH_RSU_HIT_THRESHOLD       0x018u
+#define ATH_RSU_HIT_TIMEOUT         0x01Cu
 #define ATH_RSU_CMD                 0x020u
 #define ATH_RSU_SAVE_ADDR           0x024u
 #define ATH_RSU_RESTORE_ADDR        0x028u
@@ -19,6 +21,8 @@
 #define ATH_RSU_IRQ_STATUS          0x044u
 #define ATH_RSU_IRQ_ENABLE          0x048u
 #define ATH_RSU_FREE_COUNT          0x04Cu
+#define ATH_RSU_HIT_STATUS          0x050u
+#define ATH_RSU_HIT_HELD            0x054u
 
 /* Per-context block at 0x100 + 0x20 * context */
 #define ATH_RSU_NUM_CTX             4u
@@ -56,9 +60,20 @@
 #define ATH_RSU_CNT_OUT_STALL       0x230u
 #define ATH_RSU_CNT_RAYS_SAVED      0x234u
 #define ATH_RSU_CNT_RAYS_RESTORED   0x238u
+#define ATH_RSU_CNT_HITS_IN         0x240u
+#define ATH_RSU_CNT_HITS_OUT        0x244u
+#define ATH_RSU_CNT_HIT_PACKETS     0x248u
+#define ATH_RSU_CNT_HITS_DROPPED    0x24Cu
+#define ATH_RSU_CNT_HIT_CLOSE_FILL      0x250u
+#define ATH_RSU_CNT_HIT_CLOSE_FLUSH     0x254u
+#define ATH_RSU_CNT_HIT_CLOSE_STANDING  0x258u
+#define ATH_RSU_CNT_HIT_CLOSE_BINS      0x25Cu
+#define ATH_RSU_CNT_HIT_CLOSE_ENTRIES   0x260u
+#define ATH_RSU_CNT_HIT_CLOSE_TIMEOUT   0x264u
+#define ATH_RSU_CNT_HIT_OUT_STALL   0x268u
 
-/* ID: block code, major and minor version (release 1.0) */
-#define ATH_RSU_ID_VALUE            0x41540100u
+/* ID: block code, major and minor version (release 1.1) */
+#define ATH_RSU_ID_VALUE            0x41540101u
 #define ATH_RSU_ID_CODE_SHIFT       16u
 #define ATH_RSU_ID_CODE_MASK        0xFFFF0000u
 #define ATH_RSU_ID_CODE             0x4154u
@@ -94,6 +109,18 @@
 #define ATH_RSU_PREFIX_MAX          30u
 #define ATH_RSU_PREFIX_RESET        0u
 
+/* HIT_THRESHOLD, in hits */
+#define ATH_RSU_HIT_THRESHOLD_SHIFT 0u
+#define ATH_RSU_HIT_THRESHOLD_MASK  0x000000FFu
+#define ATH_RSU_HIT_THRESHOLD_MIN   16u
+#define ATH_RSU_HIT_THRESHOLD_MAX   224u
+#define ATH_RSU_HIT_THRESHOLD_RESET 128u
+
+/* HIT_TIMEOUT, in cycles, 0 disables */
+#define ATH_RSU_HIT_TIMEOUT_SHIFT   0u
+#define ATH_RSU_HIT_TIMEOUT_MASK    0x0000FFFFu
+#define ATH_RSU_HIT_TIMEOUT_RESET   0u
+
 /* CMD */
 #define ATH_RSU_CMD_OPCODE_SHIFT    0u
 #define ATH_RSU_CMD_OPCODE_MASK     0x0000000Fu
@@ -105,6 +132,7 @@
 #define ATH_RSU_CMD_ABORT           4u
 #define ATH_RSU_CMD_SAVE            5u
 #define ATH_RSU_CMD_RESTORE         6u
+#define ATH_RSU_CMD_HIT_FLUSH       7u  /* context field ignored */
 #define ATH_RSU_CMD_WORD(op, ctx) \
   ((((op) << ATH_RSU_CMD_OPCODE_SHIFT) & ATH_RSU_CMD_OPCODE_MASK) | \
    (((ctx) << ATH_RSU_CMD_CTX_SHIFT) & ATH_RSU_CMD_CTX_MASK))
@@ -147,13 +175,28 @@
 #define ATH_RSU_IRQ_CMD_ERROR        0x00000800u
 #define ATH_RSU_IRQ_RAY_DROPPED      0x00001000u
 #define ATH_RSU_IRQ_NAN_RAY          0x00002000u
-#define ATH_RSU_IRQ_MASK             0x00003FFFu
+#define ATH_RSU_IRQ_STRAY_B          0x00004000u
+#define ATH_RSU_IRQ_STRAY_R          0x00008000u
+#define ATH_RSU_IRQ_MASK             0x0000FFFFu
 #define ATH_RSU_IRQ_STATUS_RESET     0u
 #define ATH_RSU_IRQ_ENABLE_RESET     0u
 
 /* FREE_COUNT and CTX_OCC, in slots */
 #define ATH_RSU_SLOT_COUNT_MASK      0x00000FFFu
 #define ATH_RSU_NUM_SLOTS            2048u
+
+/* HIT_STATUS */
+#define ATH_RSU_HIT_STATUS_OPEN_SHIFT      0u
+#define ATH_RSU_HIT_STATUS_OPEN_MASK       0x000000FFu
+#define ATH_RSU_HIT_STATUS_FREE_SHIFT      8u
+#define ATH_RSU_HIT_STATUS_FREE_MASK       0x0000FF00u
+#define ATH_RSU_HIT_STATUS_DRAIN_BUSY      0x00010000u
+#define ATH_RSU_HIT_STATUS_FLUSH_PENDING   0x00020000u
+#define ATH_RSU_HIT_ENTRIES_FREE_RESET     224u
+
+/* HIT_HELD, eight bits per context */
+#define ATH_RSU_HIT_HELD_SHIFT(ctx)  (8u * (ctx))
+#define ATH_RSU_HIT_HELD_MASK(ctx)   (0xFFu << (8u * (ctx)))
 
 /* CTX_CFG */
 #define ATH_RSU_CTX_CFG_BYPASS       0x00000001u
