@@ -123,8 +123,11 @@ Contexts, quotas and registers
      - ``test-ath_ctx`` (marker_order), ``test-ath_ingest`` (marker_ordering),
        ``flush_after_last``, ``abort_after_last``, ``save_after_last``
    * - An abort completes only when its marker has passed the input, its context holds
-       no slot, dispatch holds none of its rays and no restore into it drains
-     - ``test-ath_ctx`` (abort_completion, restore_abort), ``abort_after_last``,
+       no slot, dispatch holds none of its rays, no restore into it drains and it holds
+       no hit, in the first cycle all of these hold. A save waits for held hits the
+       same way, and its final short burst does not
+     - ``test-ath_ctx`` (abort_completion, restore_abort, held_hits, and held hits
+       driven at random against the model), ``abort_after_last``,
        ``abort_pass2_stalled``, ``abort_output_held``, ``abort_restore``
    * - Rays of a disabled or aborting context are discarded at the input, counted and
        flagged, and never stall the stream
@@ -141,10 +144,14 @@ Contexts, quotas and registers
    * - Free plus occupied slots equal 2,048 in every cycle
      - Scoreboard in every top-level test
    * - Registers: reset values, access kinds, byte strobes, legal ranges, PSLVERR, RW1C,
-       counters, clear against event, set against clear, ``o_irq`` timing
-     - ``test-ath_regs``, ``registers``, ``irq_causes`` (every IRQ_STATUS cause on its
-       own, exact ``o_irq`` timing, masking, W1C), ``counter_clear_traffic``
-       (COUNTER_CLEAR under port events, a listed known failure)
+       counters, clear against event, set against clear, ``o_irq`` timing. The hit path
+       registers, HIT_FLUSH, the hit counters and status. An unaligned address gives
+       PSLVERR with no effect. A COUNTER_CLEAR against events in the cycles before, at
+       and after its decode cycle, and a read against the events of its own cycle
+     - ``test-ath_regs`` (every case, each counter on its own, unaligned, clear_timing,
+       and 6,000 random accesses against its model), ``registers``, ``irq_causes``
+       (every IRQ_STATUS cause on its own, exact ``o_irq`` timing, masking, W1C),
+       ``counter_clear_traffic`` (COUNTER_CLEAR under port events)
    * - THRESHOLD written below the open count, a marker behind the threshold ray, a
        context field written with rays inside
      - ``batch_close_rules``
@@ -212,6 +219,13 @@ Save and restore
        records and 16 bytes below a boundary, ``save_basic`` and ``restore_basic``
        areas that cross one. ``test-ath_ctx_save`` (page_boundary) and
        ``test-ath_ctx_restore`` (4 KB boundary cases)
+   * - A B response with no write burst due, or an R beat with no read burst due, is
+       taken and ignored and sets STRAY_B or STRAY_R
+     - ``test-ath_ctx_save`` (stray_b: strays while idle, between AW and WLAST, with
+       WLAST ahead of AW and with SLVERR, around clean and failing saves),
+       ``test-ath_ctx_restore`` (stray beats while idle, in the cycle of an AR
+       handshake, around clean, failing and stopped restores), ``test-ath_regs``
+       (the two bits). Not covered at the top level
    * - RREADY is high in every cycle outside reset and never waits
      - Memory model (RREADY low with RVALID high fails) in every test.
        ``restore_error_beat`` and ``save_restore_serialized`` fail on any cycle with
@@ -527,9 +541,6 @@ Open items
   or the exact wait-state count on most APB accesses. Equal keys from the stream and
   from a restore may leave in either order, so the scoreboard accepts any interleaving
   that keeps each source's own order.
-* ``counter_clear_traffic`` fails: COUNTER_CLEAR loses the output events of the cycle
-  before the write's decode cycle rather than of the decode cycle. It is a listed known
-  failure.
 * The scoreboard mispredicts a counter clear under traffic (it applies APB writes at
   PREADY, a cycle after the decode), counts bypass rays dropped at dispatch after a
   DISABLE as input discards, and treats an unaligned APB address as mapped.

@@ -18,7 +18,7 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 	restore_burst_limit abort_restore_full
 
 # Make targets (top-test-NAME) whose failure is reported but does not fail the run
-KNOWN_FAIL_TESTS ?= top-test-counter_clear_traffic
+KNOWN_FAIL_TESTS ?=
 
 .PHONY: top-build top-tests
 

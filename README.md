@@ -175,16 +175,6 @@ version of `disable_inside`) failed the same way on the RTL.
   +522.7, +581.2, +594.6 and +515.8 ps setup slack and no hold violation after global
   routing, and were stopped unfinished when the session ended. So `make pnr-sta` has
   not timed the block from routed units.
-- `counter_clear_traffic` fails and is a listed known failure of `make test`:
-  COUNTER_CLEAR loses the output events (rays out, packets, output stalls) of the cycle
-  before the write's decode cycle instead of those of the decode cycle, because those
-  events reach the counters a cycle after the port. Each such counter can be off by one
-  event around a clear. No data is affected. `make coverage` leaves this run out.
-- The specification leaves open which cycle a port counter's event belongs to, how far
-  ahead of a DISABLE dispatch may take a ray, whether a drop at dispatch sets
-  RAY_DROPPED (the RTL does not), whether NAN_RAY is set for a discarded NaN ray, whether
-  a ray taken in the cycle a FLUSH, ABORT or SAVE is decoded goes ahead of its marker, and
-  when a configuration write takes effect for rays already inside.
 - The scoreboard applies APB writes at PREADY, a cycle after the block decodes them, so
   it cannot predict a counter clear under traffic. It counts bypass rays dropped at
   dispatch after a DISABLE as discarded at the input, and treats an unaligned APB
@@ -194,8 +184,6 @@ version of `disable_inside`) failed the same way on the RTL.
   checked within a range, because the specification does not fix the cycle in which
   dispatch samples the context state. Rays within 32 cycles of a context state change
   may take either fate.
-- The save writer and restore reader trust the AXI4 slave: a B response or R beat for a
-  burst never issued is caught only by simulation assertions.
 - Verilator runs the ASAP7 flip-flop cell models wrongly (some flip-flops take the value
   their D input gets at the same edge), so `make gate-sim` simulates the netlist as the
   Liberty functions of its cells, flattened by Yosys. `make gate-reset` runs the cell
