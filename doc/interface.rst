@@ -396,18 +396,18 @@ marker of its own. No accepted command loses its marker, however long the input 
 the markers off.
 
 The marker of a FLUSH, ABORT or SAVE decoded in cycle d is offered to the input from
-cycle d+2, or later if markers of earlier commands wait ahead of it. The input takes
-the stream, restore and marker sources round robin, one per cycle, and the source after
-the last winner goes first: after a stream ray the order is restore, marker, stream,
-after a restored ray it is marker, stream, restore, and after a marker it is stream,
-restore, marker. Nothing is taken in a cycle in which the two-entry input buffer is
-full. The rays accepted at the stream input before the cycle in which the input takes
-the marker are ahead of it, no ray is accepted in that cycle, and the later rays are
-behind it. So every ray accepted in cycle d+1 or earlier, the decode cycle and the cycle
-before it included, is ahead of the marker. For example, with a ray offered in every
-cycle, no restore running, room in the buffer and a stream ray as the last winner, the
-input takes the marker in cycle d+2 with ``o_ray_tready`` low. The rays accepted up to cycle d+1 are ahead of it and the rays accepted from
-cycle d+3 are behind it.
+cycle d+2, or later if markers of earlier commands wait ahead of it. The input takes the
+stream, restore and marker sources round robin, one per cycle, and the source after the
+last winner goes first: after a stream ray the order is restore, marker, stream, after a
+restored ray it is marker, stream, restore, and after a marker it is stream, restore,
+marker. Nothing is taken in a cycle in which the two-entry input buffer is full. The
+rays accepted at the stream input before the cycle in which the input takes the marker
+are ahead of it, no ray is accepted in that cycle, and the later rays are behind it. So
+every ray accepted in cycle d+1 or earlier, the decode cycle and the cycle before it
+included, is ahead of the marker. For example, with a ray offered in every cycle, no
+restore running, room in the buffer and a stream ray as the last winner, the input takes
+the marker in cycle d+2 with ``o_ray_tready`` low. The rays accepted up to cycle d+1 are
+ahead of it and the rays accepted from cycle d+3 are behind it.
 
 An aborting context returns to DISABLED and sets IRQ_STATUS.ABORT_DONE for it when all
 of these hold in one cycle: its close marker has passed the input into the key
@@ -524,7 +524,7 @@ cycle it leaves the bypass FIFO, and the fate comes from the state that STATUS s
 that cycle. A state that changes at the end of cycle n therefore decides the rays taken
 from cycle n+1 on. Dispatch frees a ray's slot once its payload has been read, and a
 dropped ray's slot without a read, in the order the rays were taken. It never waits on
-the input side. Every drop counts in CNT_RAYS_DROPPED and sets IRQ_STATUS.RAY_DROPPED.
+the input side. Every drop counts in CNT_RAYS_DROPPED.
 
 Example with PREFIX 0: sorted rays with (context, octant) of (0,1) × 20, then (0,2) × 3
 give packets of 16, 4 and 3 rays. With PREFIX 3, rays whose Morton codes are 0x0000_0000,
@@ -580,10 +580,11 @@ handshake until its last beat. A B handshake in a cycle in which no write respon
 due is stray, and so is an R beat in a cycle in which no read burst is due. AXI4 lets a
 slave answer only after the address and the last data beat, so a B in the cycle of the
 later of these two handshakes, or before it, never counts for that burst, and an R beat
-in the cycle of its burst's AR handshake never counts for that burst. A stray response is taken and ignored, whatever its BRESP or
-RRESP: no burst completes, no record or beat is counted and the engine's state does not
-change. It sets IRQ_STATUS.STRAY_B or STRAY_R, which a register read decoded two cycles
-after the stray handshake, or later, finds set.
+in the cycle of its burst's AR handshake never counts for that burst. A stray response
+is taken and ignored, whatever its BRESP or RRESP: no burst completes, no record or beat
+is counted and the engine's state does not change. It sets IRQ_STATUS.STRAY_B or
+STRAY_R, which a register read decoded two cycles after the stray handshake, or later,
+finds set.
 
 The save writer issues an AW only when every W beat of the burst is in its buffer, so
 WVALID never drops inside a burst. The first W beat of a burst is offered no earlier
@@ -1115,7 +1116,7 @@ first decisions that use it. A ray that has already used a value keeps it.
      - Takes effect
    * - CTX_EXP, CTX_BASE_X, _Y, _Z
      - For rays that enter the key pipeline in cycle d+1 or later. This includes every
-       ray accepted at the input in cycle d−1 or later. A ray accepted earlier that
+       ray accepted at the input in cycle d-1 or later. A ray accepted earlier that
        waited at the input head for a slot can still get the new value
    * - CTX_CFG.BYPASS
      - For rays that leave the key pipeline for the batch unit in cycle d+1 or later,

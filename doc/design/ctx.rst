@@ -127,8 +127,9 @@ the completion until then. The marker must have passed in an earlier cycle, beca
      - DISABLED, SAVE_ERROR
 
 Every condition is looked at in the same cycle, so the context completes in the first
-cycle in which all of them hold. For example, with occupancy reaching 0 in cycle a and the last held hit leaving
-in cycle b > a, the context completes in cycle b and STATUS shows DISABLED from b+1.
+cycle in which all of them hold. For example, with occupancy reaching 0 in cycle a and
+the last held hit leaving in cycle b > a, the context completes in cycle b and STATUS
+shows DISABLED from b+1.
 
 The write error wins over a completion in the same cycle, so a context always passes
 through ABORTING after a failed save. The writer raises ``o_error`` in the cycle of the

@@ -78,16 +78,18 @@ to the free room. Bursts are therefore 8 to 16 beats long except where a 4 KB bo
 or the end of the restore cuts them.
 
 A burst is counted as outstanding from its request, one cycle before ARVALID, until
-its last beat. A separate count (``ar_open_r``) holds the bursts whose AR has been taken
-in an earlier cycle and whose last beat has not arrived. An R beat counts only while it
-is non-zero. Any other beat is stray: we take it, since RREADY stays high, drop it
-before it reaches the buffer or the burst counts, and pulse ``o_ev_stray`` in the next
-cycle. A beat in the cycle of the AR handshake is stray too, as AXI4 does not allow it. Beats are counted against a four-entry queue of burst lengths, and RID
+its last beat. Beats are counted against a four-entry queue of burst lengths, and RID
 and RLAST are not looked at. Because beats arrive in order, every outstanding burst
 but the oldest is still wholly due and holds its room. With bursts of at least 8 beats
 the room rule alone therefore keeps the count at four or below, and the queue limit
 can only bind when a 4 KB cut and the final burst are both short and close together.
 No test reaches that case.
+
+A separate count (``ar_open_r``) holds the bursts whose AR has been taken in an earlier
+cycle and whose last beat has not arrived, and an R beat counts only while it is
+non-zero. Any other beat is stray. We take it, since RREADY stays high, keep it out of
+the buffer and the burst counts, and pulse ``o_ev_stray`` in the next cycle. A beat in
+the cycle of its burst's AR handshake is stray too, because AXI4 does not allow it.
 
 Throughput
 ----------

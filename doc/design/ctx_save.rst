@@ -85,7 +85,7 @@ BREADY is a flip-flop that is low in reset and high in every later cycle. Respon
 back in order, so each one pops the oldest queue entry. Two small counts (``aw_open_r``
 and ``wlast_open_r``) hold the bursts whose AW, and whose WLAST beat, has been taken in an
 earlier cycle without a response yet. A response counts only while both are non-zero.
-Any other B is stray: we take it, look at neither the queue nor BRESP, and pulse
+Any other B is stray. We take it, look at neither the queue nor BRESP, and pulse
 ``o_ev_stray`` in the next cycle. So a misbehaving slave can neither end the save with an
 error nor retire a burst that is still being written. An OKAY or EXOKAY response adds
 the entry's record-end count to ``o_records``, which therefore changes one cycle after
