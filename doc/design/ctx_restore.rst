@@ -85,6 +85,12 @@ the room rule alone therefore keeps the count at four or below, and the queue li
 can only bind when a 4 KB cut and the final burst are both short and close together.
 No test reaches that case.
 
+A separate count (``ar_open_r``) holds the bursts whose AR has been taken in an earlier
+cycle and whose last beat has not arrived, and an R beat counts only while it is
+non-zero. Any other beat is stray. We take it, since RREADY stays high, keep it out of
+the buffer and the burst counts, and pulse ``o_ev_stray`` in the next cycle. A beat in
+the cycle of its burst's AR handshake is stray too, because AXI4 does not allow it.
+
 Throughput
 ----------
 
