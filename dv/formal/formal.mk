@@ -1,4 +1,4 @@
-# Formal proofs of the merge cell, merge tree and free list, and their simulation runs
+# Formal proofs of the merge cell, merge tree, free list and hit gather, and their simulation runs
 
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_SRC := dv/formal
@@ -8,7 +8,8 @@ FORMAL_TASKS := \
 	merge_tree/counts merge_tree/tokens merge_tree/cover merge_tree/cover_progress merge_tree/runs \
 	merge_tree/progress \
 	freelist/prove freelist/bmc freelist/offer freelist/cover \
-	merge_cell/perm merge_cell/runs merge_cell/progress merge_cell/cover merge_cell/cover_progress
+	merge_cell/perm merge_cell/runs merge_cell/progress merge_cell/cover merge_cell/cover_progress \
+	hit_gather/prove hit_gather/cover
 
 FORMAL_SIM_SEEDS ?= 1 2 3
 
