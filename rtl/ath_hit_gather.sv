@@ -2,8 +2,8 @@
 // An admitted hit waits in a two-entry input buffer whose head is compared with every bin, and
 // the registered match and insertion vectors drive the bin update in the next stage, where the
 // hit goes into its bin's reserved store entry with a newly allocated entry as the link.
-// The bin table itself is the hand-over to the drain, so the update stage holds still for the
-// one cycle between the decision and the transfer.
+// The bin table itself is the hand-over to the drain, so the update stage holds still from the
+// decision through the transfer, two cycles when the drain is idle.
 module ath_hit_gather
   import ath_pkg::*;
 #(
@@ -86,9 +86,6 @@ module ath_hit_gather
   logic [AGE_W-1:0] up_age_r;
   logic [BINS-1:0] up_match_r;
   logic [BINS-1:0] up_above_r;
-  logic [BINS-1:0] match_eff;
-  logic [BINS-1:0] above_eff;
-  logic [BINS-1:0] used_eff;
   logic [BINS-1:0] insert_at;
   logic [BINS-1:0] shift_in;
   logic [BINS-1:0] first_unused;
@@ -234,9 +231,9 @@ module ath_hit_gather
   assign head_equal_up = (head_key == up_key);
   assign head_below_up = (head_key < up_key);
 
-  // Forwarding. The vectors must describe the table after this cycle's update, so a hand-over
-  // first empties the table, and an insert places the update hit at its row and moves the
-  // rows above it up by one.
+  // Forwarding. The vectors must describe the table after this cycle's update. A transfer
+  // empties the table, and an insert places the update hit at its row and moves the rows
+  // above it up by one.
   assign base_match = hand_xfer ? '0 : head_match;
   assign base_above = hand_xfer ? '1 : head_above;
 
@@ -274,35 +271,33 @@ module ath_hit_gather
       up_above_r <= above_nxt;
     end else begin
       up_age_r   <= age_step(up_age_r);
-      up_match_r <= match_eff;
-      up_above_r <= above_eff;
+      up_match_r <= hand_xfer ? '0 : up_match_r;
+      up_above_r <= hand_xfer ? '1 : up_above_r;
     end
   end
 
-  // Update stage. A waiting hit keeps its vectors, rebased to the empty table by a transfer.
-  assign match_eff = hand_xfer ? '0 : up_match_r;
-  assign above_eff = hand_xfer ? '1 : up_above_r;
-  assign used_eff = hand_xfer ? '0 : row_used_r;
-  assign matched = |match_eff;
-  assign freeze = close_now || (hand_valid_r && !i_hand_ready);
-  assign joins = up_valid_r && !freeze && cand_valid_r && (matched || !used_eff[BINS-1]);
-  assign insert = joins && !matched;
+  // Update stage. Nothing joins while a hand-over is decided or waits, and keeping o_wr_entry
+  // off i_hand_ready leaves the unit's port paths short.
+  assign matched = |up_match_r;
+  assign freeze  = close_now || hand_valid_r;
+  assign joins   = up_valid_r && !freeze && cand_valid_r && (matched || !row_used_r[BINS-1]);
+  assign insert  = joins && !matched;
 
   always_comb begin
     for (int i = 0; i < BINS; i++) begin
       if (i == 0) begin
-        insert_at[i] = above_eff[i];
+        insert_at[i] = up_above_r[i];
         shift_in[i] = 1'b0;
-        first_unused[i] = !used_eff[i];
+        first_unused[i] = !row_used_r[i];
       end else begin
-        insert_at[i] = above_eff[i] && !above_eff[i-1];
-        shift_in[i] = above_eff[i-1] && used_eff[i-1];
-        first_unused[i] = !used_eff[i] && used_eff[i-1];
+        insert_at[i] = up_above_r[i] && !up_above_r[i-1];
+        shift_in[i] = up_above_r[i-1] && row_used_r[i-1];
+        first_unused[i] = !row_used_r[i] && row_used_r[i-1];
       end
     end
   end
 
-  assign write_select = matched ? match_eff : first_unused;
+  assign write_select = matched ? up_match_r : first_unused;
 
   always_comb begin
     write_entry = '0;
@@ -314,12 +309,12 @@ module ath_hit_gather
   // Bin table update
   always_comb begin
     for (int i = 0; i < BINS; i++) begin
-      row_used_nxt[i] = used_eff[i];
+      row_used_nxt[i] = hand_xfer ? 1'b0 : row_used_r[i];
       row_key_nxt[i] = row_key_r[i];
       row_count_nxt[i] = hand_xfer ? '0 : row_count_r[i];
       row_head_nxt[i] = row_head_r[i];
       row_reserved_nxt[i] = row_reserved_r[i];
-      if (joins && match_eff[i]) begin
+      if (joins && up_match_r[i]) begin
         row_count_nxt[i] = row_count_r[i] + 1'b1;
         row_reserved_nxt[i] = cand_r;
       end
