@@ -64,6 +64,7 @@ module fv_hit_gather
 
   // Hand-over hold
   logic stall_r;
+  logic transfer_r;
   logic [BINS*BIN_BITS-1:0] bins_flat;
   logic [BINS*BIN_BITS-1:0] bins_flat_r;
   logic [HIT_NBINS_W-1:0] nbins_r;
@@ -162,6 +163,7 @@ module fv_hit_gather
 
   always_ff @(posedge i_clk) begin
     stall_r <= rst_n && hand_valid && !i_hand_ready;
+    transfer_r <= rst_n && transfer;
     bins_flat_r <= bins_flat;
     nbins_r <= hand_nbins;
   end
@@ -279,7 +281,7 @@ module fv_hit_gather
   always_comb begin
     if (rst_n) begin
       c_full_batch : cover (transfer && hand_nbins == HIT_NBINS_W'(BINS) && handed_count != '0);
-      c_write_in_transfer : cover (transfer && wr_valid);
+      c_write_after_transfer : cover (transfer_r && wr_valid && handed_count != '0);
       c_no_free_entry :
       cover (free_entries == '0 && i_hit_valid && !hit_ready && handed_count != '0);
     end
