@@ -1,10 +1,11 @@
 Formal verification
 ===================
 
-We prove three things with SymbiYosys: that a merge cell and the merge tree turn sorted
+We prove four things with SymbiYosys: that a merge cell and the merge tree turn sorted
 runs into one sorted run that holds exactly the elements they were given, that both
-keep producing output, and that the ingest free list never hands out a slot twice, never
-loses one and never miscounts its slots. Yosys reads the RTL and the harnesses with
+keep producing output, that the ingest free list never hands out a slot twice, never
+loses one and never miscounts its slots, and that the hit gather never loses, duplicates
+or miscounts a hit store entry. Yosys reads the RTL and the harnesses with
 ``read_slang``, so the RTL is elaborated with ``SYNTHESIS`` defined and its own
 concurrent assertions are not part of the proofs. The harnesses and ``.sby`` files are
 in ``dv/formal``. ``make formal`` runs every task and fails unless sby reports PASS for
@@ -211,6 +212,57 @@ read back from a macro at step 15.
 The simulation follows every slot, not one, at 2,048 and at 16 slots, and at the end
 frees every slot and then allocates them all again, which shows that none was lost.
 
+Hit gather
+----------
+
+``ath_hit_gather`` has the parameters ``ENTRIES`` and ``BINS`` (defaults 256 and 32).
+The proof runs at 8 entries and 2 bins from the true reset and is unbounded, by
+k-induction at depth 2 with the helpers of ``fv_hit_gather.sv``. At that size three keys
+already need a third bin, and six hits use every entry, so BINS and ENTRIES waits are
+reached. Keys keep their full 18 bits.
+
+The harness drives every input freely: hits of any key and context, context states,
+threshold, timeout, flush, hand-over ready, outputs and drops. The one rule is on the
+drain, which may free only an entry that was handed to it and is not yet freed. From
+the ports alone the harness sorts every entry into one of four sets: free, reserved for
+a bin, written in the open batch and handed to the drain. A write moves its entry from
+reserved to written and its link into reserved, and a transfer moves the written set to
+handed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Statement
+   * - ``p_conserved``
+     - Free entries plus the open count plus the handed entries plus one reserved entry
+       per bin equal the entry count.
+   * - ``p_open_written``
+     - The open count equals the number of entries written in the open batch.
+   * - ``p_reserved_count``
+     - Exactly ``BINS`` entries are reserved.
+   * - ``p_write_reserved``
+     - A hit is written only into a reserved entry.
+   * - ``p_link_free``
+     - The link of a write, the newly allocated entry, is free (not reserved, written or
+       handed).
+   * - ``p_hand_held``
+     - While the hand-over is valid and not ready, it stays valid with every bin and the
+       bin count unchanged.
+
+The helpers tie these sets to the unit: the free set is exactly the map plus the
+candidate, the reserved set is exactly the rows' reserved entries (all different), the
+three sets are disjoint, the row counts add up to the open count, used rows are in
+strictly increasing key order, and the update-stage vectors ``up_match_r`` and
+``up_above_r`` always describe the table as it stands. The last helper is the
+forwarding rule, and the induction fails at once without it.
+
+The same rules are concurrent assertions at the end of ``rtl/ath_hit_gather.sv``
+(``a_entries_conserved``, ``a_free_set``, ``a_alloc_free``, ``a_free_held``,
+``a_write_not_free``, ``a_hand_stable`` and others), checked at the full size by
+``make test-ath_hit_gather``.
+
 Results
 -------
 
@@ -287,13 +339,22 @@ took about three minutes (193 s) while other jobs were running on the machine.
      - 16
      - PASS
      - 116
+   * - ``hit_gather prove``
+     - entry conservation and ownership, hand-over held, at 8 entries and 2 bins
+     - smtbmc k-induction
+     - unbounded (k = 2)
+     - PASS
+     - 3
 
 Cover tasks (smtbmc with Bitwuzla) show that the assumptions allow traffic: for the
 cell and the tree, a group of three or more elements, a group that ends in a marker, two
 tokens with equal keys leaving left first, the second token leaving before the first,
 and a stall at the root and a leaf together. The progress harnesses are covered in the
 same way (with a leaf stall alone for the tree, whose root is then always ready), and
-the free list reads the followed slot back from a macro. The covers took 6 and 5 s
+the free list reads the followed slot back from a macro. The hit gather covers a
+hand-over of two bins with entries still at the drain, a write in the cycle after a
+transfer and a hit waiting at the input with no free entry (``hit_gather cover``, 4 s,
+run on its own). The covers took 6 and 5 s
 (cell), 160 and 113 s (tree) and 11 s (free list).
 
 Each new or changed proof was run on a scratch copy of the RTL with one planted fault.
@@ -343,6 +404,26 @@ also ran the simulation twin on the same fault to show a real failing trace.
      - ``freelist offer``
      - UNKNOWN, ``p_offered``
      - ``p_offered`` fails at 16 slots
+   * - ``ath_hit_gather`` moves unused rows up on an insert
+     - ``hit_gather prove``
+     - UNKNOWN, ``h_reserved``. A bmc to depth 20 fails ``p_write_reserved`` at step 6
+     - unit testbench, wrong hand-over cycle and bin count
+   * - ``ath_hit_gather`` leaves an allocated entry in the map
+     - ``hit_gather prove``
+     - UNKNOWN, ``h_candidate``. A bmc fails ``p_link_free`` at step 5
+     - unit testbench, link to a reserved entry
+   * - ``ath_hit_gather`` loads a stale map entry instead of a bypassed free
+     - ``hit_gather prove``
+     - UNKNOWN, ``h_free_set``. A bmc fails ``p_link_free`` at step 12
+     - unit testbench, link to a reserved entry
+   * - ``ath_hit_gather`` lets hits join while the hand-over waits
+     - ``hit_gather prove``
+     - UNKNOWN, ``p_hand_held``. A bmc fails ``p_hand_held`` at step 7
+     - unit testbench, wrong bin count in a batch
+   * - ``ath_hit_gather`` keeps a waiting hit's vectors across a transfer
+     - ``hit_gather prove``
+     - UNKNOWN, ``h_match``. The bmc found nothing in 4 minutes
+     - unit testbench, wrong bin counts
 
 What is not proved
 ------------------
@@ -372,3 +453,7 @@ What is not proved
   slot.
 - The free list's use inside ``ath_ingest`` (quotas and the slot write) is not part of
   the proof.
+- The hit gather is proved only at 8 entries and 2 bins, and only for entry ownership
+  and the hand-over hold. Which hits a batch holds, their key and arrival order, the
+  hand-over causes, flush, timeout and the held-hit counts are checked by the unit
+  testbench at the full size. No proof shows that a waiting hit eventually joins.
