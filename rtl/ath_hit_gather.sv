@@ -108,6 +108,7 @@ module ath_hit_gather
   logic [ENTRY_W-1:0] row_head_nxt[BINS];
   logic [ENTRY_W-1:0] row_reserved_nxt[BINS];
   logic [HIT_COUNT_W-1:0] table_count_r;
+  logic [HIT_COUNT_W-1:0] table_count_nxt;
   logic [HIT_NBINS_W-1:0] nbins_r;
   logic [N_CTX-1:0] present_r;
   logic [N_CTX-1:0] present_nxt;
@@ -132,6 +133,9 @@ module ath_hit_gather
   logic cause_bins;
   logic cause_entries;
   logic cause_timeout;
+  logic fill_r;
+  logic standing_r;
+  logic timeout_r;
   logic close_now;
   hit_close_e close_cause;
   hit_close_e cause_r;
@@ -334,6 +338,8 @@ module ath_hit_gather
     end
   end
 
+  assign table_count_nxt = (hand_xfer ? '0 : table_count_r) + HIT_COUNT_W'(joins);
+
   always_comb begin
     present_nxt = hand_xfer ? '0 : present_r;
     if (joins) begin
@@ -353,7 +359,7 @@ module ath_hit_gather
       end
     end else begin
       row_used_r <= row_used_nxt;
-      table_count_r <= (hand_xfer ? '0 : table_count_r) + HIT_COUNT_W'(joins);
+      table_count_r <= table_count_nxt;
       nbins_r <= (hand_xfer ? '0 : nbins_r) + HIT_NBINS_W'(insert);
       present_r <= present_nxt;
       row_count_r <= row_count_nxt;
@@ -406,12 +412,15 @@ module ath_hit_gather
     end
   end
 
-  assign cause_fill = table_count_r >= i_threshold;
+  // The causes that read a threshold, timeout or context state are compared a cycle ahead on
+  // the next state and registered, so those inputs meet one compare before a register. A new
+  // value of one of them counts from the cycle after it arrives.
+  assign cause_fill = fill_r;
   assign cause_flush = (flush_hits_r != '0) && (flush_hits_r <= PENDING_W'(table_count_r));
-  assign cause_standing = (present_r & stopping) != '0;
+  assign cause_standing = standing_r;
   assign cause_bins = up_valid_r && (up_match_r == '0) && row_used_r[BINS-1];
   assign cause_entries = up_valid_r && (free_count_r == '0);
-  assign cause_timeout = (i_timeout != '0) && (batch_age_r >= i_timeout);
+  assign cause_timeout = timeout_r;
   assign close_now = !hand_valid_r && i_hand_ready && (table_count_r != '0) &&
       (cause_fill || cause_flush || cause_standing || cause_bins || cause_entries ||
        cause_timeout);
@@ -478,10 +487,16 @@ module ath_hit_gather
       pending_r <= '0;
       flush_hits_r <= '0;
       batch_age_r <= '0;
+      fill_r <= 1'b0;
+      standing_r <= 1'b0;
+      timeout_r <= 1'b0;
     end else begin
       pending_r <= pending_nxt;
       flush_hits_r <= i_flush ? pending_nxt : flush_left;
       batch_age_r <= batch_age_nxt;
+      fill_r <= table_count_nxt >= i_threshold;
+      standing_r <= (present_nxt & stopping) != '0;
+      timeout_r <= (i_timeout != '0) && (batch_age_nxt >= i_timeout);
     end
   end
 
