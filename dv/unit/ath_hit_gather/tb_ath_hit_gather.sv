@@ -129,6 +129,9 @@ module tb_ath_hit_gather;
   int unsigned causes_at_close[N_CAUSES];
   int unsigned batches;
   int unsigned max_batch;
+  logic [HIT_COUNT_W-1:0] threshold_prev;
+  logic [HIT_TIMEOUT_W-1:0] timeout_prev;
+  ctx_state_e ctx_state_prev[N_CTX];
 
   // Store model
   hit_rec_t mem_data[HIT_ENTRIES];
@@ -188,16 +191,17 @@ module tb_ath_hit_gather;
     return 1'b0;
   endfunction
 
-  // Hand-over causes on the model state at the start of the cycle
+  // Hand-over causes on the model state at the start of the cycle. A new threshold, timeout or
+  // context state counts from the cycle after it arrives.
   function automatic bit [N_CAUSES-1:0] causes_now();
     bit [N_CAUSES-1:0] causes;
     bit waiting;
     causes = '0;
     if (open_q.size() == 0) return causes;
-    causes[HIT_CLOSE_FILL]  = open_q.size() >= threshold;
+    causes[HIT_CLOSE_FILL]  = open_q.size() >= threshold_prev;
     causes[HIT_CLOSE_FLUSH] = (flush_cover != 0) && (flush_cover <= open_q.size());
     foreach (open_q[i]) begin
-      if (ctx_state[open_q[i].rec.user.ctx] inside {CTX_ABORTING, CTX_SAVING}) begin
+      if (ctx_state_prev[open_q[i].rec.user.ctx] inside {CTX_ABORTING, CTX_SAVING}) begin
         causes[HIT_CLOSE_STANDING] = 1'b1;
       end
     end
@@ -206,7 +210,7 @@ module tb_ath_hit_gather;
     causes[HIT_CLOSE_BINS] = waiting && (open_key_count() == HIT_BINS) &&
         !key_in_open(key_of(admitted_q[0].rec));
     causes[HIT_CLOSE_ENTRIES] = waiting && (free_model == 0);
-    causes[HIT_CLOSE_TIMEOUT] = (timeout != 0) && (cycle - open_q[0].cycle >= timeout);
+    causes[HIT_CLOSE_TIMEOUT] = (timeout_prev != 0) && (cycle - open_q[0].cycle >= timeout_prev);
     return causes;
   endfunction
 
@@ -350,6 +354,9 @@ module tb_ath_hit_gather;
 
       // hand-over decision on the state at the start of this cycle
       causes = causes_now();
+      threshold_prev = threshold;
+      timeout_prev = timeout;
+      ctx_state_prev = ctx_state;
       close = !hand_valid && hand_ready && (causes != 0);
       first_cause = HIT_CLOSE_TIMEOUT;
       for (int cause = N_CAUSES - 1; cause >= 0; cause--) begin
