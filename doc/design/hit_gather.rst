@@ -100,8 +100,11 @@ Hand-over
 ---------
 
 The unit decides a hand-over in a cycle where ``i_hand_ready`` is high, no hand-over is
-waiting, the table holds at least one hit and a cause holds. Causes are judged on the
-registered state, and the first cause in this table that holds is reported.
+waiting, the table holds at least one hit and a cause holds. The first cause in this
+table that holds is reported. FILL, STANDING and TIMEOUT are compared a cycle ahead on
+the next table state and registered, so they use the threshold, the context states and
+the timeout of the cycle before the decision. A new value of one of those inputs counts
+from the cycle after it arrives.
 
 .. list-table::
    :header-rows: 1
@@ -173,11 +176,12 @@ The match stage is the 18-bit equal and less-than compares of 32 rows, followed 
 forwarding mux, whose select comes from the update stage's registered vectors and the
 join decision. The update stage decodes p and n from the registered vectors, selects
 the reserved entry for the store write and muxes each row between hold, shift, insert and
-count update. The join decision comes from registers, ``i_hand_ready`` and the cause
-compares. ``o_wr_entry`` and ``o_wr_link`` come from registers through the row select only.
-``o_wr_valid`` and ``o_ev_close`` depend on ``i_hand_ready`` through a few gates, and
-``o_ev_hit_in`` and ``o_ev_drop`` on the input handshake. Those outputs go to registers in
-the store and the register file.
+count update. The join decision comes from registers and ``i_hand_ready`` only, and it
+drives the enables of about 1,300 row flip-flops, so its fan-out tree is the longest
+part of the update stage. ``o_wr_entry`` and ``o_wr_link`` come from registers through
+the row select only. ``o_wr_valid`` and ``o_ev_close`` depend on ``i_hand_ready`` through a
+few gates, and ``o_ev_hit_in`` and ``o_ev_drop`` on the input handshake. Those outputs go
+to registers in the store and the register file.
 
 Verification and figures
 ------------------------
@@ -209,21 +213,18 @@ and a reset in mid-batch. The run fails if any cause is never reported.
      - 18 stall cycles over 960 hits of one key in 10 hand-overs
      - Unit test, threshold 96, drain ready at once, seed 1
    * - Flip-flops
-     - 2,363
+     - 2,366
      - Yosys synthesis of the unit on the ASAP7 slow-corner cells
    * - Worst register-to-register path at 2,604 ps
-     - 1,954 ps, slack 610 ps
+     - 2,157 ps, slack 436 ps, most of it in the unbuffered fan-out of the join decision
      - OpenROAD ``repair_design`` and ``repair_timing`` on that netlist, slow corner,
        wire load only, no placement
    * - Worst path from an input port
-     - ``i_timeout`` through the TIMEOUT compare and the join decision into a row
-       register, slack 91 ps
-     - As above, with the port budgets of ``syn/constraint.sdc`` (859 ps outside the unit)
+     - ``i_hand_ready`` through the join decision into a row register, slack 89 ps
+     - As above, with the 859 ps port budgets of ``syn/constraint.sdc``
 
-In the block ``i_timeout``, ``i_threshold``, ``i_ctx_state`` and ``i_hand_ready`` all come
-straight from registers, so the path from an input port has most of its 859 ps budget to
-spare. A layout of the unit on its own with the block's port budgets would be tight on it,
-and the fix is to register the cause compares one cycle ahead.
+In the block ``i_hand_ready`` comes straight from a drain register, so that path has most
+of its 859 ps budget to spare.
 
 Entry conservation and ownership are also proved at 8 entries and 2 bins (see the
 formal note in ``doc/formal.rst``).
