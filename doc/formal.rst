@@ -353,8 +353,9 @@ and a stall at the root and a leaf together. The progress harnesses are covered 
 same way (with a leaf stall alone for the tree, whose root is then always ready), and
 the free list reads the followed slot back from a macro. The hit gather covers a
 hand-over of two bins with entries still at the drain, a write in the cycle after a
-transfer and a hit waiting at the input with no free entry (``hit_gather cover``, 4 s,
-run on its own). The covers took 6 and 5 s
+transfer and a hit waiting at the input with no free entry (``hit_gather cover``, 4 s).
+Both hit gather tasks were timed on their own with ``make formal-task-hit_gather.prove``
+and ``make formal-task-hit_gather.cover``, not in the run above. The covers took 6 and 5 s
 (cell), 160 and 113 s (tree) and 11 s (free list).
 
 Each new or changed proof was run on a scratch copy of the RTL with one planted fault.

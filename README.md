@@ -61,7 +61,7 @@ table in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the p
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net, and no combinational path from an input port to an output port |
 | `make mutants` | Deliberate one-line faults in copies of the RTL, each run against its test |
 | `make coverage` | Line and branch coverage of the RTL over every test, with the cover points |
-| `make formal` | SymbiYosys proofs of the merge cell, the merge tree and the free list |
+| `make formal` | SymbiYosys proofs of the merge cell, the merge tree, the free list and the hit gather |
 | `make synth` | OpenROAD flow synthesis and floorplan on ASAP7, then the port path check and the storage report (needs `FLOW_HOME`, outside CI) |
 | `make pnr` | Layout of each unit with the OpenROAD flow on ASAP7, then `make pnr-sta` and `make pnr-report` (needs `FLOW_HOME`, outside CI) |
 | `make pnr-sta` | OpenSTA timing of the assembled block: the top-level glue and every unit's routed netlist with its parasitics, at WC and BC |
@@ -100,6 +100,7 @@ named test.
 | Merge cell proofs at 4-bit keys | | sortedness, counted permutation and progress unbounded | `make formal` |
 | Merge tree proofs at 4-bit keys | | sortedness unbounded; counts, tokens and ties bounded at depth 10; progress within 6 cycles, bounded at depth 20 | `make formal` |
 | Free-list conservation | | unbounded from reset at 16 slots; 2,048 slots bounded at depth 16 from a reachable state | `make formal` |
+| Hit gather entry conservation and ownership | | unbounded from reset at 8 entries and 2 bins | `make formal` |
 
 Flip-flops per unit from `make synth`: ath_ctx 4,683 (save writer and restore reader
 included), runmem 2,487, rungen 1,859, merge 1,771, dispatch 1,771, store 1,475, ingest
