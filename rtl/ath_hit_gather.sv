@@ -280,8 +280,8 @@ module ath_hit_gather
     end
   end
 
-  // Update stage. Nothing joins while a hand-over is decided or waits, and keeping o_wr_entry
-  // off i_hand_ready leaves the unit's port paths short.
+  // Update stage. Nothing joins from the decision through the transfer, which keeps the
+  // offered batch still and keeps o_wr_entry off i_hand_ready.
   assign matched = |up_match_r;
   assign freeze  = close_now || hand_valid_r;
   assign joins   = up_valid_r && !freeze && cand_valid_r && (matched || !row_used_r[BINS-1]);
@@ -464,7 +464,7 @@ module ath_hit_gather
   assign flush_left = (flush_hits_r > handed) ? flush_hits_r - handed : '0;
 
   // Age of the oldest hit not yet handed over. After a transfer that is the oldest hit still
-  // in the pipeline, because the hit joining in the transfer cycle opens the next batch.
+  // in the pipeline, since no hit joins in the transfer cycle.
   always_comb begin
     batch_age_nxt = '0;
     if (hand_xfer) begin
