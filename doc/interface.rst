@@ -814,7 +814,9 @@ Contexts and the hit path
 Each context has a held-hit count (HIT_HELD), which goes up by one in the cycle after
 an admitted hit's handshake and down by one in the cycle after the hit leaves on the
 hit output or is dropped by the drain. An ABORT or SAVE of a context completes, as in
-`Contexts`_ and `Save`_, only in a cycle where the context's held-hit count is also 0.
+`Contexts`_ and `Save`_, only in a cycle where the context's held-hit count is also 0
+and no hit of the context is admitted, so a hit taken in the completion's cycle holds
+it off by a cycle.
 Hits are not part of a saved context. Hits of a saving context are output as usual, so
 SAVE_DONE follows the output of the last of them, and hits of an aborting context are
 dropped at the drain. A hit of an ABORTING or SAVING context in the open batch is a

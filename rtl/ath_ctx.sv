@@ -21,6 +21,7 @@ module ath_ctx
     input logic [COUNT_W-1:0] i_occupancy[N_CTX],
     input logic [N_CTX-1:0] i_dispatch_busy,
     input logic [HIT_COUNT_W-1:0] i_hits_held[N_CTX],
+    input logic [N_CTX-1:0] i_hit_admit,
     // close markers
     output logic o_mark_valid,
     input logic i_mark_ready,
@@ -183,7 +184,7 @@ module ath_ctx
   for (genvar c = 0; c < N_CTX; c++) begin : g_complete
     assign rays_drained[c] = !mark_waiting_r[c] && !mark_inside_r[c] &&
         (i_occupancy[c] == '0) && !i_dispatch_busy[c];
-    assign drained[c] = rays_drained[c] && (i_hits_held[c] == '0);
+    assign drained[c] = rays_drained[c] && (i_hits_held[c] == '0) && !i_hit_admit[c];
     assign restore_into[c] = restore_running && (restore_ctx_r == CTX_W'(c));
     assign failed_save[c] = save_failed_r && (save_ctx_r == CTX_W'(c));
     assign abort_complete[c] = (state_r[c] == CTX_ABORTING) && drained[c] && !restore_into[c] &&

@@ -41,6 +41,7 @@ module ath_hit_gather
     input  logic       [        CTX_W-1:0] i_drop_ctx,
     // status and events
     output logic       [  HIT_COUNT_W-1:0] o_held          [   N_CTX],
+    output logic       [        N_CTX-1:0] o_admit,
     output logic       [  HIT_COUNT_W-1:0] o_open_count,
     output logic       [  HIT_COUNT_W-1:0] o_free_entries,
     output logic                           o_flush_pending,
@@ -178,6 +179,12 @@ module ath_hit_gather
   assign admitted = (i_ctx_state[i_hit_data.user.ctx] == CTX_ACTIVE) ||
       (i_ctx_state[i_hit_data.user.ctx] == CTX_SAVING);
   assign hit_admit = handshake && admitted;
+
+  // The held count rises a cycle after the handshake, so the context unit also sees the
+  // admission itself and no abort or save completes under a hit taken in its last cycle
+  for (genvar c = 0; c < N_CTX; c++) begin : g_admit
+    assign o_admit[c] = hit_admit && (i_hit_data.user.ctx == CTX_W'(c));
+  end
 
   // TREADY is a flop output. It promises room for one more hit in the next cycle, so the
   // buffer needs a second entry for the hit that arrives while the head is stuck.

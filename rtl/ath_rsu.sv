@@ -218,6 +218,7 @@ module ath_rsu
   hit_entry_t hit_free_entry;
   hit_rec_t hitpkt_data;
   logic [HIT_COUNT_W-1:0] hits_held[N_CTX];
+  logic [N_CTX-1:0] hit_admit;
   logic [HIT_COUNT_W-1:0] hit_open_count;
   logic [HIT_COUNT_W-1:0] hit_free_entries;
   logic [HIT_COUNT_W-1:0] hit_drain_entries;
@@ -376,6 +377,7 @@ module ath_rsu
       .i_occupancy       (occupancy),
       .i_dispatch_busy   (dispatch_busy),
       .i_hits_held       (hits_held),
+      .i_hit_admit       (hit_admit),
       .o_mark_valid      (mark_valid),
       .i_mark_ready      (mark_ready),
       .o_mark_cause      (mark_cause),
@@ -652,6 +654,7 @@ module ath_rsu
       .i_drop_valid    (ev_hit_drop_out),
       .i_drop_ctx      (hit_drop_ctx),
       .o_held          (hits_held),
+      .o_admit         (hit_admit),
       .o_open_count    (hit_open_count),
       .o_free_entries  (hit_free_entries),
       .o_flush_pending (hit_flush_pending),

@@ -15,3 +15,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_rungen_stage.sv" -match "*'first_cou
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_rungen_stage.sv" -match "*'second_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_hit_drain.sv" -match "*'beat_push_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_hit_drain.sv" -match "*'beat_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_rsu.sv" -match "*'hit_drain_entries'*"

@@ -28,6 +28,7 @@ module tb_ath_ctx;
   logic [COUNT_W-1:0] occupancy[N_CTX];
   logic [N_CTX-1:0] dispatch_busy;
   logic [HIT_COUNT_W-1:0] hits_held[N_CTX];
+  logic [N_CTX-1:0] hit_admit;
 
   // Markers
   logic mark_valid;
@@ -108,6 +109,7 @@ module tb_ath_ctx;
       .i_occupancy       (occupancy),
       .i_dispatch_busy   (dispatch_busy),
       .i_hits_held       (hits_held),
+      .i_hit_admit       (hit_admit),
       .o_mark_valid      (mark_valid),
       .i_mark_ready      (mark_ready),
       .o_mark_cause      (mark_cause),
@@ -446,7 +448,7 @@ module tb_ath_ctx;
     for (int c = 0; c < N_CTX; c++) begin
       bit failed_here;
       rays_drained[c] = !waiting_before[c] && occupancy[c] == 0 && !dispatch_busy[c];
-      drained[c] = rays_drained[c] && hits_held[c] == 0;
+      drained[c] = rays_drained[c] && hits_held[c] == 0 && !hit_admit[c];
       restore_into[c] = running && m_restore_ctx == c;
       failed_here = save_failed_before && save_ctx_before == c;
       if (state_before[c] == CTX_ABORTING && drained[c] && !restore_into[c] &&
@@ -1801,7 +1803,13 @@ module tb_ath_ctx;
     hits_held[c] = 8'd1;
     idle(3);
     check(ctx_state[c] == CTX_ABORTING, "one held hit holds the abort");
+
+    // A hit admitted in the cycle the count reaches 0 holds the abort for that cycle
     hits_held[c] = 8'd0;
+    hit_admit[c] = 1'b1;
+    @(negedge clk);
+    check(ctx_state[c] == CTX_ABORTING, "a hit admitted with no hit held holds the abort");
+    hit_admit[c] = 1'b0;
     @(negedge clk);
     check(ctx_state[c] == CTX_DISABLED, "abort completes in the cycle the last hit leaves");
     check(ev_abort_done == 4'(1 << c), "ABORT_DONE one cycle after DISABLED");
@@ -2217,6 +2225,7 @@ module tb_ath_ctx;
         if ($urandom_range(0, 5) == 0) dispatch_busy[c] = 1'($urandom);
         if ($urandom_range(0, 9) == 0)
           hits_held[c] = ($urandom_range(0, 2) == 0) ? 8'($urandom_range(1, 224)) : 8'd0;
+        hit_admit[c] = ($urandom_range(0, 19) == 0);
       end
     end
     @(negedge clk);
@@ -2229,6 +2238,7 @@ module tb_ath_ctx;
     for (int c = 0; c < N_CTX; c++) begin
       if (!dispatch_owns(c)) set_load(c, 0, 1'b0);
       hits_held[c] = '0;
+      hit_admit[c] = 1'b0;
     end
     divert_follow = 1'b1;
     wait_save_idle("random");
@@ -2465,6 +2475,7 @@ module tb_ath_ctx;
     axi_rlast = 1'b0;
     for (int c = 0; c < N_CTX; c++) occupancy[c] = '0;
     for (int c = 0; c < N_CTX; c++) hits_held[c] = '0;
+    hit_admit = '0;
     dispatch_busy = '0;
     reset_dut(4);
 
