@@ -2,7 +2,8 @@
 # Draws the mutant lines once with shuf and writes dv/mutants/mutants.tsv.
 # The mutants are deliberate test bugs, applied to a copy of the RTL by run.sh.
 # Later draws only add rows: existing ids are kept and new ones appended. With
-# SINCE=REV only lines added or changed since that git revision are candidates.
+# SINCE=REV only lines added or changed since that git revision are candidates, and
+# FILES="..." limits the draw to those files.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -38,7 +39,9 @@ unit_of() {
   # The free list is part of ingest; the save and restore engines have their own tests
   [[ $base == freelist ]] && base=ingest
   case $(basename "$1" .sv) in
-    ath_ctx_save | ath_ctx_restore) base=$(basename "$1" .sv) && base=${base#ath_} ;;
+    ath_ctx_save | ath_ctx_restore | ath_hit_gather | ath_hit_store | ath_hit_drain)
+      base=$(basename "$1" .sv) && base=${base#ath_} ;;
+    ath_rfram) base=hit_store ;;
   esac
   echo "ath_$base"
 }
@@ -46,7 +49,8 @@ unit_of() {
 # Candidate lines: RTL logic before the assertion section; no comments, loop
 # headers, parameters or reset conditions
 candidates=$(mktemp)
-for file in rtl/ath_*.sv; do
+# FILES narrows the draw to some RTL files
+for file in ${FILES:-rtl/ath_*.sv}; do
   case $file in
     rtl/ath_pkg.sv | rtl/ath_rsu.sv | rtl/ath_fifo.sv | rtl/ath_reg_slice.sv | rtl/ath_spram.sv) continue ;;
   esac
