@@ -7,10 +7,11 @@ rays by context, direction octant and the Morton code of their origins. Rays lea
 packets of up to 16 that share a context, an octant and a neighbourhood, so the
 traversal unit's BVH fetches stay coherent. A context can be saved to memory and
 restored later, under the same or another context number, through a 128-bit AXI4
-master.
+master. On the way back, a hit return path regroups the traversal unit's hit results
+into packets of up to 16 that share a context and a shader ID.
 
-This is release 1.0. The ID register reads 0x4154_0100, the block code "AT" followed by
-major version 1 and minor version 0.
+This is release 1.1, which adds the hit return path. The ID register reads 0x4154_0101,
+the block code "AT" followed by major version 1 and minor version 1.
 
 ```
  rays (AXI4-Stream) ──► ath_ingest ──payload──► ath_store (4 banks) ◄──read── ath_dispatch ──► packets (AXI4-Stream)
@@ -25,6 +26,11 @@ major version 1 and minor version 0.
  APB4 ──► ath_regs ──► ath_ctx (context states, close markers)
                           ├─ ath_ctx_save: diverted rays ──► 48-byte records ──► AXI4 AW, W, B
                           └─ ath_ctx_restore: AXI4 AR, R ──► records ──► ath_ingest restore port
+
+ hits (AXI4-Stream) ──► ath_hit_gather ──record, link──► ath_hit_store (256 entries, 1R1W)
+                          │ 32 bins in key order              ▲ list walk, one read per cycle
+                          └──── bin table at hand-over ──► ath_hit_drain ──► hit packets (AXI4-Stream)
+                                                              └─► entries freed
 ```
 
 ## Features
@@ -44,6 +50,12 @@ major version 1 and minor version 0.
   them back into the input with a new context number. Write and read errors, engine
   refusals, aborts of a restore's target and 4 KB boundaries are handled as the
   specification states.
+- Hit return path: 128-bit hits with a 42-bit TUSER gather in an open batch of up to 32
+  bins keyed by context and shader ID, in a 256-entry store with one write per hit, and
+  leave in key order and arrival order in packets of up to 16. Batches are handed over
+  on a fill threshold, a hit-flush, a hit of an aborting or saving context, a full bin
+  table, a full store or a timeout. An abort or save completes only once the context
+  holds no hit, so no stale hit meets the context's next work.
 - APB4 registers with one interrupt and event counters. The APB response comes from
   flip-flops with one wait state, and no input port reaches an output port
   combinationally. The C header is `sw/ath_rsu_regs.h`.
