@@ -13,7 +13,7 @@ SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-sty
 	--x-initial unique --x-assign unique -O2 -CFLAGS -O1
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 
-.PHONY: all lint test elab mutants synth pnr pnr-sta pnr-report gate-sim gate-reset clean FORCE
+.PHONY: all lint test regress elab mutants synth pnr pnr-sta pnr-report gate-sim gate-reset clean FORCE
 
 all: lint test elab
 
@@ -53,6 +53,14 @@ KNOWN_FAIL ?= $(KNOWN_FAIL_TESTS)
 # Every unit and top-level test, with one summary line
 test:
 	KNOWN_FAIL="$(KNOWN_FAIL)" dv/scripts/run_tests.sh $(addprefix test-,$(UNITS)) $(addprefix top-test-,$(TOP_TESTS))
+
+# Every test on each seed of SEEDS (outside CI), one summary line per seed and a total. The
+# top-level testbench is built before the first seed so that the runs only share it.
+SEEDS ?= 1
+regress:
+	@$(MAKE) -s top-build
+	SEEDS="$(SEEDS)" LOG_ROOT=$(BUILD)/regress KNOWN_FAIL="$(KNOWN_FAIL)" dv/scripts/regress.sh \
+		$(addprefix test-,$(UNITS)) $(addprefix top-test-,$(TOP_TESTS))
 
 # Mutants of every unit whose own tests pass
 MUTANT_UNITS ?= $(UNITS)

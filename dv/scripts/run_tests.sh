@@ -10,7 +10,7 @@ run_one() {
   local target=$1
   local log="$LOG_DIR_EXPORT/$target.log"
   local start=$SECONDS
-  if make -s "$target" JOBS=2 >"$log" 2>&1; then
+  if make -s "$target" JOBS=2 ${SEED:+SEED=$SEED} >"$log" 2>&1; then
     echo "$target PASS $((SECONDS - start))s" >"$log.result"
   else
     echo "$target FAIL $((SECONDS - start))s" >"$log.result"
