@@ -102,6 +102,14 @@ module tb_axi_memory
   burst_t w_queue[$];
   burst_t b_queue[$];
   burst_t r_queue[$];
+
+  // Responses that belong to no burst, sent when their channel is free
+  logic [1:0] stray_b_queue[$];
+  logic [1:0] stray_r_queue[$];
+  bit b_stray_now = 0;
+  bit r_stray_now = 0;
+  longint stray_b_cycles[$];
+  longint stray_r_cycles[$];
   bit r_gap_drawn = 0;
   bit read_turn = 0;
 
@@ -111,6 +119,15 @@ module tb_axi_memory
 
   function void inject_read_error(int unsigned beat, logic [1:0] resp);
     error_read[beat] = resp;
+  endfunction
+
+  // A B response or a single R beat (RLAST high) that answers no burst
+  function void inject_stray_b(logic [1:0] resp);
+    stray_b_queue.push_back(resp);
+  endfunction
+
+  function void inject_stray_r(logic [1:0] resp);
+    stray_r_queue.push_back(resp);
   endfunction
 
   function void clear_errors();
@@ -127,6 +144,8 @@ module tb_axi_memory
     max_read_outstanding = read_outstanding;
     write_log.delete();
     read_log.delete();
+    stray_b_cycles.delete();
+    stray_r_cycles.delete();
   endfunction
 
   function void write_line(longint unsigned addr, logic [127:0] data);
@@ -275,6 +294,10 @@ module tb_axi_memory
         w_queue.delete();
         b_queue.delete();
         r_queue.delete();
+        stray_b_queue.delete();
+        stray_r_queue.delete();
+        b_stray_now = 0;
+        r_stray_now = 0;
         write_outstanding = 0;
         read_outstanding = 0;
         r_gap_drawn = 0;
@@ -333,7 +356,12 @@ module tb_axi_memory
       end
 
       // Write response
-      if (b_fire) begin
+      if (b_fire && b_stray_now) begin
+        stray_b_cycles.push_back(event_cycle);
+        b_stray_now = 0;
+        bvalid = 1'b0;
+        log_line("B with no burst");
+      end else if (b_fire) begin
         burst_t done;
         burst_log_t entry;
         done = b_queue.pop_front();
@@ -347,7 +375,12 @@ module tb_axi_memory
         bvalid = 1'b0;
         log_line($sformatf("B 0x%08h len %0d resp %0d", done.addr, done.beats, done.resp));
       end
-      if (!bvalid && b_queue.size() != 0 && b_queue[0].due <= cycle) begin
+      if (!bvalid && stray_b_queue.size() != 0) begin
+        bvalid = 1'b1;
+        bid = 4'($urandom);
+        bresp = stray_b_queue.pop_front();
+        b_stray_now = 1;
+      end else if (!bvalid && b_queue.size() != 0 && b_queue[0].due <= cycle) begin
         bvalid = 1'b1;
         bid = b_queue[0].id;
         bresp = b_queue[0].resp;
@@ -375,7 +408,12 @@ module tb_axi_memory
       end
 
       // Read data
-      if (r_fire) begin
+      if (r_fire && r_stray_now) begin
+        stray_r_cycles.push_back(event_cycle);
+        r_stray_now = 0;
+        rvalid = 1'b0;
+        log_line("R with no burst");
+      end else if (r_fire) begin
         if (rresp != AXI_RESP_OKAY && r_queue[0].resp == AXI_RESP_OKAY) r_queue[0].resp = rresp;
         r_queue[0].done_beats++;
         read_beats++;
@@ -395,7 +433,14 @@ module tb_axi_memory
           log_line($sformatf("R 0x%08h len %0d resp %0d", done.addr, done.beats, done.resp));
         end
       end
-      if (!rvalid && r_queue.size() != 0 && r_queue[0].due <= cycle) begin
+      if (!rvalid && stray_r_queue.size() != 0) begin
+        rvalid = 1'b1;
+        rid = 4'($urandom);
+        rdata = {$urandom, $urandom, $urandom, $urandom};
+        rresp = stray_r_queue.pop_front();
+        rlast = 1'b1;
+        r_stray_now = 1;
+      end else if (!rvalid && r_queue.size() != 0 && r_queue[0].due <= cycle) begin
         // An idle cycle is drawn once per beat, so r_gap_percent 100 still makes progress
         if (!r_gap_drawn && chance(r_gap_percent)) begin
           r_gap_drawn = 1;
