@@ -103,6 +103,10 @@ module tb_scoreboard
     int record;
     // Taken by dispatch so close to a state change that it may have been dropped or diverted
     bit fate_open;
+    // Cycle dispatch took it from the sorted stream, and its save run and record number
+    longint take_cycle;
+    int save_run;
+    int save_record;
   } ray_t;
 
   typedef struct {
@@ -146,6 +150,11 @@ module tb_scoreboard
     ctx_state_e state;
   } change_t;
 
+  typedef struct {
+    longint cycle;
+    logic [4:0] value;
+  } prefix_change_t;
+
   // Configuration mirror
   logic [BATCH_LEN_W-1:0] threshold;
   logic [15:0] timeout;
@@ -157,9 +166,21 @@ module tb_scoreboard
   bit bypass[N_CTX];
   logic [COUNT_W-1:0] quota_min[N_CTX];
   logic [COUNT_W-1:0] quota_max[N_CTX];
+  // A quota write decoded in cycle d governs slot grants from d + 2, which show in the
+  // occupancy from d + 3, so the slot checks take the looser value until then
+  logic [COUNT_W-1:0] quota_min_old[N_CTX];
+  logic [COUNT_W-1:0] quota_max_old[N_CTX];
+  longint quota_cycle[N_CTX];
   ctx_state_e state[N_CTX];
   change_t history[N_CTX][$];
+  prefix_change_t prefix_history[$];
   int cmd_errors;
+
+  // APB access between its decode cycle and PREADY
+  bit apb_decoded;
+  longint apb_decode_cycle;
+  bit apb_error;
+  logic [31:0] apb_data, apb_mask;
 
   // Ray records and queues
   ray_t rays[$];
@@ -190,6 +211,7 @@ module tb_scoreboard
   // Counter mirror. A ray that dispatch took within STATE_WINDOW of a save error may or may
   // not count as dropped, so CNT_RAYS_DROPPED is checked within drop_slack above count_dropped.
   longint count_in, count_out, count_packets, count_full, count_dropped, count_nan;
+  longint count_discarded, count_dispatch_dropped;
   longint count_in_stall, count_out_stall;
   longint count_close[5];
   longint count_saved, count_restored, drop_slack;
@@ -201,7 +223,11 @@ module tb_scoreboard
   int save_aw_beats;
   int save_w_beats;
   int save_ok_beats;
+  // Bursts without a response: beats, AW cycle, W beats still to send and WLAST cycle
   int save_bursts[$];
+  longint save_burst_aw[$];
+  int save_burst_w_left[$];
+  longint save_burst_wlast[$];
   bit save_error;
   longint save_error_cycle;
   bit save_short_burst;
@@ -210,6 +236,7 @@ module tb_scoreboard
   bit save_records_known;
   save_run_t save_runs[$];
   int pending_save[$];
+  int save_record_rays[$];
 
   // Restore engine
   bit restore_busy;
@@ -218,6 +245,9 @@ module tb_scoreboard
   int restore_total;
   payload_t restore_records[$];
   int restore_ar_beats;
+  // Read bursts of the restore: AR cycle and the beat count up to the burst's end
+  longint restore_burst_ar[$];
+  int restore_burst_end[$];
   int restore_r_beats;
   int restore_arrived;
   bit restore_error;
@@ -235,6 +265,14 @@ module tb_scoreboard
   int restore_discards[$];
   int in_restore[$];
   int in_restore_bypass[$];
+
+  // Stray AXI4 responses: the interrupt bit is predicted from STRAY_DELAY cycles after the
+  // handshake, and left unchecked after a clear that came closer to an event than that
+  localparam longint STRAY_DELAY = 2;
+  bit stray_set[IRQ_W];
+  bit stray_open[IRQ_W];
+  longint stray_cycle[IRQ_W];
+  int stray_count[IRQ_W];
 
   // Interrupt bits that the model has seen set and software has not cleared yet
   bit cmd_error;
@@ -274,6 +312,7 @@ module tb_scoreboard
     timeout = TIMEOUT_RESET;
     watermark = WATERMARK_RESET;
     prefix = PREFIX_RESET;
+    prefix_history.delete();
     save_addr = 0;
     restore_addr = 0;
     restore_count = 0;
@@ -286,6 +325,9 @@ module tb_scoreboard
       bypass[c] = 0;
       quota_min[c] = QUOTA_MIN_RESET;
       quota_max[c] = QUOTA_MAX_RESET;
+      quota_min_old[c] = QUOTA_MIN_RESET;
+      quota_max_old[c] = QUOTA_MAX_RESET;
+      quota_cycle[c] = -10;
       state[c] = CTX_DISABLED;
       history[c].delete();
     end
@@ -309,6 +351,13 @@ module tb_scoreboard
     sorted_mid_batch = 0;
     cmd_errors = 0;
     cmd_error = 0;
+    apb_decoded = 0;
+    foreach (stray_set[i]) begin
+      stray_set[i] = 0;
+      stray_open[i] = 0;
+      stray_cycle[i] = -1;
+      stray_count[i] = 0;
+    end
     irq_seen = 0;
     save_busy = 0;
     save_records_value = 0;
@@ -340,6 +389,8 @@ module tb_scoreboard
     count_packets = 0;
     count_full = 0;
     count_dropped = 0;
+    count_discarded = 0;
+    count_dispatch_dropped = 0;
     count_nan = 0;
     count_in_stall = 0;
     count_out_stall = 0;
@@ -370,6 +421,8 @@ module tb_scoreboard
 
   // Context state history
 
+  // A change is kept with the first cycle in which STATUS shows the new state. A command
+  // decoded in cycle d reaches the context unit in d + 1 and shows from d + 2.
   function automatic void set_state(input int c, input ctx_state_e next, input longint when);
     change_t change;
     change.cycle = when;
@@ -388,6 +441,19 @@ module tb_scoreboard
         open = 1;
     end
     return result;
+  endfunction
+
+  // The state that decides a ray accepted in cycle when. It reaches the input head one cycle
+  // later at the earliest, so every change in effect by then applies, and a change that comes
+  // later unsettles the ray through mark_unsettled.
+  function automatic logic [3:0] admission_states(input int c, input longint when);
+    logic [3:0] states;
+    ctx_state_e latest;
+    latest = CTX_DISABLED;
+    foreach (history[c][i]) if (history[c][i].cycle <= when + 1) latest = history[c][i].state;
+    states = 0;
+    states[latest] = 1;
+    return states;
   endfunction
 
   // Every state the context may be in around a cycle, one bit per state
@@ -415,6 +481,50 @@ module tb_scoreboard
     return outcomes;
   endfunction
 
+  // Every fate the context's states allow between two cycles, for a bypass ray whose take the
+  // ports do not show
+  function automatic int unsigned fate_options_between(input int seq, input longint from,
+                                                       input longint to);
+    logic [3:0] states;
+    ctx_state_e earlier;
+    int c;
+    int unsigned outcomes;
+    c = int'(rays[seq].payload.user.ctx);
+    earlier = CTX_DISABLED;
+    states = 0;
+    foreach (history[c][i]) begin
+      if (history[c][i].cycle <= from) earlier = history[c][i].state;
+      else if (history[c][i].cycle <= to) states[history[c][i].state] = 1;
+    end
+    states[earlier] = 1;
+    outcomes = 0;
+    if (states[CTX_ACTIVE]) outcomes |= MAY_OUT;
+    if (states[CTX_SAVING]) outcomes |= MAY_SAVE;
+    if (states[CTX_DISABLED] || states[CTX_ABORTING]) outcomes |= MAY_DROP;
+    return outcomes;
+  endfunction
+
+  // The fate of a ray taken from the sorted stream in cycle when: its context's state in that
+  // cycle decides it
+  function automatic int unsigned take_fate_options(input int seq, input longint when);
+    bit open;
+    int unsigned outcomes;
+    case (state_at(int'(rays[seq].payload.user.ctx), when, open))
+      CTX_ACTIVE: outcomes = MAY_OUT;
+      CTX_SAVING: outcomes = MAY_SAVE;
+      default: outcomes = MAY_DROP;
+    endcase
+    return outcomes;
+  endfunction
+
+  function automatic fate_e take_fate_at(input int seq, input longint when);
+    case (take_fate_options(seq, when))
+      MAY_OUT: return FATE_OUT;
+      MAY_SAVE: return FATE_SAVE;
+      default: return FATE_DROP;
+    endcase
+  endfunction
+
   function automatic fate_e fate_at(input int seq, input longint when);
     case (fate_options(seq, when))
       MAY_OUT: return FATE_OUT;
@@ -424,21 +534,27 @@ module tb_scoreboard
     endcase
   endfunction
 
-  // Abort and disable: rays of the context still waiting for a slot may be discarded
-  function automatic void unsettle(input int seq);
+  // Abort and disable: rays of the context still waiting for a slot may be discarded. A ray
+  // accepted well before the change, with the input flowing ever since, already holds a slot.
+  function automatic void unsettle(input int seq, input longint when);
     if (rays[seq].admission != ADMIT) return;
+    if (rays[seq].accept_cycle + STATE_WINDOW < when && last_in_stall_cycle < rays[seq].accept_cycle &&
+        last_starved_cycle < rays[seq].accept_cycle)
+      return;
     rays[seq].admission = MAYBE;
     count_in--;
     if (rays[seq].nan) count_nan--;
     if (rays[seq].restored) count_restored--;
   endfunction
 
-  function automatic void mark_unsettled(input int c);
-    foreach (in_sort[i]) if (rays[in_sort[i]].payload.user.ctx == c) unsettle(in_sort[i]);
-    foreach (in_bypass[i]) if (rays[in_bypass[i]].payload.user.ctx == c) unsettle(in_bypass[i]);
-    foreach (in_restore[i]) if (rays[in_restore[i]].payload.user.ctx == c) unsettle(in_restore[i]);
+  function automatic void mark_unsettled(input int c, input longint when);
+    foreach (in_sort[i]) if (rays[in_sort[i]].payload.user.ctx == c) unsettle(in_sort[i], when);
+    foreach (in_bypass[i])
+      if (rays[in_bypass[i]].payload.user.ctx == c) unsettle(in_bypass[i], when);
+    foreach (in_restore[i])
+      if (rays[in_restore[i]].payload.user.ctx == c) unsettle(in_restore[i], when);
     foreach (in_restore_bypass[i])
-      if (rays[in_restore_bypass[i]].payload.user.ctx == c) unsettle(in_restore_bypass[i]);
+      if (rays[in_restore_bypass[i]].payload.user.ctx == c) unsettle(in_restore_bypass[i], when);
   endfunction
 
   // Software saw ABORT_DONE for context c
@@ -476,9 +592,10 @@ module tb_scoreboard
   function automatic bit mapped(input logic [APB_ADDR_W-1:0] addr, output bit read_only,
                                 output bit write_only);
     logic [APB_ADDR_W-1:0] a;
-    a = {addr[APB_ADDR_W-1:2], 2'b00};
+    a = addr;
     read_only  = 0;
     write_only = 0;
+    if (a[1:0] != 0) return 0;
     case (a)
       REG_ID, REG_SAVE_RECORDS, REG_RESTORE_RECORDS, REG_STATUS, REG_FREE_COUNT: begin
         read_only = 1;
@@ -551,7 +668,7 @@ module tb_scoreboard
     logic [APB_ADDR_W-1:0] a;
     logic [31:0] value;
     int c;
-    a = {addr[APB_ADDR_W-1:2], 2'b00};
+    a = addr;
     if (!mapped(a, read_only, write_only) || read_only) begin
       return 1;
     end
@@ -569,29 +686,29 @@ module tb_scoreboard
       target = data[9:8];
       if (strb[1:0] != 2'b11)
         $fatal(1, "model: the testbench writes CMD with all strobes only");
-      if (opcode < 1 || opcode > 6) return 1;
+      if (opcode < 1 || opcode > 7) return 1;
       case (opcode)
         4'd1:
-        if (state[target] == CTX_DISABLED) set_state(target, CTX_ACTIVE, when);
+        if (state[target] == CTX_DISABLED) set_state(target, CTX_ACTIVE, when + 2);
         else if (state[target] != CTX_ACTIVE) cmd_errors++;
         4'd2:
         if (state[target] == CTX_ACTIVE && !(restore_busy && restore_ctx == target)) begin
-          set_state(target, CTX_DISABLED, when);
-          mark_unsettled(target);
+          set_state(target, CTX_DISABLED, when + 2);
+          mark_unsettled(target, when);
         end else if (state[target] != CTX_DISABLED) cmd_errors++;
-        4'd3: ;  // FLUSH changes no state
+        4'd3, 4'd7: ;  // FLUSH and HIT_FLUSH change no state
         4'd4:
         if (state[target] == CTX_ACTIVE) begin
-          set_state(target, CTX_ABORTING, when);
+          set_state(target, CTX_ABORTING, when + 2);
           abort_from_save[target] = 0;
-          mark_unsettled(target);
+          mark_unsettled(target, when);
           if (restore_busy && restore_ctx == target && !restore_stopped) stop_restore(when);
         end else if (state[target] != CTX_ABORTING) cmd_errors++;
         4'd5:
         if (state[target] == CTX_ACTIVE && !save_busy && !(restore_busy && restore_ctx == target))
           start_save(target, when);
         else cmd_errors++;
-        default:
+        4'd6:
         if (state[target] == CTX_ACTIVE && !restore_busy) start_restore(target, when);
         else cmd_errors++;
       endcase
@@ -602,6 +719,11 @@ module tb_scoreboard
       logic [31:0] cleared;
       cleared = merge(0, data, strb);
       if (cleared[IRQ_CMD_ERROR]) cmd_error = 0;
+      foreach (stray_set[i])
+        if (cleared[i] && stray_set[i]) begin
+          stray_set[i] = 0;
+          stray_open[i] = stray_cycle[i] + STRAY_DELAY > when;
+        end
       irq_seen &= ~cleared[IRQ_W-1:0];
       return 0;
     end
@@ -623,8 +745,12 @@ module tb_scoreboard
         return 0;
       end
       REG_PREFIX: begin
+        prefix_change_t change;
         if (value[4:0] > 30) return 1;
         prefix = value[4:0];
+        change.cycle = when;
+        change.value = prefix;
+        prefix_history.push_back(change);
         return 0;
       end
       REG_SAVE_ADDR: begin
@@ -653,6 +779,15 @@ module tb_scoreboard
       5'h08: grid[c].base[0] = value[23:0];
       5'h0C: grid[c].base[1] = value[23:0];
       5'h10: grid[c].base[2] = value[23:0];
+      default: ;
+    endcase
+    // Rays accepted in the cycle before the decode cycle or later enter the key pipeline
+    // after it and take the new exponent and base
+    if (a[4:0] inside {5'h04, 5'h08, 5'h0C, 5'h10})
+      for (int i = rays.size() - 1; i >= 0 && rays[i].accept_cycle >= when - 1; i--)
+        if (!rays[i].restored && int'(rays[i].payload.user.ctx) == c)
+          rays[i].key = key_of(rays[i].payload, grid[c]);
+    case (a[4:0])
       5'h14: begin
         int min_sum;
         logic [11:0] new_min;
@@ -662,6 +797,9 @@ module tb_scoreboard
         new_max = value[27:16];
         for (int d = 0; d < N_CTX; d++) min_sum += (d == c) ? new_min : quota_min[d];
         if (new_min > new_max || new_max == 0 || new_max > 2048 || min_sum > 1024) return 1;
+        quota_min_old[c] = quota_min[c];
+        quota_max_old[c] = quota_max[c];
+        quota_cycle[c] = when;
         quota_min[c] = new_min;
         quota_max[c] = new_max;
       end
@@ -675,7 +813,7 @@ module tb_scoreboard
                                    output logic [31:0] data, output logic [31:0] mask);
     bit read_only, write_only;
     logic [APB_ADDR_W-1:0] a;
-    a = {addr[APB_ADDR_W-1:2], 2'b00};
+    a = addr;
     error = !mapped(a, read_only, write_only);
     data = 0;
     mask = 0;
@@ -705,6 +843,12 @@ module tb_scoreboard
       REG_IRQ_STATUS: begin
         data = 32'(cmd_error) << IRQ_CMD_ERROR;
         mask = ~((32'd1 << IRQ_W) - 1) | (32'd1 << IRQ_CMD_ERROR);
+        foreach (stray_set[i])
+          if ((i == IRQ_STRAY_B || i == IRQ_STRAY_R) && !stray_open[i] &&
+              (!stray_set[i] || stray_cycle[i] + STRAY_DELAY <= apb_decode_cycle)) begin
+            data[i] = stray_set[i];
+            mask[i] = 1;
+          end
       end
       REG_FREE_COUNT: mask = ~32'hFFF;
       REG_STATUS: mask = 32'hFFFF_E000;
@@ -728,7 +872,7 @@ module tb_scoreboard
     int c;
     logic [3:0] states;
     c = payload.user.ctx;
-    states = states_near(c, when);
+    states = admission_states(c, when);
     ray.payload = payload;
     ray.raw_user = payload.user;
     ray.payload.user.flags[7:4] = 0;
@@ -743,13 +887,16 @@ module tb_scoreboard
     ray.restore_run = -1;
     ray.record = -1;
     ray.fate_open = 0;
+    ray.take_cycle = -1;
+    ray.save_run = -1;
+    ray.save_record = -1;
     if ((states[CTX_ACTIVE] || states[CTX_SAVING]) && (states[CTX_DISABLED] || states[CTX_ABORTING]))
       ray.admission = MAYBE;
     else ray.admission = (states[CTX_ACTIVE] || states[CTX_SAVING]) ? ADMIT : DISCARD;
     rays.push_back(ray);
     if (first_accept_cycle < 0) first_accept_cycle = when;
     if (ray.admission == DISCARD) begin
-      count_dropped++;
+      input_discard();
       rays[$].done = 1;
       return;
     end
@@ -760,6 +907,17 @@ module tb_scoreboard
       count_in++;
       if (ray.nan) count_nan++;
     end
+  endfunction
+
+  // CNT_RAYS_DROPPED counts both kinds, which the model keeps apart
+  function automatic void input_discard();
+    count_dropped++;
+    count_discarded++;
+  endfunction
+
+  function automatic void dispatch_drop();
+    count_dropped++;
+    count_dispatch_dropped++;
   endfunction
 
   // A MAYBE ray turned out to be admitted or discarded
@@ -775,7 +933,7 @@ module tb_scoreboard
       end
     end else begin
       if (rays[seq].restored) restored_discard(seq);
-      else count_dropped++;
+      else input_discard();
       rays[seq].done = 1;
     end
   endfunction
@@ -787,9 +945,9 @@ module tb_scoreboard
   function automatic void restored_discard(input int seq);
     int run;
     run = rays[seq].restore_run;
-    if (!run_stopped.exists(run) || !run_stopped[run]) count_dropped++;
+    if (!run_stopped.exists(run) || !run_stopped[run]) input_discard();
     else if (run_taken[run] < 0) restore_discards.push_back(seq);
-    else if (rays[seq].record < run_taken[run]) count_dropped++;
+    else if (rays[seq].record < run_taken[run]) input_discard();
   endfunction
 
   function automatic void check_record_taken(input int seq);
@@ -926,6 +1084,7 @@ module tb_scoreboard
         $fatal(1, "scoreboard: batch %0d uses slot %0d twice", batches.size(), observed[i].slot);
       slot_used[observed[i].slot] = 1;
       rays[members[i]].batch = batches.size();
+      rays[members[i]].take_cycle = observed[i].cycle;
       entry.seq = members[i];
       entry.batch_last = (i == size - 1);
       entry.take_cycle = observed[i].cycle;
@@ -998,15 +1157,33 @@ module tb_scoreboard
     end
   endfunction
 
-  function automatic bit prefix_differs(input key_t a, input key_t b);
-    if (prefix == 0) return 0;
-    return (a.morton >> (MORTON_W - prefix)) != (b.morton >> (MORTON_W - prefix));
+  function automatic bit prefix_differs(input key_t a, input key_t b, input logic [4:0] length);
+    if (length == 0) return 0;
+    return (a.morton >> (MORTON_W - length)) != (b.morton >> (MORTON_W - length));
   endfunction
 
-  function automatic bit packet_breaks(input int first, input int next);
-    return rays[next].key.ctx != rays[first].key.ctx ||
-        rays[next].key.octant != rays[first].key.octant || prefix_differs(rays[first].key,
-                                                                          rays[next].key);
+  // Packet decision in front of ray next, taken from the sorted stream in cycle when: 0 to
+  // continue, 1 to end, 2 when either is legal. PREFIX applies to rays taken after the cycle of
+  // its write, and a later write may still reach the decision.
+  function automatic int prefix_outcome(input int first, input int next, input longint when);
+    logic [4:0] length;
+    bit may_end, may_continue;
+    length = PREFIX_RESET;
+    foreach (prefix_history[i]) if (prefix_history[i].cycle < when) length = prefix_history[i].value;
+    may_end = prefix_differs(rays[first].key, rays[next].key, length);
+    may_continue = !may_end;
+    foreach (prefix_history[i])
+      if (prefix_history[i].cycle >= when) begin
+        if (prefix_differs(rays[first].key, rays[next].key, prefix_history[i].value)) may_end = 1;
+        else may_continue = 1;
+      end
+    return may_end && may_continue ? 2 : int'(may_end);
+  endfunction
+
+  function automatic int break_outcome(input int first, input int next, input longint when);
+    if (rays[next].key.ctx != rays[first].key.ctx || rays[next].key.octant != rays[first].key.octant)
+      return 1;
+    return prefix_outcome(first, next, when);
   endfunction
 
   // Find the admitted ray an output beat carries
@@ -1030,7 +1207,7 @@ module tb_scoreboard
     expected_t entry;
     int unsigned outcomes;
     entry = expected_sorted.pop_front();
-    outcomes = fate_options(entry.seq, entry.take_cycle);
+    outcomes = take_fate_options(entry.seq, entry.take_cycle);
     if (outcomes == MAY_OUT && !rays[entry.seq].saved)
       $fatal(1, "scoreboard: output order wrong at cycle %0d: expected %s, seen %s", when,
              ray_text(entry.seq), ray_text(seen));
@@ -1087,7 +1264,7 @@ module tb_scoreboard
       pending_save.push_back(seq);
       rays[seq].fate_open = (outcomes & MAY_DROP) != 0;
     end else begin
-      count_dropped++;
+      dispatch_drop();
       forget_id(seq);
     end
   endfunction
@@ -1107,7 +1284,7 @@ module tb_scoreboard
     int seq;
     int unsigned outcomes;
     seq = restored ? in_restore_bypass.pop_front() : in_bypass.pop_front();
-    outcomes = fate_options(seq, when);
+    outcomes = fate_options_between(seq, rays[seq].accept_cycle, when);
     if (rays[seq].admission == ADMIT && outcomes == MAY_OUT && !rays[seq].saved)
       $fatal(1, "scoreboard: bypass order wrong at cycle %0d: expected %s, seen %s", when,
              ray_text(seq), ray_text(seen));
@@ -1171,13 +1348,13 @@ module tb_scoreboard
         if (position < 0) begin
           // Its batch is not resolved yet, so every resolved entry must be droppable
           foreach (expected_sorted[i])
-            if (fate_at(expected_sorted[i].seq, expected_sorted[i].take_cycle) == FATE_OUT)
+            if (take_fate_at(expected_sorted[i].seq, expected_sorted[i].take_cycle) == FATE_OUT)
               $fatal(1, "scoreboard: output order wrong at cycle %0d: expected %s, seen %s",
                      beat.cycle, ray_text(expected_sorted[i].seq), ray_text(seq));
           break;
         end
         position = pass_ties(position);
-        if (fate_options(seq, expected_sorted[position].take_cycle) == MAY_SAVE)
+        if (take_fate_options(seq, expected_sorted[position].take_cycle) == MAY_SAVE)
           $fatal(1, "scoreboard: %s left on the output at cycle %0d, but its context was saving when dispatch took it",
                  ray_text(seq), beat.cycle);
         for (int i = 0; i < position; i++) skip_sorted(beat.cycle, seq);
@@ -1189,7 +1366,8 @@ module tb_scoreboard
           $fatal(1, "scoreboard: bypass packet starts at cycle %0d inside a sorted batch after only %0d sorted rays",
                  beat.cycle, sorted_since_bypass);
         if (!rays[seq].bypass && open_tlast_seq >= 0) begin
-          if (open_tlast_seq == seq && !packet_breaks(open_tlast_first, seq) &&
+          if (open_tlast_seq == seq &&
+              break_outcome(open_tlast_first, seq, expected_sorted[0].take_cycle) == 0 &&
               open_tlast_length < PACKET_MAX)
             $fatal(1, "scoreboard: sorted packet ended early before %s at cycle %0d",
                    ray_text(seq), beat.cycle);
@@ -1207,7 +1385,7 @@ module tb_scoreboard
             rays[seq].key.octant != rays[packet_first].key.octant)
           $fatal(1, "scoreboard: packet mixes contexts or octants at cycle %0d: first %s, now %s",
                  beat.cycle, ray_text(packet_first), ray_text(seq));
-        if (!packet_bypass && prefix_differs(rays[packet_first].key, rays[seq].key))
+        if (!packet_bypass && prefix_outcome(packet_first, seq, expected_sorted[0].take_cycle) == 1)
           $fatal(1, "scoreboard: packet mixes Morton prefixes at cycle %0d", beat.cycle);
       end
       packet_length++;
@@ -1245,13 +1423,17 @@ module tb_scoreboard
         sorted_since_bypass++;
         if (!expect_last) begin
           next = expected_sorted[0].seq;
-          case (fate_at(next, expected_sorted[0].take_cycle))
+          case (take_fate_at(next, expected_sorted[0].take_cycle))
             FATE_DROP, FATE_SAVE: expect_last = 1;
-            FATE_OUT: expect_last = packet_breaks(packet_first, next);
+            FATE_OUT: begin
+              int outcome;
+              outcome = break_outcome(packet_first, next, expected_sorted[0].take_cycle);
+              expect_last = outcome == 2 ? beat.last : outcome == 1;
+            end
             default: begin
               // Either outcome is legal here; an early end is checked if the ray does appear
               expect_last = beat.last;
-              if (beat.last && !packet_breaks(packet_first, next)) begin
+              if (beat.last && break_outcome(packet_first, next, expected_sorted[0].take_cycle) == 0) begin
                 open_tlast_seq = next;
                 open_tlast_first = packet_first;
                 open_tlast_length = packet_length;
@@ -1317,17 +1499,25 @@ module tb_scoreboard
                  free_count, occupancy_sum, N_SLOTS, event_cycle);
         // Quotas: no growth past the maximum, and reserved slots stay free
         for (int c = 0; c < N_CTX; c++) begin
-          if (occupancy_now[c] > occupancy_prev[c] && occupancy_now[c] > quota_max[c])
+          logic [COUNT_W-1:0] maximum;
+          maximum = quota_max[c];
+          if (event_cycle <= quota_cycle[c] + 2 && quota_max_old[c] > maximum)
+            maximum = quota_max_old[c];
+          if (occupancy_now[c] > occupancy_prev[c] && occupancy_now[c] > maximum)
             $fatal(1, "scoreboard: context %0d holds %0d slots, above its maximum %0d at cycle %0d",
-                   c, occupancy_now[c], quota_max[c], event_cycle);
+                   c, occupancy_now[c], maximum, event_cycle);
           if (occupancy_now[c] > max_occupancy[c]) max_occupancy[c] = occupancy_now[c];
         end
         begin
           int reserved;
           reserved = 0;
           for (int c = 0; c < N_CTX; c++) begin
-            if ((state[c] == CTX_ACTIVE || state[c] == CTX_SAVING) && quota_min[c] > occupancy_now[c])
-              reserved += quota_min[c] - occupancy_now[c];
+            logic [COUNT_W-1:0] minimum;
+            minimum = quota_min[c];
+            if (event_cycle <= quota_cycle[c] + 3 && quota_min_old[c] < minimum)
+              minimum = quota_min_old[c];
+            if ((state[c] == CTX_ACTIVE || state[c] == CTX_SAVING) && minimum > occupancy_now[c])
+              reserved += minimum - occupancy_now[c];
             if (occupancy_now[c] >= quota_max[c]) last_starved_cycle = event_cycle;
           end
           if (free_count <= reserved) last_starved_cycle = event_cycle;
@@ -1399,25 +1589,35 @@ module tb_scoreboard
         if (arvalid === 1'b1 && arready === 1'b1) restore_address(araddr, arlen, event_cycle);
         if (rvalid === 1'b1 && rready === 1'b1) restore_beat_seen(rdata, rresp, event_cycle);
 
-        // Register accesses, after the events of the cycle so a counter clear loses them
+        // Register accesses take effect in their decode cycle, the first access cycle, after
+        // the events of that cycle so that a counter clear loses them. The response is checked
+        // with PREADY in the next cycle.
+        if (psel === 1'b1 && penable === 1'b1 && !apb_decoded) begin
+          apb_decoded = 1;
+          apb_decode_cycle = event_cycle;
+          if (pwrite) apb_error = apb_write(paddr, pwdata, pstrb, event_cycle);
+          else apb_read(paddr, apb_error, apb_data, apb_mask);
+        end else if (psel === 1'b1 && penable === 1'b1 && pready !== 1'b1) begin
+          $fatal(1, "scoreboard: no PREADY at cycle %0d for the access to 0x%03h decoded at cycle %0d",
+                 event_cycle, paddr, apb_decode_cycle);
+        end
         if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1) begin
+          if (event_cycle != apb_decode_cycle + 1)
+            $fatal(1, "scoreboard: PREADY at cycle %0d for the access to 0x%03h decoded at cycle %0d, expected one wait state",
+                   event_cycle, paddr, apb_decode_cycle);
+          apb_decoded = 0;
           if (pwrite) begin
-            bit error;
-            error = apb_write(paddr, pwdata, pstrb, event_cycle);
-            if (pslverr !== error)
+            if (pslverr !== apb_error)
               $fatal(1, "scoreboard: write of 0x%08h to 0x%03h (strobes %04b) gave PSLVERR %0d, the model predicts %0d",
-                     pwdata, paddr, pstrb, pslverr, error);
+                     pwdata, paddr, pstrb, pslverr, apb_error);
           end else begin
-            bit error;
-            logic [31:0] data, mask;
-            apb_read(paddr, error, data, mask);
-            if (pslverr !== error)
+            if (pslverr !== apb_error)
               $fatal(1, "scoreboard: read of 0x%03h gave PSLVERR %0d, the model predicts %0d", paddr,
-                     pslverr, error);
-            if (!error && ((prdata ^ data) & mask) != 0)
+                     pslverr, apb_error);
+            if (!apb_error && ((prdata ^ apb_data) & apb_mask) != 0)
               $fatal(1, "scoreboard: read of 0x%03h gave 0x%08h, the model predicts 0x%08h under mask 0x%08h",
-                     paddr, prdata, data, mask);
-            if (!error) engine_read({paddr[APB_ADDR_W-1:2], 2'b00}, prdata, event_cycle);
+                     paddr, prdata, apb_data, apb_mask);
+            if (!apb_error) engine_read(paddr, prdata, event_cycle);
           end
         end
       end else if (rst_edge === 1'b0 && was_reset) begin
@@ -1441,7 +1641,7 @@ module tb_scoreboard
 
   function automatic void start_save(input int c, input longint when);
     save_run_t run;
-    set_state(c, CTX_SAVING, when);
+    set_state(c, CTX_SAVING, when + 2);
     save_busy = 1;
     save_ctx = c;
     save_base = save_addr;
@@ -1449,10 +1649,14 @@ module tb_scoreboard
     save_w_beats = 0;
     save_ok_beats = 0;
     save_bursts.delete();
+    save_burst_aw.delete();
+    save_burst_w_left.delete();
+    save_burst_wlast.delete();
     save_error = 0;
     save_short_burst = 0;
     save_records_value = 0;
     save_records_known = 0;
+    save_record_rays.delete();
     run.ctx = c;
     run.start_cycle = when;
     run.end_cycle = -1;
@@ -1482,6 +1686,8 @@ module tb_scoreboard
       restore_records.push_back(record);
     end
     restore_ar_beats = 0;
+    restore_burst_ar.delete();
+    restore_burst_end.delete();
     restore_r_beats = 0;
     restore_arrived = 0;
     restore_error = 0;
@@ -1516,6 +1722,9 @@ module tb_scoreboard
       save_short_burst = 1;
     save_aw_beats += beats;
     save_bursts.push_back(beats);
+    save_burst_aw.push_back(when);
+    save_burst_w_left.push_back(beats);
+    save_burst_wlast.push_back(-1);
   endfunction
 
   // Saved ray: same TDATA and TUSER as received, an admitted ray of the saving context still
@@ -1551,6 +1760,9 @@ module tb_scoreboard
       $fatal(1, "scoreboard: save record %0d at 0x%08h (ID 0x%04h, context %0d) at cycle %0d matches no admitted ray of context %0d still inside: wrong content, a duplicate or a ray already output",
              n, save_base + RECORD_BYTES * n, record.user.ray_id, record.user.ctx, when, save_ctx);
     rays[seq].saved = 1;
+    rays[seq].save_run = save_runs.size() - 1;
+    rays[seq].save_record = n;
+    save_record_rays.push_back(seq);
     if (rays[seq].admission == MAYBE) settle(seq, 1);
     forget_id(seq);
   endfunction
@@ -1562,16 +1774,41 @@ module tb_scoreboard
              when);
     save_beat[save_w_beats%RECORD_BEATS] = data;
     save_w_beats++;
+    foreach (save_burst_w_left[i])
+      if (save_burst_w_left[i] != 0) begin
+        save_burst_w_left[i]--;
+        if (save_burst_w_left[i] == 0) save_burst_wlast[i] = when;
+        break;
+      end
     if (save_w_beats % RECORD_BEATS == 0) save_record_written(save_w_beats / RECORD_BEATS - 1, when);
+  endfunction
+
+  // A response that answers no burst changes nothing but its interrupt bit
+  function automatic void stray_event(input int index, input longint when);
+    stray_set[index] = 1;
+    stray_open[index] = 0;
+    stray_cycle[index] = when;
+    stray_count[index]++;
   endfunction
 
   // The first error response turns the context to ABORTING in the next cycle
   function automatic void save_response(input logic [1:0] resp, input longint when);
     int beats;
-    if (!save_busy) $fatal(1, "scoreboard: write response at cycle %0d with no save running", when);
-    if (save_bursts.size() == 0)
-      $fatal(1, "scoreboard: write response at cycle %0d with no burst outstanding", when);
+    // A response is due from the cycle after both the AW and the WLAST handshake of the oldest
+    // burst without one
+    if (!save_busy || save_bursts.size() == 0 || save_burst_aw[0] >= when ||
+        save_burst_wlast[0] < 0 || save_burst_wlast[0] >= when) begin
+      if (!tb_top.u_memory.b_stray_now)
+        $fatal(1, "scoreboard: write response at cycle %0d with no burst outstanding", when);
+      stray_event(IRQ_STRAY_B, when);
+      return;
+    end
+    if (tb_top.u_memory.b_stray_now)
+      $fatal(1, "testbench: stray write response at cycle %0d sent while a burst was due", when);
     beats = save_bursts.pop_front();
+    void'(save_burst_aw.pop_front());
+    void'(save_burst_w_left.pop_front());
+    void'(save_burst_wlast.pop_front());
     if (resp[1]) begin
       if (!save_error) begin
         save_error = 1;
@@ -1579,7 +1816,7 @@ module tb_scoreboard
         save_runs[$].error = 1;
         abort_from_save[save_ctx] = 1;
         set_state(save_ctx, CTX_ABORTING, when + 1);
-        mark_unsettled(save_ctx);
+        mark_unsettled(save_ctx, when);
       end
     end else if (!save_error) save_ok_beats += beats;
   endfunction
@@ -1599,17 +1836,31 @@ module tb_scoreboard
              addr, when, AXI_ADDR_W'(restore_base + AXI_BEAT_BYTES * restore_ar_beats),
              restore_base, restore_ar_beats);
     restore_ar_beats += int'(len) + 1;
+    restore_burst_ar.push_back(when);
+    restore_burst_end.push_back(restore_ar_beats);
     if (restore_ar_beats > RECORD_BEATS * restore_total)
       $fatal(1, "scoreboard: read bursts reach beat %0d at cycle %0d, past the %0d records to restore",
              restore_ar_beats, when, restore_total);
   endfunction
 
+  // Beats of the read bursts due in cycle when, each from the cycle after its AR handshake
+  function automatic int restore_beats_due(input longint when);
+    for (int i = restore_burst_ar.size() - 1; i >= 0; i--)
+      if (restore_burst_ar[i] < when) return restore_burst_end[i];
+    return 0;
+  endfunction
+
   function automatic void restore_beat_seen(input logic [AXI_DATA_W-1:0] data, input logic [1:0] resp,
                                             input longint when);
     int index;
-    if (!restore_busy) $fatal(1, "scoreboard: read beat at cycle %0d with no restore running", when);
-    if (restore_r_beats >= restore_ar_beats)
-      $fatal(1, "scoreboard: read beat at cycle %0d with no read outstanding", when);
+    if (!restore_busy || restore_r_beats >= restore_beats_due(when)) begin
+      if (!tb_top.u_memory.r_stray_now)
+        $fatal(1, "scoreboard: read beat at cycle %0d with no read outstanding", when);
+      stray_event(IRQ_STRAY_R, when);
+      return;
+    end
+    if (tb_top.u_memory.r_stray_now)
+      $fatal(1, "testbench: stray read beat at cycle %0d sent while a read was due", when);
     index = restore_r_beats++;
     if (restore_error || restore_stopped) return;
     if (resp[1]) begin
@@ -1649,6 +1900,9 @@ module tb_scoreboard
     ray.restore_run = restore_run;
     ray.record = n;
     ray.fate_open = 0;
+    ray.take_cycle = -1;
+    ray.save_run = -1;
+    ray.save_record = -1;
     rays.push_back(ray);
     id_map[int'(record.user.ray_id)].push_back(rays.size() - 1);
     if (ray.bypass) in_restore_bypass.push_back(rays.size() - 1);
@@ -1677,13 +1931,68 @@ module tb_scoreboard
                ray_text(in_restore[i]));
     foreach (expected_sorted[i])
       if (rays[expected_sorted[i].seq].payload.user.ctx == c && !rays[expected_sorted[i].seq].saved &&
-          fate_options(expected_sorted[i].seq, expected_sorted[i].take_cycle) != MAY_DROP)
+          take_fate_options(expected_sorted[i].seq, expected_sorted[i].take_cycle) != MAY_DROP)
         $fatal(1, "scoreboard: SAVE_DONE seen at cycle %0d before %s was saved or output", when,
                ray_text(expected_sorted[i].seq));
     foreach (pending_save[i])
       if (!rays[pending_save[i]].saved && rays[pending_save[i]].payload.user.ctx == c)
         $fatal(1, "scoreboard: SAVE_DONE seen at cycle %0d before diverted %s was saved", when,
                ray_text(pending_save[i]));
+  endfunction
+
+  // Every record written by the save sits in memory at SAVE_ADDR + 48 n as the model built it
+  function automatic void check_saved_area(input longint when);
+    foreach (save_record_rays[n]) begin
+      longint unsigned line;
+      payload_t ray;
+      logic [AXI_DATA_W-1:0] beats[RECORD_BEATS];
+      ray = rays[save_record_rays[n]].payload;
+      line = longint'(save_base) + RECORD_BYTES * n;
+      for (int b = 0; b < RECORD_BEATS; b++) beats[b] = memory_line(line + AXI_BEAT_BYTES * b);
+      // Flags [7:4] of a restored ray are not compared, as in find_saved_ray
+      if ({beats[1], beats[0]} !== ray.data || beats[2][AXI_DATA_W-1:TUSER_W] != 0 ||
+          (rays[save_record_rays[n]].restored ?
+           beats[2][21:0] !== rays[save_record_rays[n]].raw_user[21:0] :
+           beats[2][TUSER_W-1:0] !== rays[save_record_rays[n]].raw_user))
+        $fatal(1, "scoreboard: memory at 0x%08h holds another record than save record %0d, %s, at cycle %0d",
+               line, n, ray_text(save_record_rays[n]), when);
+    end
+  endfunction
+
+  // Records follow the context's dispatch order: sorted rays in the order dispatch took them,
+  // bypass rays in the order of the bypass FIFO. Stream and restored rays with one key may
+  // cross in a batch, and the two sources of the bypass FIFO may interleave.
+  function automatic void check_save_order();
+    int sorted[$];
+    int bypassed[$];
+    foreach (save_runs[run]) begin
+      sorted.delete();
+      bypassed.delete();
+      foreach (rays[i])
+        if (rays[i].save_run == run) begin
+          if (rays[i].bypass) bypassed.push_back(i);
+          else if (rays[i].take_cycle >= 0) sorted.push_back(i);
+        end
+      sorted.sort() with (rays[item].take_cycle);
+      for (int i = 1; i < sorted.size(); i++) begin
+        int earlier, later;
+        earlier = sorted[i-1];
+        later = sorted[i];
+        if (rays[earlier].key == rays[later].key && rays[earlier].restored != rays[later].restored)
+          continue;
+        if (rays[later].save_record < rays[earlier].save_record)
+          $fatal(1, "scoreboard: save run %0d wrote %s as record %0d ahead of %s as record %0d, which dispatch took first (cycles %0d, %0d)",
+                 run, ray_text(later), rays[later].save_record, ray_text(earlier),
+                 rays[earlier].save_record, rays[earlier].take_cycle, rays[later].take_cycle);
+      end
+      for (int i = 0; i < bypassed.size(); i++)
+        for (int j = i + 1; j < bypassed.size(); j++)
+          if (rays[bypassed[i]].restored == rays[bypassed[j]].restored &&
+              rays[bypassed[j]].save_record < rays[bypassed[i]].save_record)
+            $fatal(1, "scoreboard: save run %0d wrote bypass %s as record %0d ahead of %s as record %0d, which came first",
+                   run, ray_text(bypassed[j]), rays[bypassed[j]].save_record,
+                   ray_text(bypassed[i]), rays[bypassed[i]].save_record);
+    end
   endfunction
 
   function automatic void finish_save(input longint when);
@@ -1702,6 +2011,7 @@ module tb_scoreboard
                save_w_beats);
       save_records_value = save_w_beats / RECORD_BEATS;
     end
+    check_saved_area(when);
     save_records_known = 1;
     save_busy = 0;
     save_runs[$].end_cycle = when;
@@ -1810,16 +2120,40 @@ module tb_scoreboard
                drop_slack);
   endfunction
 
+  // With every slot free and nothing expected on the output, dispatch has taken every bypass
+  // ray still in the model, so each was dropped or saved
+  function automatic void retire_bypass();
+    while (in_bypass.size() != 0) retire_bypass_ray(in_bypass.pop_front());
+    while (in_restore_bypass.size() != 0) retire_bypass_ray(in_restore_bypass.pop_front());
+  endfunction
+
+  function automatic void retire_bypass_ray(input int seq);
+    int unsigned outcomes;
+    if (rays[seq].admission == MAYBE) begin
+      settle(seq, rays[seq].saved);
+      return;
+    end
+    outcomes = fate_options_between(seq, rays[seq].accept_cycle, cycle) & ~MAY_OUT;
+    if (!rays[seq].saved && outcomes == 0)
+      $fatal(1, "scoreboard: bypass %s never left, and its context was active throughout",
+             ray_text(seq));
+    divert(seq, rays[seq].saved ? MAY_SAVE : outcomes);
+  endfunction
+
   // Rays the model still expects on the output
   function automatic int outstanding();
     int count;
     count = 0;
     foreach (in_sort[i]) if (rays[in_sort[i]].admission == ADMIT) count++;
-    foreach (in_bypass[i]) if (rays[in_bypass[i]].admission == ADMIT) count++;
+    foreach (in_bypass[i])
+      if (rays[in_bypass[i]].admission == ADMIT && fate_at(in_bypass[i], cycle) == FATE_OUT) count++;
     foreach (in_restore[i]) if (rays[in_restore[i]].admission == ADMIT) count++;
-    foreach (in_restore_bypass[i]) if (rays[in_restore_bypass[i]].admission == ADMIT) count++;
+    foreach (in_restore_bypass[i])
+      if (rays[in_restore_bypass[i]].admission == ADMIT &&
+          fate_at(in_restore_bypass[i], cycle) == FATE_OUT)
+        count++;
     foreach (expected_sorted[i])
-      if (fate_at(expected_sorted[i].seq, expected_sorted[i].take_cycle) == FATE_OUT) count++;
+      if (take_fate_at(expected_sorted[i].seq, expected_sorted[i].take_cycle) == FATE_OUT) count++;
     return count + beats.size();
   endfunction
 
@@ -1843,7 +2177,7 @@ module tb_scoreboard
     if (beats.size() != 0)
       $fatal(1, "scoreboard: %0d output beats are unmatched", beats.size());
     foreach (expected_sorted[i])
-      if (fate_at(expected_sorted[i].seq, expected_sorted[i].take_cycle) == FATE_OUT)
+      if (take_fate_at(expected_sorted[i].seq, expected_sorted[i].take_cycle) == FATE_OUT)
         $fatal(1, "scoreboard: sorted %s never left", ray_text(expected_sorted[i].seq));
     if (observed.size() != 0)
       $fatal(1, "scoreboard: %0d rays on the sorted stream without the end of their batch",
@@ -1851,28 +2185,18 @@ module tb_scoreboard
     if (close_cycles.size() != 0)
       $fatal(1, "scoreboard: %0d closed batches never reached dispatch", close_cycles.size());
     if (in_packet) $fatal(1, "scoreboard: a packet was left open");
+    check_save_order();
 
     // Leftover open rays were discarded
     while (expected_sorted.size() != 0) begin
       expected_t entry;
       entry = expected_sorted.pop_front();
-      divert(entry.seq, fate_options(entry.seq, entry.take_cycle) & ~MAY_OUT);
+      divert(entry.seq, take_fate_options(entry.seq, entry.take_cycle) & ~MAY_OUT);
       ray_finished(entry.seq, entry.take_cycle);
     end
     while (in_sort.size() != 0) settle(in_sort.pop_front(), 0);
     while (in_restore.size() != 0) settle(in_restore.pop_front(), 0);
-    while (in_bypass.size() != 0) begin
-      int seq;
-      seq = in_bypass.pop_front();
-      if (rays[seq].admission == MAYBE) settle(seq, rays[seq].saved);
-      else divert(seq, rays[seq].saved ? MAY_SAVE : (fate_options(seq, cycle) & ~MAY_OUT));
-    end
-    while (in_restore_bypass.size() != 0) begin
-      int seq;
-      seq = in_restore_bypass.pop_front();
-      if (rays[seq].admission == MAYBE) settle(seq, rays[seq].saved);
-      else divert(seq, rays[seq].saved ? MAY_SAVE : (fate_options(seq, cycle) & ~MAY_OUT));
-    end
+    retire_bypass();
     if (batches_backpressured != 0) begin
       string name;
       if (!$value$plusargs("test=%s", name)) name = "test";

@@ -136,6 +136,7 @@ task automatic drain(input longint limit = 100_000);
              u_scoreboard.outstanding(), u_dut.free_count, limit);
   end
   repeat (32) @(posedge clk);
+  u_scoreboard.retire_bypass();
 endtask
 
 task automatic flush_and_drain(input longint limit = 100_000);
