@@ -51,18 +51,15 @@ module tb_top;
   logic [AXI_DATA_W-1:0] wdata, rdata;
   logic [AXI_STRB_W-1:0] wstrb;
 
-  // The block's reset flip-flop starts as random as any other. The reset is taken as held since
-  // before time 0, so the units see it at the first edge, but that edge still samples their
-  // random start state, and their assertions are off until it has passed. Verilator ignores the
-  // scope of $assertoff, so the testbench's own assertions skip that edge too.
-  // The netlist has no assertions and is simulated from its first edge in reset as it is.
+  // Reset is held from time 0, but the block registers it once, so at the first edge its units
+  // still see a reset flip-flop at a random value. Assertions stay off until that edge has
+  // passed and come on with the registered reset low. Verilator ignores the scope of
+  // $assertoff, so the testbench's own assertions skip the first edge too.
 `ifndef GATE_LEVEL
   initial begin
     $assertoff(0, u_dut);
-    force u_dut.rst_n_r = 1'b0;
-    @(posedge clk);
-    #1 release u_dut.rst_n_r;
-    $asserton(0, u_dut);
+    repeat (2) @(posedge clk);
+    #1 $asserton(0, u_dut);
   end
 `endif
 
@@ -279,60 +276,69 @@ module tb_top;
   `include "tb_top_tests_flow.svh"
   `include "tb_top_tests_release.svh"
   `include "tb_top_tests_limits.svh"
+  `include "tb_top_tests_exact.svh"
 
   initial begin
     u_memory.expect_idle = 1;
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME given");
     model_selftest();
+    // Every test runs in a fork of its own, which Verilator compiles into a function of its
+    // own, so the build splits into files that compile in parallel. Called inline, all tests
+    // made one function that took over ten minutes in one compiler process.
     case (test_name)
-      "smoke": test_smoke();
-      "random_traffic": test_random_traffic();
-      "corner_octant": test_corner_octant();
-      "corner_far": test_corner_far();
-      "identical_1024": test_identical_1024();
-      "timeout_one": test_timeout_one();
-      "flush_after_last": test_flush_after_last();
-      "abort_after_last": test_abort_after_last();
-      "abort_output_held": test_abort_output_held();
-      "abort_pass2_stalled": test_abort_pass2_stalled();
-      "quota_max": test_quota_max();
-      "pressure_stall": test_pressure_stall();
-      "reset_mid": test_reset_mid();
-      "throughput": test_throughput(0, 0);
-      "throughput_bypass": test_throughput(1, 0);
-      "throughput_timeout": test_throughput(0, 1000);
-      "registers": test_registers();
-      "cells": test_cells();
-      "save_basic": test_save_basic();
-      "restore_basic": test_restore_basic();
-      "save_slverr": test_save_slverr();
-      "restore_decerr": test_restore_decerr();
-      "save_error_first": test_save_error(0);
-      "save_error_middle": test_save_error(1);
-      "restore_error_beat": test_restore_error_beat();
-      "abort_restore": test_abort_restore();
-      "save_restore_target": test_save_restore_target();
-      "engine_busy": test_engine_busy();
-      "save_4k": test_save_4k();
-      "restore_4k": test_restore_4k();
-      "reset_mid_save": test_reset_mid_engine(0);
-      "reset_mid_restore": test_reset_mid_engine(1);
-      "round_trip": test_round_trip();
-      "save_after_last": test_save_after_last();
-      "save_ingest_stalled": test_save_ingest_stalled();
-      "save_restore_serialized": test_save_restore_serialized();
-      "save_pass2_stalled": test_save_pass2_stalled();
-      "save_records_resume": test_save_records_resume();
-      "save_dispatch_bound": test_save_dispatch_bound();
-      "restore_rate": test_restore_rate();
-      "disable_inside": test_disable_inside();
-      "quota_lowered": test_quota_lowered();
-      "batch_close_rules": test_batch_close_rules();
-      "reset_edge": test_reset_edge();
-      "counter_clear_traffic": test_counter_clear_traffic();
-      "irq_causes": test_irq_causes();
-      "restore_burst_limit": test_restore_burst_limit();
-      "abort_restore_full": test_abort_restore_full();
+      "smoke": fork test_smoke(); join
+      "random_traffic": fork test_random_traffic(); join
+      "corner_octant": fork test_corner_octant(); join
+      "corner_far": fork test_corner_far(); join
+      "identical_1024": fork test_identical_1024(); join
+      "timeout_one": fork test_timeout_one(); join
+      "flush_after_last": fork test_flush_after_last(); join
+      "abort_after_last": fork test_abort_after_last(); join
+      "abort_output_held": fork test_abort_output_held(); join
+      "abort_pass2_stalled": fork test_abort_pass2_stalled(); join
+      "quota_max": fork test_quota_max(); join
+      "pressure_stall": fork test_pressure_stall(); join
+      "reset_mid": fork test_reset_mid(); join
+      "throughput": fork test_throughput(0, 0); join
+      "throughput_bypass": fork test_throughput(1, 0); join
+      "throughput_timeout": fork test_throughput(0, 1000); join
+      "registers": fork test_registers(); join
+      "cells": fork test_cells(); join
+      "save_basic": fork test_save_basic(); join
+      "restore_basic": fork test_restore_basic(); join
+      "save_slverr": fork test_save_slverr(); join
+      "restore_decerr": fork test_restore_decerr(); join
+      "save_error_first": fork test_save_error(0); join
+      "save_error_middle": fork test_save_error(1); join
+      "restore_error_beat": fork test_restore_error_beat(); join
+      "abort_restore": fork test_abort_restore(); join
+      "save_restore_target": fork test_save_restore_target(); join
+      "engine_busy": fork test_engine_busy(); join
+      "save_4k": fork test_save_4k(); join
+      "restore_4k": fork test_restore_4k(); join
+      "reset_mid_save": fork test_reset_mid_engine(0); join
+      "reset_mid_restore": fork test_reset_mid_engine(1); join
+      "round_trip": fork test_round_trip(); join
+      "save_after_last": fork test_save_after_last(); join
+      "save_ingest_stalled": fork test_save_ingest_stalled(); join
+      "save_restore_serialized": fork test_save_restore_serialized(); join
+      "save_pass2_stalled": fork test_save_pass2_stalled(); join
+      "save_records_resume": fork test_save_records_resume(); join
+      "save_dispatch_bound": fork test_save_dispatch_bound(); join
+      "restore_rate": fork test_restore_rate(); join
+      "disable_inside": fork test_disable_inside(); join
+      "quota_lowered": fork test_quota_lowered(); join
+      "batch_close_rules": fork test_batch_close_rules(); join
+      "reset_edge": fork test_reset_edge(); join
+      "counter_clear_traffic": fork test_counter_clear_traffic(); join
+      "irq_causes": fork test_irq_causes(); join
+      "restore_burst_limit": fork test_restore_burst_limit(); join
+      "abort_restore_full": fork test_abort_restore_full(); join
+      "stray_b": fork test_stray_b(); join
+      "stray_r": fork test_stray_r(); join
+      "drop_flags": fork test_drop_flags(); join
+      "marker_cycle": fork test_marker_cycle(); join
+      "disable_boundary": fork test_disable_boundary(); join
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish(test_name);

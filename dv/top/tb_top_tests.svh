@@ -534,7 +534,7 @@ endtask
 
 // Register map: reset values, access rules, strobes, refused commands and the interrupt
 task automatic test_registers();
-  logic [APB_ADDR_W-1:0] unmapped[6] = '{12'h018, 12'h03C, 12'h050, 12'h11C, 12'h180, 12'h23C};
+  logic [APB_ADDR_W-1:0] unmapped[6] = '{12'h058, 12'h03C, 12'h26C, 12'h11C, 12'h180, 12'h23C};
   logic [APB_ADDR_W-1:0] read_only[7] = '{REG_ID, REG_SAVE_RECORDS, REG_RESTORE_RECORDS,
                                           REG_STATUS, REG_FREE_COUNT, REG_CNT_RAYS_IN,
                                           REG_CNT_RAYS_RESTORED};
@@ -553,6 +553,34 @@ task automatic test_registers();
     reg_write(unmapped[i], 32'h1, 1);
   end
   foreach (read_only[i]) reg_write(read_only[i], 32'h0, 1);
+
+  // An address that is not a multiple of 4 is unmapped: PSLVERR and no effect, also where
+  // the aligned word would take the write
+  for (int offset = 1; offset < 4; offset++) begin
+    u_apb.read_check(REG_ID + offset, 0, 0, 1);
+    u_apb.read_check(REG_THRESHOLD + offset, 0, 0, 1);
+    reg_write(REG_THRESHOLD + offset, 32'h0000_0100, 1);
+    reg_write(REG_PREFIX + offset, 32'h0000_0003, 1);
+    reg_write(REG_CMD + offset, 32'(OP_ENABLE) | (32'(2) << 8), 1);
+    reg_write(ctx_reg(3, REG_CTX_QUOTA) + offset, quota(0, 100), 1);
+  end
+  u_apb.read_check(REG_THRESHOLD, 1024);
+  u_apb.read_check(REG_PREFIX, 0);
+  u_apb.read_check(REG_STATUS, 0, 32'hFF);
+  u_apb.read_check(ctx_reg(3, REG_CTX_QUOTA), 32'h0800_0000);
+  if (u_scoreboard.cmd_errors != 0)
+    $fatal(1, "registers: unaligned CMD writes counted as %0d commands", u_scoreboard.cmd_errors);
+
+  // A discarded ray counts, and an unaligned COUNTER_CLEAR or W1C leaves it and its
+  // interrupt bit alone
+  u_source.push(make_ray(2));
+  u_source.wait_idle(100);
+  repeat (20) @(posedge clk);
+  reg_write(REG_CTRL + 1, 32'h0000_0101, 1);
+  reg_write(REG_IRQ_STATUS + 1, 32'hFFFF_FFFF, 1);
+  u_apb.read_check(REG_CNT_RAYS_DROPPED, 1);
+  u_apb.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED, 32'h3FFF);
+  reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED);
 
   // Legal ranges and byte strobes
   reg_write(REG_THRESHOLD, 63, 1);
@@ -577,7 +605,7 @@ task automatic test_registers();
 
   // Illegal and refused commands
   reg_write(REG_CMD, 32'h0000_0000, 1);
-  reg_write(REG_CMD, 32'h0000_0007, 1);
+  reg_write(REG_CMD, 32'h0000_0008, 1);
   // A command's effect can be read in the access right after it, each with one wait state
   command(OP_SAVE, 0);
   u_apb.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_CMD_ERROR, 32'h3FFF, 0, 1);

@@ -87,7 +87,7 @@ endtask
 // interrupt other than RAY_DROPPED for rays still arriving.
 task automatic test_disable_inside();
   longint disable_cycle;
-  int early, late, window, seen, first, context1;
+  int early, late, seen, first, context1;
   logic [31:0] dropped;
   start_test(200_000);
   configure_context(0, 1, -300, -300, -300);
@@ -120,10 +120,12 @@ task automatic test_disable_inside();
   u_apb.read_check(REG_IRQ_STATUS, 0, 32'h3FFF);
   $display("MEASURE disable_inside bypass_output=%0d of 20", seen);
 
-  // Every bypass ray was admitted long before the DISABLE. The scoreboard counts the ones
-  // dropped at dispatch as discarded at the input, and only once later rays settle them, so
-  // the counters are checked here and the two restart at the end of the test.
+  // Every bypass ray was admitted long before the DISABLE, so the model counts the ones that
+  // did not leave as dropped at dispatch and the later ten as discarded at the input
   u_apb.read_check(REG_CNT_RAYS_IN, 20);
+  if (u_scoreboard.count_dispatch_dropped != 20 - seen || u_scoreboard.count_discarded != 10)
+    $fatal(1, "disable_inside: the model counts %0d dropped at dispatch and %0d discarded, the ports show %0d and 10",
+           u_scoreboard.count_dispatch_dropped, u_scoreboard.count_discarded, 20 - seen);
   reg_write(REG_CTRL, 1);
 
   // One full batch of contexts 0 and 1 stalls in pass 2 and a few hundred more wait in the
@@ -154,24 +156,22 @@ task automatic test_disable_inside();
   flush_and_drain(60_000);
   u_apb.read_check(REG_IRQ_STATUS, 0, 32'h3FFF);
 
-  // Context 1 rays on the output: every one taken well before the DISABLE, none taken after it
+  // Context 1 rays on the output: exactly those dispatch took up to the cycle after the
+  // DISABLE's decode cycle, at most ten, since dispatch holds no more
   early = 0;
   late = 0;
-  window = 0;
   foreach (disable_takes[i])
-    if (disable_takes[i] < disable_cycle - 1) early++;
-    else if (disable_takes[i] > disable_cycle + 2) late++;
-    else window++;
+    if (disable_takes[i] <= disable_cycle + 1) early++;
+    else late++;
   seen = 0;
   foreach (u_sink.received[i]) if (u_sink.received[i].user.ctx == 1) seen++;
   if (late == 0)
     $fatal(1, "disable_inside: dispatch took no ray of context 1 after the DISABLE, so nothing was dropped");
-  if (seen < early || seen > early + window)
-    $fatal(1, "disable_inside: %0d rays of context 1 left, dispatch took %0d before the DISABLE, %0d around it and %0d after it",
-           seen, early, window, late);
+  if (seen != early || seen > 10)
+    $fatal(1, "disable_inside: %0d rays of context 1 left, dispatch took %0d up to the cycle after the DISABLE and %0d later, at most 10 may leave",
+           seen, early, late);
   disable_watch = -1;
-  $display("MEASURE disable_inside taken_before=%0d around=%0d after=%0d output=%0d", early, window,
-           late, seen);
+  $display("MEASURE disable_inside taken_before=%0d after=%0d output=%0d", early, late, seen);
 
   // Every ray of context 1 that did not leave was dropped, and 15 more were discarded
   context1 = 0;
@@ -187,7 +187,6 @@ task automatic test_disable_inside();
   flush_and_drain(30_000);
   send_random(100, 4'b0100);
   flush_and_drain(30_000);
-  reg_write(REG_CTRL, 1);
 endtask
 
 // Quota writes while a context holds slots: a minimum given up frees the slots it reserved,
@@ -343,7 +342,7 @@ typedef struct {
 task automatic check_reset_values(input string name, input logic [31:0] timeout_value);
   reset_value_t table_values[$];
   table_values = '{
-      '{12'h000, 32'h4154_0100},
+      '{12'h000, ID_VALUE},
       '{12'h004, 32'h0},
       '{12'h008, 32'd1024},
       '{12'h00C, timeout_value},
@@ -561,10 +560,6 @@ task automatic test_counter_clear_traffic();
                           clear_cycle);
   end
   drain(80_000);
-
-  // The scoreboard applies a write in its PREADY cycle, one after the block, so the two
-  // restart again before the final counter check
-  reg_write(REG_CTRL, 1);
   port_log_on = 0;
 endtask
 

@@ -1,0 +1,370 @@
+// Top-level tests of the exact rules: stray AXI4 responses, drop flags, the DISABLE boundary at
+// dispatch, rays against close markers and configuration writes with rays inside
+
+// A read decoded two cycles after a stray response's handshake finds its bit set, so o_irq,
+// registered from the bit, is high by the cycle after that
+localparam int STRAY_READ_DELAY = 2;
+
+// Waits for the injected stray response on one channel and reads IRQ_STATUS in an access
+// decoded exactly STRAY_READ_DELAY cycles after its handshake. The response is seen at the
+// falling edge before its handshake, and an immediate access started in the next cycle is
+// decoded in the cycle after.
+task automatic read_after_stray(input string name, input int bit_index, output longint stray_cycle);
+  do @(negedge clk);
+  while (!(bit_index == IRQ_STRAY_B ? bvalid === 1'b1 && bready === 1'b1 && u_memory.b_stray_now :
+           rvalid === 1'b1 && rready === 1'b1 && u_memory.r_stray_now));
+  stray_cycle = cycle + 1;
+  @(posedge clk);
+  #(SKEW / 2);
+  u_apb.read_check(REG_IRQ_STATUS, 32'(1) << bit_index, 32'(1) << bit_index, 0, 1);
+  if (u_apb.first_access_cycle != stray_cycle + STRAY_READ_DELAY)
+    $fatal(1, "%s: IRQ_STATUS read decoded at cycle %0d for the stray response at cycle %0d",
+           name, u_apb.first_access_cycle, stray_cycle);
+endtask
+
+// One stray response: its interrupt bit read as soon as the specification sets it, o_irq
+// high from the cycle after, nothing else in IRQ_STATUS, STATUS unchanged, then the bit cleared
+task automatic check_stray(input string name, input int bit_index, input logic [31:0] status_before);
+  longint stray_cycle;
+  read_after_stray(name, bit_index, stray_cycle);
+  repeat (3) @(posedge clk);
+  if (irq_in_cycle(stray_cycle) || !irq_in_cycle(stray_cycle + STRAY_READ_DELAY + 1))
+    $fatal(1, "%s: o_irq %0d in the cycle of the stray response at cycle %0d and %0d %0d cycles later",
+           name, irq_in_cycle(stray_cycle), stray_cycle, irq_in_cycle(stray_cycle + STRAY_READ_DELAY + 1),
+           STRAY_READ_DELAY + 1);
+  u_apb.read_check(REG_IRQ_STATUS, 32'(1) << bit_index, 32'hFFFF);
+  u_apb.read_check(REG_STATUS, status_before, 32'h3FF);
+  reg_write(REG_IRQ_STATUS, 32'(1) << bit_index);
+  u_apb.read_check(REG_IRQ_STATUS, 0, 32'hFFFF);
+endtask
+
+// A B response with no write burst due: with the save engine idle, with a restore running,
+// and with a save running whose first AW waits for AWREADY. Each sets STRAY_B alone, and the
+// save and restore around it end as if it had not come.
+task automatic test_stray_b();
+  string name;
+  payload_t records[$], sent[$];
+  logic [31:0] status;
+  bit error;
+  name = "stray_b";
+  start_test(80_000);
+  port_log_on = 1;
+  random_configuration(0);
+  random_configuration(1);
+  enable(0);
+  enable(1);
+  memory_setup(20, 20, 100, 0);
+  reg_write(REG_IRQ_ENABLE, 32'(1) << IRQ_STRAY_B);
+
+  // Nothing running
+  reg_read(REG_STATUS, status);
+  u_memory.reset_counts();
+  u_memory.inject_stray_b(AXI_RESP_OKAY);
+  check_stray(name, IRQ_STRAY_B, status);
+
+  // SLVERR with a restore running, which neither fails nor stops
+  fill_area(32'h0005_0000, 40, records);
+  start_restore(1, 32'h0005_0000, 40);
+  wait (u_memory.read_bursts >= 2);
+  reg_read(REG_STATUS, status);
+  u_memory.inject_stray_b(AXI_RESP_SLVERR);
+  check_stray(name, IRQ_STRAY_B, status);
+  wait_restore_end(20_000, error);
+  if (error) $fatal(1, "%s: RESTORE_ERROR after a stray B", name);
+  flush_and_drain(20_000);
+
+  // DECERR while the save's first AW waits, so no write burst is outstanding
+  send_context_rays(0, 60, sent);
+  u_memory.aw_ready_percent = 0;
+  start_save(0, 32'h0006_0000);
+  wait (awvalid === 1'b1);
+  repeat (5) @(posedge clk);
+  if (writes_outstanding() != 0 || bus_writes.size() != 0)
+    $fatal(1, "%s: a write burst was accepted with AWREADY low", name);
+  reg_read(REG_STATUS, status);
+  u_memory.inject_stray_b(AXI_RESP_DECERR);
+  check_stray(name, IRQ_STRAY_B, status);
+  u_memory.aw_ready_percent = 100;
+  wait_save_end(0, 20_000, error);
+  if (error) $fatal(1, "%s: SAVE_ERROR after a stray DECERR on B", name);
+  expect_count(name, REG_SAVE_RECORDS, "SAVE_RECORDS", 60);
+  check_area(name, 32'h0006_0000, 60, sent);
+
+  // SLVERR after the first AW handshake but before its WLAST, which AXI4 does not allow to
+  // answer the burst
+  enable(0);
+  send_context_rays(0, 60, sent);
+  u_memory.w_ready_percent = 0;
+  clear_bus_log();
+  start_save(0, 32'h0006_8000);
+  wait (bus_writes.size() != 0 && wvalid === 1'b1);
+  repeat (5) @(posedge clk);
+  if (bus_w_beats != 0) $fatal(1, "%s: a W beat was taken with WREADY low", name);
+  reg_read(REG_STATUS, status);
+  u_memory.inject_stray_b(AXI_RESP_SLVERR);
+  check_stray(name, IRQ_STRAY_B, status);
+  u_memory.w_ready_percent = 100;
+  wait_save_end(0, 20_000, error);
+  if (error) $fatal(1, "%s: SAVE_ERROR after a stray SLVERR on B before WLAST", name);
+  expect_count(name, REG_SAVE_RECORDS, "SAVE_RECORDS", 60);
+  check_area(name, 32'h0006_8000, 60, sent);
+  reg_write(REG_IRQ_ENABLE, 0);
+  port_log_on = 0;
+endtask
+
+// An R beat with no read burst due: with the restore engine idle, with a save running, and
+// with a restore whose first AR waits for ARREADY
+task automatic test_stray_r();
+  string name;
+  payload_t records[$], sent[$];
+  logic [31:0] status;
+  bit error;
+  name = "stray_r";
+  start_test(80_000);
+  port_log_on = 1;
+  random_configuration(0);
+  random_configuration(1);
+  enable(0);
+  enable(1);
+  memory_setup(20, 20, 100, 0);
+  reg_write(REG_IRQ_ENABLE, 32'(1) << IRQ_STRAY_R);
+
+  // Nothing running
+  reg_read(REG_STATUS, status);
+  u_memory.reset_counts();
+  u_memory.inject_stray_r(AXI_RESP_OKAY);
+  check_stray(name, IRQ_STRAY_R, status);
+
+  // SLVERR with a save running, which neither fails nor loses a record
+  send_context_rays(0, 60, sent);
+  start_save(0, 32'h0007_0000);
+  wait (u_memory.write_bursts >= 1);
+  reg_read(REG_STATUS, status);
+  u_memory.inject_stray_r(AXI_RESP_SLVERR);
+  check_stray(name, IRQ_STRAY_R, status);
+  wait_save_end(0, 20_000, error);
+  if (error) $fatal(1, "%s: SAVE_ERROR after a stray R", name);
+  check_area(name, 32'h0007_0000, 60, sent);
+
+  // DECERR while the restore's first AR waits, so no read burst is outstanding
+  enable(0);
+  fill_area(32'h0008_0000, 30, records);
+  u_memory.ar_ready_percent = 0;
+  start_restore(1, 32'h0008_0000, 30);
+  wait (arvalid === 1'b1);
+  repeat (5) @(posedge clk);
+  if (bus_reads.size() != 0) $fatal(1, "%s: a read burst was accepted with ARREADY low", name);
+  reg_read(REG_STATUS, status);
+  u_memory.inject_stray_r(AXI_RESP_DECERR);
+  check_stray(name, IRQ_STRAY_R, status);
+  u_memory.ar_ready_percent = 100;
+  wait_restore_end(20_000, error);
+  if (error) $fatal(1, "%s: RESTORE_ERROR after a stray DECERR on R", name);
+  expect_count(name, REG_RESTORE_RECORDS, "RESTORE_RECORDS", 30);
+  flush_and_drain(20_000);
+  check_record_output(name, records, 1, 0, 30);
+  reg_write(REG_IRQ_ENABLE, 0);
+  port_log_on = 0;
+endtask
+
+// RAY_DROPPED and NAN_RAY: a NaN ray discarded at the input sets RAY_DROPPED only, an admitted
+// NaN ray sets NAN_RAY, and a drop at dispatch sets RAY_DROPPED
+task automatic test_drop_flags();
+  string name;
+  payload_t ray;
+  logic [31:0] value;
+  int discarded_before, seen;
+  name = "drop_flags";
+  start_test(60_000);
+
+  // Discarded NaN ray
+  ray = make_ray(1);
+  ray.data[32*LANE_DIR_Z+:32] = 32'h7FC0_0000;
+  u_source.push(ray);
+  u_source.wait_idle(100);
+  repeat (20) @(posedge clk);
+  u_apb.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED, 32'hFFFF);
+  expect_count(name, REG_CNT_NAN_RAYS, "CNT_NAN_RAYS", 0);
+  expect_count(name, REG_CNT_RAYS_DROPPED, "CNT_RAYS_DROPPED", 1);
+  reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED);
+
+  // Admitted NaN ray
+  configure_context(1, 1, 0, 0, 0);
+  enable(1);
+  u_source.push(ray);
+  u_source.wait_idle(100);
+  repeat (20) @(posedge clk);
+  u_apb.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_NAN_RAY, 32'hFFFF);
+  reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_NAN_RAY);
+  flush_and_drain(10_000);
+
+  // Sorted rays held behind a stalled output when their context is disabled, with no ray
+  // arriving after it, so every drop is one at dispatch
+  u_scoreboard.bound_check = 0;
+  u_sink.set_never();
+  for (int i = 0; i < 80; i++) u_source.push(make_ray(1));
+  u_source.wait_idle(1_000);
+  command(OP_FLUSH, 0);
+  wait (pkt_tvalid === 1'b1);
+  repeat (50) @(posedge clk);
+  u_apb.read_check(REG_IRQ_STATUS, 0, 32'hFFFF);
+  discarded_before = u_scoreboard.count_discarded;
+  command(OP_DISABLE, 1);
+  repeat (50) @(posedge clk);
+  u_sink.set_always();
+  drain(10_000);
+  seen = 0;
+  foreach (u_sink.received[i]) if (u_sink.received[i].user.ctx == 1) seen++;
+  if (seen >= 81) $fatal(1, "%s: every ray of the disabled context left", name);
+  u_apb.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED, 32'hFFFF);
+  reg_read(REG_CNT_RAYS_DROPPED, value);
+  if (value != 32'(1 + 81 - seen) || u_scoreboard.count_discarded != discarded_before)
+    $fatal(1, "%s: CNT_RAYS_DROPPED reads %0d with %0d of 81 rays out, expected %0d, all at dispatch",
+           name, value, seen, 1 + 81 - seen);
+  reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED);
+  $display("MEASURE drop_flags output_after_disable=%0d dropped_at_dispatch=%0d", seen, 81 - seen);
+endtask
+
+// The marker of a FLUSH, ABORT or SAVE decoded in cycle d is offered to the input from d + 2,
+// so every ray accepted up to d + 1 is ahead of it. With the stream idle before the probe the
+// marker wins d + 2, TREADY is low there, and a probe offered then is accepted in d + 3.
+localparam int MARKER_OFFER = 2;
+
+// The command is decoded in cycle decode and the probe offered from decode + offset. Both start
+// just after a rising edge: an immediate APB access has its setup phase in the current cycle
+// and is decoded in the next, and the source raises TVALID at the next edge, so a probe pushed
+// now is offered in the cycle before the decode.
+task automatic command_around_ray(input string name, input int opcode, input int c,
+                                  input payload_t probe, input int offset, output longint decode,
+                                  output longint accept);
+  if (u_source.backlog() != 0 || u_apb.requests.size() != 0)
+    $fatal(1, "%s: the source or the APB master is busy before the probe", name);
+  @(posedge clk);
+  #(SKEW / 2);
+  fork
+    command(opcode, c, 1);
+  join_none
+  repeat (offset + 1) @(posedge clk);
+  if (offset >= 0) #(SKEW / 2);
+  u_source.push(probe);
+  u_source.wait_idle(100);
+  wait fork;
+  decode = u_apb.first_access_cycle;
+  accept = u_source.accept_cycle[$];
+endtask
+
+// For each command and each offset of the probe: ten rays of context 0 and ten of context 1
+// wait in the open batch, and the batch the marker closes holds the probe only if the probe
+// was accepted before the marker's cycle at the input
+task automatic test_marker_cycle();
+  string name;
+  int opcodes[3] = '{OP_FLUSH, OP_ABORT, OP_SAVE};
+  bit error;
+  name = "marker_cycle";
+  start_test(150_000);
+  memory_setup(10, 10, 100, 0);
+  configure_context(0, 1, -300, -300, -300);
+  configure_context(1, 2, 0, 0, 0);
+  enable(0);
+  enable(1);
+  foreach (opcodes[k])
+    for (int offset = -1; offset <= 3; offset++) begin
+      longint decode, accept, expected;
+      bit ahead;
+      payload_t probe;
+      for (int i = 0; i < 20; i++) u_source.push(make_ray(i % 2, 20));
+      u_source.wait_idle(1_000);
+      repeat (40) @(posedge clk);
+      ahead = offset < MARKER_OFFER;
+      u_scoreboard.predicted_sizes.push_back(ahead ? 21 : 20);
+      u_scoreboard.predicted_causes.push_back(CLOSE_MARKER);
+      probe = make_ray(1);
+      command_around_ray(name, opcodes[k], 0, probe, offset, decode, accept);
+      expected = offset == MARKER_OFFER ? decode + offset + 1 : decode + offset;
+      if (accept != expected)
+        $fatal(1, "%s: opcode %0d, probe offered from cycle %0d was accepted at %0d, expected %0d (decode at %0d)",
+               name, opcodes[k], decode + offset, accept, expected, decode);
+      case (opcodes[k])
+        OP_ABORT: begin
+          wait_irq_bit(IRQ_ABORT_DONE_LSB, 20_000);
+          u_scoreboard.note_abort_done(0);
+          reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_ABORT_DONE_LSB);
+          enable(0);
+        end
+        OP_SAVE: begin
+          wait_save_end(0, 20_000, error);
+          if (error) $fatal(1, "%s: SAVE_ERROR", name);
+          enable(0);
+        end
+        default: ;
+      endcase
+      if (!ahead) begin
+        u_scoreboard.predicted_sizes.push_back(1);
+        u_scoreboard.predicted_causes.push_back(CLOSE_MARKER);
+        command(OP_FLUSH, 0);
+      end
+      drain(20_000);
+      if (u_scoreboard.predicted_sizes.size() != 0)
+        $fatal(1, "%s: a predicted batch did not close", name);
+      $display("%s: opcode %0d decoded at cycle %0d, probe accepted at %0d, %s the marker", name,
+               opcodes[k], decode, accept, ahead ? "ahead of" : "behind");
+    end
+endtask
+
+// Dispatch decides a ray's fate from the state STATUS shows in the cycle it takes the ray from
+// the sorted stream. A DISABLE decoded in cycle d shows from d + 2, so the last ray that
+// leaves is one taken in d + DISABLE_LAST_TAKE.
+localparam int DISABLE_LAST_TAKE = 1;
+
+// DISABLE of context 1 while a batch of contexts 0 and 1 streams through dispatch at full rate:
+// every ray of context 1 taken up to the boundary leaves and every later one is dropped
+task automatic test_disable_boundary();
+  string name;
+  int exercised;
+  name = "disable_boundary";
+  start_test(200_000);
+  configure_context(0, 1, -300, -300, -300);
+  configure_context(1, 2, 0, 0, 0);
+  enable(0);
+  enable(1);
+  u_scoreboard.bound_check = 0;
+  exercised = 0;
+  for (int round = 0; round < 4; round++) begin
+    longint decode;
+    int first, taken_before, taken_after, seen;
+    bit before_edge, after_edge;
+    first = u_sink.received.size();
+    disable_takes.delete();
+    disable_watch = 1;
+    send_random(1100, 4'b0011, 10);
+    wait (disable_takes.size() > 40 + $urandom_range(0, 200));
+    @(negedge clk);
+    command(OP_DISABLE, 1, 1);
+    decode = u_apb.first_access_cycle;
+    flush_and_drain(40_000);
+    disable_watch = -1;
+
+    taken_before = 0;
+    taken_after = 0;
+    before_edge = 0;
+    after_edge = 0;
+    foreach (disable_takes[i]) begin
+      if (disable_takes[i] <= decode + DISABLE_LAST_TAKE) taken_before++;
+      else taken_after++;
+      if (disable_takes[i] == decode + DISABLE_LAST_TAKE) before_edge = 1;
+      if (disable_takes[i] == decode + DISABLE_LAST_TAKE + 1) after_edge = 1;
+    end
+    seen = 0;
+    for (int i = first; i < u_sink.received.size(); i++)
+      if (u_sink.received[i].user.ctx == 1) seen++;
+    if (seen != taken_before)
+      $fatal(1, "%s: round %0d, %0d rays of context 1 left, dispatch took %0d up to cycle %0d and %0d after it (DISABLE decoded at %0d)",
+             name, round, seen, taken_before, decode + DISABLE_LAST_TAKE, taken_after, decode);
+    if (before_edge && after_edge) exercised++;
+    $display("%s: round %0d, DISABLE at cycle %0d, %0d rays of context 1 taken before, %0d after, takes at the boundary %0d%0d",
+             name, round, decode, taken_before, taken_after, before_edge, after_edge);
+    enable(1);
+  end
+  if (exercised == 0)
+    $fatal(1, "%s: no round had takes of context 1 on both sides of the boundary", name);
+endtask
