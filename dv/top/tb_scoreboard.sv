@@ -1448,11 +1448,8 @@ module tb_scoreboard
 
       if (beat.last) begin
         in_packet = 0;
-        count_packets++;
-        if (packet_length == PACKET_MAX) count_full++;
         if (packet_bypass) sorted_since_bypass = 0;
       end
-      count_out++;
       total_beats++;
       last_output_cycle = beat.cycle;
       begin
@@ -1471,6 +1468,7 @@ module tb_scoreboard
 
   // Sampling: values are stable at the falling edge and transfer at the next rising edge
   int occupancy_sum;
+  int port_packet_length = 0;
   longint event_cycle;
   logic [COUNT_W-1:0] occupancy_now[N_CTX];
 
@@ -1565,12 +1563,21 @@ module tb_scoreboard
         end
 
         // Output
+        // The output counters follow the port in the cycle of each handshake, since a beat
+        // may wait in the model for the end of its batch on the sorted stream
         if (pkt_tvalid === 1'b1 && pkt_tready === 1'b1) begin
           beat_t beat;
           beat.payload = {pkt_tuser, pkt_tdata};
           beat.last = pkt_tlast;
           beat.cycle = event_cycle;
           beats.push_back(beat);
+          count_out++;
+          port_packet_length++;
+          if (pkt_tlast === 1'b1) begin
+            count_packets++;
+            if (port_packet_length == PACKET_MAX) count_full++;
+            port_packet_length = 0;
+          end
         end
         if (pkt_tvalid === 1'b1 && pkt_tready !== 1'b1) count_out_stall++;
         process_beats();
@@ -1626,7 +1633,10 @@ module tb_scoreboard
                  event_cycle);
       end
       @(posedge clk);
-      if (rst_n !== 1'b1) model_reset();
+      if (rst_n !== 1'b1) begin
+        model_reset();
+        port_packet_length = 0;
+      end
     end
   end
 
