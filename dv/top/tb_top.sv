@@ -339,6 +339,7 @@ module tb_top;
       "drop_flags": fork test_drop_flags(); join
       "marker_cycle": fork test_marker_cycle(); join
       "disable_boundary": fork test_disable_boundary(); join
+      "config_timing": fork test_config_timing(); join
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish(test_name);

@@ -93,7 +93,8 @@ initial begin
     end
 
     if (wvalid === 1'b1 && wready === 1'b1) bus_w_beats++;
-    if (bvalid === 1'b1 && bready === 1'b1) begin
+    // Responses that answer no burst are the stray tests' own
+    if (bvalid === 1'b1 && bready === 1'b1 && !u_memory.b_stray_now) begin
       if (bresp[1] && bus_write_error_cycle < 0) begin
         bus_write_error_cycle = cycle + 1;
         bus_write_error_burst = bus_responses.size();
@@ -102,7 +103,7 @@ initial begin
       bus_responses.push_back(bresp);
       bus_response_cycles.push_back(cycle + 1);
     end
-    if (rvalid === 1'b1 && rready === 1'b1) begin
+    if (rvalid === 1'b1 && rready === 1'b1 && !u_memory.r_stray_now) begin
       if (rresp[1] && bus_read_error_cycle < 0) bus_read_error_cycle = cycle + 1;
       bus_r_beats++;
       bus_last_r_cycle = cycle + 1;

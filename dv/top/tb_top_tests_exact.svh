@@ -230,19 +230,19 @@ endtask
 // marker wins d + 2, TREADY is low there, and a probe offered then is accepted in d + 3.
 localparam int MARKER_OFFER = 2;
 
-// The command is decoded in cycle decode and the probe offered from decode + offset. Both start
-// just after a rising edge: an immediate APB access has its setup phase in the current cycle
-// and is decoded in the next, and the source raises TVALID at the next edge, so a probe pushed
-// now is offered in the cycle before the decode.
-task automatic command_around_ray(input string name, input int opcode, input int c,
-                                  input payload_t probe, input int offset, output longint decode,
-                                  output longint accept);
+// A register write is decoded in cycle decode and the probe ray offered from decode + offset.
+// Both start just after a rising edge: an immediate APB access has its setup phase in the
+// current cycle and is decoded in the next, and the source raises TVALID at the next edge, so
+// a probe pushed now is offered in the cycle before the decode.
+task automatic write_around_ray(input string name, input logic [APB_ADDR_W-1:0] addr,
+                                input logic [31:0] data, input payload_t probe, input int offset,
+                                output longint decode, output longint accept);
   if (u_source.backlog() != 0 || u_apb.requests.size() != 0)
     $fatal(1, "%s: the source or the APB master is busy before the probe", name);
   @(posedge clk);
   #(SKEW / 2);
   fork
-    command(opcode, c, 1);
+    u_apb.write(addr, data, 0, 4'hF, 1);
   join_none
   repeat (offset + 1) @(posedge clk);
   if (offset >= 0) #(SKEW / 2);
@@ -253,9 +253,68 @@ task automatic command_around_ray(input string name, input int opcode, input int
   accept = u_source.accept_cycle[$];
 endtask
 
+task automatic command_around_ray(input string name, input int opcode, input int c,
+                                  input payload_t probe, input int offset, output longint decode,
+                                  output longint accept);
+  write_around_ray(name, REG_CMD, 32'(opcode) | (32'(c) << 8), probe, offset, decode, accept);
+endtask
+
+// Accesses back to back from just after a rising edge, each decoded three cycles after the one
+// before: a write decoded in cycle decode, then a read of CNT_RAYS_IN decoded in decode + 3
+task automatic quota_write_then_read(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,
+                                     output longint decode, output logic [31:0] count);
+  @(posedge clk);
+  #(SKEW / 2);
+  decode = cycle + 2;
+  fork
+    u_apb.write(addr, data, 0, 4'hF, 1);
+    begin
+      #1;
+      u_apb.read(REG_CNT_RAYS_IN, count, 0, 1);
+    end
+  join
+  if (u_apb.first_access_cycle != decode + 3)
+    $fatal(1, "testbench: read decoded at cycle %0d after the write decoded at %0d",
+           u_apb.first_access_cycle, decode);
+endtask
+
+// A read of CNT_RAYS_IN decoded in decode - 3, the write in decode, a read in decode + 3
+task automatic quota_read_write_read(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,
+                                     output longint decode, output logic [31:0] before_count,
+                                     output logic [31:0] after_count);
+  @(posedge clk);
+  #(SKEW / 2);
+  decode = cycle + 5;
+  fork
+    u_apb.read(REG_CNT_RAYS_IN, before_count, 0, 1);
+    begin
+      #1;
+      u_apb.write(addr, data, 0, 4'hF, 1);
+    end
+    begin
+      #2;
+      u_apb.read(REG_CNT_RAYS_IN, after_count, 0, 1);
+    end
+  join
+  if (u_apb.first_access_cycle != decode + 3)
+    $fatal(1, "testbench: read decoded at cycle %0d, the write at %0d", u_apb.first_access_cycle,
+           decode);
+endtask
+
+// Probe output seen
+function automatic bit probe_left(input payload_t probe);
+  foreach (u_sink.received[i])
+    if (u_sink.received[i].user.ray_id == probe.user.ray_id &&
+        u_sink.received[i].data == probe.data)
+      return 1;
+  return 0;
+endfunction
+
 // For each command and each offset of the probe: ten rays of context 0 and ten of context 1
-// wait in the open batch, and the batch the marker closes holds the probe only if the probe
-// was accepted before the marker's cycle at the input
+// wait in the open batch. A FLUSH marker closes the batch with the probe only if the probe was
+// accepted before the marker's cycle at the input. An ABORT or SAVE can close the batch by
+// STANDING before its marker arrives, and the marker then closes the batch holding the probe,
+// so there the probe must leave without another FLUSH exactly when it is ahead.
 task automatic test_marker_cycle();
   string name;
   int opcodes[3] = '{OP_FLUSH, OP_ABORT, OP_SAVE};
@@ -276,8 +335,10 @@ task automatic test_marker_cycle();
       u_source.wait_idle(1_000);
       repeat (40) @(posedge clk);
       ahead = offset < MARKER_OFFER;
-      u_scoreboard.predicted_sizes.push_back(ahead ? 21 : 20);
-      u_scoreboard.predicted_causes.push_back(CLOSE_MARKER);
+      if (opcodes[k] == OP_FLUSH) begin
+        u_scoreboard.predicted_sizes.push_back(ahead ? 21 : 20);
+        u_scoreboard.predicted_causes.push_back(CLOSE_MARKER);
+      end
       probe = make_ray(1);
       command_around_ray(name, opcodes[k], 0, probe, offset, decode, accept);
       expected = offset == MARKER_OFFER ? decode + offset + 1 : decode + offset;
@@ -298,6 +359,14 @@ task automatic test_marker_cycle();
         end
         default: ;
       endcase
+      if (opcodes[k] != OP_FLUSH) begin
+        longint start;
+        start = cycle;
+        while (!probe_left(probe) && cycle - start < 4_000) @(posedge clk);
+        if (probe_left(probe) != ahead)
+          $fatal(1, "%s: opcode %0d decoded at cycle %0d, the probe accepted at %0d %s without a FLUSH",
+                 name, opcodes[k], decode, accept, ahead ? "did not leave" : "left");
+      end
       if (!ahead) begin
         u_scoreboard.predicted_sizes.push_back(1);
         u_scoreboard.predicted_causes.push_back(CLOSE_MARKER);
@@ -367,4 +436,149 @@ task automatic test_disable_boundary();
   end
   if (exercised == 0)
     $fatal(1, "%s: no round had takes of context 1 on both sides of the boundary", name);
+endtask
+
+// ev_close is registered and pulses in the cycle after the close decision (batch unit notes,
+// Close rules), so a batch that closes in cycle d + 1 pulses in d + 2
+localparam int CLOSE_PULSE_LAG = 1;
+
+// Ray accepted in cycle when, or -1
+function automatic int accepted_in(input longint when);
+  foreach (u_source.accept_cycle[i]) if (u_source.accept_cycle[i] == when) return i;
+  return -1;
+endfunction
+
+// Configuration writes while rays of the context are inside take effect at the cycles of the
+// specification's table. The scoreboard keys rays accepted from the cycle before a CTX_EXP or
+// CTX_BASE write's decode cycle with the new value, sorts rays by the BYPASS value their
+// acceptance cycle gives, and judges every TLAST by the PREFIX of the ray behind it.
+task automatic test_config_timing();
+  string name;
+  logic [31:0] before_count, after_count;
+  longint decode, accept, start;
+  payload_t probe;
+  name = "config_timing";
+  start_test(200_000);
+  configure_context(0, 1, -300, -300, -300);
+  configure_context(1, 2, 0, 0, 0);
+  enable(0);
+  enable(1);
+  u_scoreboard.bound_check = 0;
+
+  // Exponent and bases written while rays stream in at full rate
+  for (int round = 0; round < 4; round++) begin
+    send_random(300, 4'b0001, 10);
+    repeat ($urandom_range(60, 200)) @(posedge clk);
+    case (round)
+      0: reg_write(ctx_reg(0, REG_CTX_EXP), 32'h03);
+      1: reg_write(ctx_reg(0, REG_CTX_BASE_X), 32'hFF_FF00);
+      2: reg_write(ctx_reg(0, REG_CTX_BASE_Y), 32'h00_0040);
+      default: reg_write(ctx_reg(0, REG_CTX_BASE_Z), 32'hFF_FFC0);
+    endcase
+    decode = u_apb.first_access_cycle;
+    if (accepted_in(decode - 2) < 0 || accepted_in(decode - 1) < 0)
+      $fatal(1, "%s: no ray accepted in the two cycles before the write at cycle %0d", name,
+             decode);
+    flush_and_drain(20_000);
+  end
+
+  // BYPASS: the first ray accepted after the decode cycle follows the new value
+  for (int value = 1; value >= 0; value--) begin
+    send_random(40, 4'b0010, 10);
+    u_source.wait_idle(1_000);
+    repeat (40) @(posedge clk);
+    probe = make_ray(1);
+    write_around_ray(name, ctx_reg(1, REG_CTX_CFG), 32'(value), probe, 1, decode, accept);
+    if (accept != decode + 1)
+      $fatal(1, "%s: BYPASS probe accepted at cycle %0d, the write decoded at %0d", name, accept,
+             decode);
+    send_random(40, 4'b0010, 10);
+    flush_and_drain(20_000);
+  end
+
+  // CTX_QUOTA raised while a ray waits at the input head on the maximum: the first new slot is
+  // granted in d + 2, so CNT_RAYS_IN read in d + 3 holds exactly one more
+  reg_write(ctx_reg(0, REG_CTX_QUOTA), quota(0, 100));
+  u_sink.set_never();
+  send_random(150, 4'b0001, 10);
+  start = cycle;
+  while (!(u_dut.occupancy[0] == 100 && ray_tvalid === 1'b1 && ray_tready === 1'b0)) begin
+    @(posedge clk);
+    if (cycle - start > 5_000) $fatal(1, "%s: context 0 never stopped at its maximum", name);
+  end
+  repeat (20) @(posedge clk);
+  reg_read(REG_CNT_RAYS_IN, before_count);
+  quota_write_then_read(ctx_reg(0, REG_CTX_QUOTA), quota(0, 2048), decode, after_count);
+  if (after_count != before_count + 1)
+    $fatal(1, "%s: CNT_RAYS_IN went from %0d to %0d by the read three cycles after the quota was raised at cycle %0d, expected one slot granted in the second cycle after it",
+           name, before_count, after_count, decode);
+  u_sink.set_always();
+  flush_and_drain(20_000);
+
+  // CTX_QUOTA lowered below the occupancy while rays get a slot in every cycle: the grant in
+  // d + 1 still follows the old maximum and none follows from d + 2, so a read decoded three
+  // cycles before the write and one three cycles after it differ by five grants
+  u_sink.set_never();
+  send_random(400, 4'b0001, 10);
+  wait (u_dut.occupancy[0] > 60);
+  quota_read_write_read(ctx_reg(0, REG_CTX_QUOTA), quota(0, 20), decode, before_count, after_count);
+  if (after_count != before_count + 5)
+    $fatal(1, "%s: CNT_RAYS_IN went from %0d to %0d across a quota lowered at cycle %0d, expected five grants up to the cycle after it",
+           name, before_count, after_count, decode);
+  repeat (100) @(posedge clk);
+  u_apb.read_check(REG_CNT_RAYS_IN, after_count);
+  reg_write(ctx_reg(0, REG_CTX_QUOTA), quota(0, 2048));
+  u_sink.set_always();
+  flush_and_drain(20_000);
+
+  // TIMEOUT written below the cycles a one-ray batch has waited closes it in d + 1, and 0
+  // stops a running timeout at once
+  u_source.push(make_ray(1));
+  u_source.wait_idle(100);
+  repeat (500) @(posedge clk);
+  u_scoreboard.predicted_sizes.push_back(1);
+  u_scoreboard.predicted_causes.push_back(CLOSE_TIMEOUT);
+  reg_write(REG_TIMEOUT, 100);
+  decode = u_apb.first_access_cycle;
+  drain(10_000);
+  if (u_scoreboard.batches[$].close_cycle != decode + 1 + CLOSE_PULSE_LAG)
+    $fatal(1, "%s: TIMEOUT written at cycle %0d, close pulse at cycle %0d, expected %0d", name,
+           decode, u_scoreboard.batches[$].close_cycle, decode + 1 + CLOSE_PULSE_LAG);
+  reg_write(REG_TIMEOUT, 300);
+  u_source.push(make_ray(1));
+  u_source.wait_idle(100);
+  repeat (200) @(posedge clk);
+  reg_write(REG_TIMEOUT, 0);
+  start = u_scoreboard.closes_seen;
+  repeat (600) @(posedge clk);
+  if (u_scoreboard.closes_seen != start)
+    $fatal(1, "%s: a batch closed after TIMEOUT was written to 0", name);
+  u_scoreboard.predicted_sizes.push_back(1);
+  u_scoreboard.predicted_causes.push_back(CLOSE_MARKER);
+  command(OP_FLUSH, 0);
+  drain(10_000);
+
+  // WATERMARK written above the free count closes the open batch by PRESSURE in d + 1
+  for (int i = 0; i < 30; i++) u_source.push(make_ray(1));
+  u_source.wait_idle(1_000);
+  repeat (100) @(posedge clk);
+  u_scoreboard.predicted_sizes.push_back(30);
+  u_scoreboard.predicted_causes.push_back(CLOSE_PRESSURE);
+  reg_write(REG_WATERMARK, 2040);
+  decode = u_apb.first_access_cycle;
+  drain(10_000);
+  if (u_scoreboard.batches[$].close_cycle != decode + 1 + CLOSE_PULSE_LAG)
+    $fatal(1, "%s: WATERMARK written at cycle %0d, close pulse at cycle %0d, expected %0d", name,
+           decode, u_scoreboard.batches[$].close_cycle, decode + 1 + CLOSE_PULSE_LAG);
+  reg_write(REG_WATERMARK, 64);
+
+  // PREFIX rewritten again and again while a full batch streams through dispatch
+  send_random(1100, 4'b0011, 30);
+  wait (u_sink.beats > 200);
+  for (int i = 0; i < 12; i++) begin
+    reg_write(REG_PREFIX, $urandom_range(0, 12));
+    repeat ($urandom_range(0, 40)) @(posedge clk);
+  end
+  flush_and_drain(40_000);
+  reg_write(REG_PREFIX, 0);
 endtask

@@ -34,7 +34,7 @@ always @(negedge clk) begin
       if (limit_full_cycle >= 0) limit_waits.push_back(cycle - limit_full_cycle);
     end
 
-    if (rvalid === 1'b1 && rready === 1'b1) begin
+    if (rvalid === 1'b1 && rready === 1'b1 && !u_memory.r_stray_now) begin
       if (limit_due.size() == 0) $fatal(1, "limits: read beat at cycle %0d with no burst out", cycle);
       limit_due[0]--;
       if (limit_due[0] == 0) void'(limit_due.pop_front());

@@ -83,12 +83,12 @@ task automatic check_cleared_counter(input string name, input logic [APB_ADDR_W-
 endtask
 
 // DISABLE of an active context with sorted and bypass rays inside and the output stalled.
-// Rays that dispatch takes after the DISABLE are dropped and their slots freed, with no
-// interrupt other than RAY_DROPPED for rays still arriving.
+// Rays that dispatch takes after the DISABLE are dropped, counted and flagged with
+// RAY_DROPPED, and their slots freed.
 task automatic test_disable_inside();
   longint disable_cycle;
   int early, late, seen, first, context1;
-  logic [31:0] dropped;
+  logic [31:0] dropped, dropped_at_clear;
   start_test(200_000);
   configure_context(0, 1, -300, -300, -300);
   configure_context(1, 2, 0, 0, 0);
@@ -108,6 +108,7 @@ task automatic test_disable_inside();
   repeat (100) @(posedge clk);
   u_apb.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED, 32'h3FFF);
   reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED);
+  reg_read(REG_CNT_RAYS_DROPPED, dropped_at_clear);
   u_sink.set_always();
   drain(20_000);
   seen = 0;
@@ -117,7 +118,13 @@ task automatic test_disable_inside();
     $fatal(1, "disable_inside: CNT_RAYS_DROPPED reads %0d with 10 rays discarded at the input and %0d of 20 bypass rays output",
            dropped, seen);
   if (seen == 20) $fatal(1, "disable_inside: every bypass ray of the disabled context left");
-  u_apb.read_check(REG_IRQ_STATUS, 0, 32'h3FFF);
+
+  // Drops at dispatch after the clear set RAY_DROPPED again. Dispatch may have dropped every
+  // one while the output was still stalled, and a drop close to the clear may have set the
+  // bit without reaching the counter read after it, so only a rise is decisive.
+  if (dropped > dropped_at_clear)
+    u_apb.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED, 32'h3FFF);
+  reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED);
   $display("MEASURE disable_inside bypass_output=%0d of 20", seen);
 
   // Every bypass ray was admitted long before the DISABLE, so the model counts the ones that
@@ -154,7 +161,8 @@ task automatic test_disable_inside();
 
   u_sink.set_always();
   flush_and_drain(60_000);
-  u_apb.read_check(REG_IRQ_STATUS, 0, 32'h3FFF);
+  u_apb.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED, 32'h3FFF);
+  reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED);
 
   // Context 1 rays on the output: exactly those dispatch took up to the cycle after the
   // DISABLE's decode cycle, at most ten, since dispatch holds no more
@@ -449,7 +457,7 @@ task automatic test_reset_edge();
     $fatal(1, "reset_edge: the ray on the input at the reset edge %0d was not transferred", edge_cycle);
   if (u_sink.beats != beats_before + 1 || u_sink.last_beat_cycle != edge_cycle)
     $fatal(1, "reset_edge: the packet beat at the reset edge %0d was not transferred", edge_cycle);
-  if (u_apb.last_access_cycle != edge_cycle || edge_read_value !== 32'h4154_0100)
+  if (u_apb.last_access_cycle != edge_cycle || edge_read_value !== ID_VALUE)
     $fatal(1, "reset_edge: the APB read due at the reset edge %0d ended at %0d and read 0x%08h",
            edge_cycle, u_apb.last_access_cycle, edge_read_value);
 

@@ -16,10 +16,10 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 	save_records_resume save_dispatch_bound restore_rate \
 	disable_inside quota_lowered batch_close_rules reset_edge counter_clear_traffic irq_causes \
 	restore_burst_limit abort_restore_full stray_b stray_r drop_flags \
-	marker_cycle disable_boundary
+	marker_cycle disable_boundary config_timing
 
 # Make targets (top-test-NAME) whose failure is reported but does not fail the run
-KNOWN_FAIL_TESTS ?= top-test-counter_clear_traffic
+KNOWN_FAIL_TESTS ?=
 
 .PHONY: top-build top-tests
 
