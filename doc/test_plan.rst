@@ -10,9 +10,15 @@ Every top-level test runs the same checkers, whatever it was written for:
 
 * The scoreboard models the whole block and checks the ports and the observation points
   of the interface specification in every cycle: ordering, payloads, packets, batch sizes and
-  close causes, the slot invariant and every register read. It also models both engines.
+  close causes, the slot invariant and every register read. It applies each APB access in
+  its decode cycle, as the block does, and fails an access without exactly one wait state.
+  A ray's fate at dispatch comes from its context's state in the cycle dispatch took it from
+  the sorted stream, and its admission from the state in the cycle after its handshake, at
+  the cycles the specification gives for commands and write errors. It also models both engines.
   It checks the address of every write and read burst against the save or restore area,
-  every save record against the admitted rays of the saving context, every restored ray
+  every save record against the admitted rays of the saving context, the record order
+  against the order in which dispatch took the rays (sorted rays by their take cycle, bypass
+  rays in FIFO order), the records in the memory model at the end of each save, every restored ray
   against memory as it was at the RESTORE, and the record counts, engine ends and
   IRQ_STATUS bits that software reads.
 * The AXI4 memory model (``tb_axi_memory.sv``) checks the master side of the protocol:
@@ -24,6 +30,9 @@ Every top-level test runs the same checkers, whatever it was written for:
   idle mode, where any AWVALID, WVALID or ARVALID fails the test.
 * ``tb_top`` checks that every ready and valid output and ``o_irq`` are low in each cycle
   that follows an edge with ``i_rst_n`` low, which includes the first cycle after reset.
+  Reset is held from time 0 and nothing is forced. The block's assertions are switched off
+  only until its registered reset is low, since the first edge still sees that flip-flop
+  at its random start value.
 
 ``make coverage`` builds the same testbenches with Verilator line and branch coverage,
 runs every test once with the same seed and plusargs, merges the data with
@@ -144,7 +153,37 @@ Contexts, quotas and registers
        counters, clear against event, set against clear, ``o_irq`` timing
      - ``test-ath_regs``, ``registers``, ``irq_causes`` (every IRQ_STATUS cause on its
        own, exact ``o_irq`` timing, masking, W1C), ``counter_clear_traffic``
-       (COUNTER_CLEAR under port events, a listed known failure)
+       (COUNTER_CLEAR under port events, each output counter against the port events
+       after the clear's decode cycle)
+   * - An address that is not a multiple of 4 gives PSLVERR and has no effect, on reads
+       and writes
+     - ``registers`` (offsets 1 to 3 next to ID, THRESHOLD, PREFIX, CMD, CTRL, IRQ_STATUS
+       and CTX_QUOTA, then the registers and counters unchanged), scoreboard on every access
+   * - A DISABLE decoded in cycle d: rays that dispatch takes up to d + 1 are output,
+       every later one is dropped, counted and flags RAY_DROPPED, and at most ten leave
+       after d + 1
+     - ``disable_boundary`` (four DISABLEs while a batch streams at full rate, with takes of
+       the context on both sides of the boundary), ``disable_inside`` (output held: the
+       output count equals the takes up to d + 1, at most ten, and the model counts the
+       bypass drops at dispatch apart from the input discards)
+   * - RAY_DROPPED is set by a drop at dispatch, and a discarded NaN ray sets RAY_DROPPED
+       but neither NAN_RAY nor CNT_NAN_RAYS
+     - ``drop_flags``, ``disable_inside``
+   * - Every ray accepted up to d + 1 is ahead of the marker of a FLUSH, ABORT or SAVE
+       decoded in d, the input takes the marker in d + 2 with TREADY low, and later rays
+       are behind it
+     - ``marker_cycle`` (each command with the probe ray offered in d - 1 to d + 3: batch
+       sizes for FLUSH, and for ABORT and SAVE whether the probe leaves without another
+       FLUSH)
+   * - Configuration writes with rays inside take effect at the cycles of the
+       specification's table
+     - ``config_timing``: CTX_EXP and CTX_BASE while rays stream in (the scoreboard keys
+       every ray accepted from d - 1 with the new value), BYPASS with the first ray
+       accepted in d + 1, CTX_QUOTA raised with a ray waiting (exactly one grant by the
+       read decoded in d + 3) and lowered under full-rate grants (exactly five grants
+       between reads decoded in d - 3 and d + 3), TIMEOUT and WATERMARK closing a batch in
+       d + 1, TIMEOUT 0 stopping a running timeout, PREFIX rewritten while a batch streams
+       (the scoreboard judges each TLAST by the PREFIX of the ray behind it)
    * - THRESHOLD written below the open count, a marker behind the threshold ray, a
        context field written with rays inside
      - ``batch_close_rules``
@@ -153,8 +192,8 @@ Contexts, quotas and registers
      - ``test-ath_regs`` compares PREADY, PRDATA and PSLVERR with its model in every
        cycle, and its wait_state case changes FREE_COUNT in the decode cycle.
        ``registers`` checks one wait state and reads a command's effect in the next
-       access. The APB master of the top level accepts up to 16 wait states, so the
-       other top-level tests do not check the count
+       access. The scoreboard checks the one wait state of every access in every
+       top-level test
 
 Save and restore
 ~~~~~~~~~~~~~~~~
@@ -212,6 +251,17 @@ Save and restore
        records and 16 bytes below a boundary, ``save_basic`` and ``restore_basic``
        areas that cross one. ``test-ath_ctx_save`` (page_boundary) and
        ``test-ath_ctx_restore`` (4 KB boundary cases)
+   * - A B response with no write response due, or an R beat with no read burst due, is
+       taken and ignored whatever its response, and a read decoded two cycles after it
+       finds STRAY_B or STRAY_R set
+     - ``stray_b`` (with both engines idle, with a restore running, with the save's first
+       AW waiting for AWREADY, and after that AW but before its WLAST, the last two with
+       DECERR and SLVERR), ``stray_r`` (idle, during a save, and with the restore's first
+       AR waiting). Each reads IRQ_STATUS in the decode cycle two after the stray
+       handshake, checks ``o_irq`` in the cycle after and STATUS unchanged, and the save
+       or restore around it must end clean with every record. The memory model sends the
+       stray responses, and the scoreboard follows the specification's rule for a
+       response being due
    * - RREADY is high in every cycle outside reset and never waits
      - Memory model (RREADY low with RVALID high fails) in every test.
        ``restore_error_beat`` and ``save_restore_serialized`` fail on any cycle with
@@ -523,19 +573,24 @@ Open items
   although every output ray passes the FATE_OUT arm and ``test-ath_dispatch`` drives
   every context state. The arms end in ``return``, which we suspect leaves the function
   before the arm is counted. They stay in the totals as not covered.
-* The top level does not check the round-robin order between the stream and restore,
-  or the exact wait-state count on most APB accesses. Equal keys from the stream and
-  from a restore may leave in either order, so the scoreboard accepts any interleaving
-  that keeps each source's own order.
-* ``counter_clear_traffic`` fails: COUNTER_CLEAR loses the output events of the cycle
-  before the write's decode cycle rather than of the decode cycle. It is a listed known
-  failure.
-* The scoreboard mispredicts a counter clear under traffic (it applies APB writes at
-  PREADY, a cycle after the decode), counts bypass rays dropped at dispatch after a
-  DISABLE as input discards, and treats an unaligned APB address as mapped.
-  ``disable_inside`` works around the first two with its own exact checks.
-* Save records are matched to rays by content, so their order against dispatch order is
-  not checked.
+* The top level does not check the round-robin order between the stream and restore.
+  Equal keys from the stream and from a restore may leave in either order, so the
+  scoreboard accepts any interleaving that keeps each source's own order, and it does not
+  check the record order of such ties in a save.
+* The scoreboard counts a ray in CNT_RAYS_IN when it is accepted, and the block when it
+  gets its slot, so the two differ across a COUNTER_CLEAR while rays wait at the input.
+  Tests that clear counters there restart both with the block idle.
+* A ray accepted within 32 cycles before a DISABLE, ABORT or write error, or one that met
+  an input stall between its handshake and the change, may have been admitted or
+  discarded. The scoreboard
+  settles a sorted ray of that kind by the keys on the sorted stream. A bypass ray of that
+  kind that does not leave is counted as discarded at the input, although it may have
+  been dropped at dispatch, so CNT_RAYS_IN can then be one lower in the model. The tests
+  send no bypass ray that close to a state change.
+* A CTX_EXP or CTX_BASE write while a ray accepted two or more cycles earlier still waits
+  at the input head, and a CTX_CFG.BYPASS write within the key pipeline's latency after a
+  ray's handshake, can go either way by the specification. The scoreboard gives such rays
+  the old value, and the tests keep them out of those windows.
 * The scoreboard does not compare flags [7:4] of a restored ray with the record,
   because the specification does not say whether they are kept.
 * The slot cost and the absence of port-to-port paths on the netlist need
