@@ -101,7 +101,7 @@ module tb_scoreboard
     // Restore run and record index of a restored ray, -1 for a stream ray
     int restore_run;
     int record;
-    // Taken by dispatch so close to a state change that it may have been dropped or diverted
+    // A bypass ray that may have been dropped or diverted
     bit fate_open;
     // Cycle dispatch took it from the sorted stream, and its save run and record number
     longint take_cycle;
@@ -208,8 +208,9 @@ module tb_scoreboard
   int open_tlast_length;
   bit sorted_mid_batch;
 
-  // Counter mirror. A ray that dispatch took within STATE_WINDOW of a save error may or may
-  // not count as dropped, so CNT_RAYS_DROPPED is checked within drop_slack above count_dropped.
+  // Counter mirror. A bypass ray of a failing save may have been diverted or dropped, since
+  // the ports do not show when dispatch took it, so CNT_RAYS_DROPPED is checked within
+  // drop_slack above count_dropped.
   longint count_in, count_out, count_packets, count_full, count_dropped, count_nan;
   longint count_discarded, count_dispatch_dropped;
   longint count_in_stall, count_out_stall;
@@ -272,7 +273,6 @@ module tb_scoreboard
   bit stray_set[IRQ_W];
   bit stray_open[IRQ_W];
   longint stray_cycle[IRQ_W];
-  int stray_count[IRQ_W];
 
   // Interrupt bits that the model has seen set and software has not cleared yet
   bit cmd_error;
@@ -356,7 +356,6 @@ module tb_scoreboard
       stray_set[i] = 0;
       stray_open[i] = 0;
       stray_cycle[i] = -1;
-      stray_count[i] = 0;
     end
     irq_seen = 0;
     save_busy = 0;
@@ -1562,9 +1561,8 @@ module tb_scoreboard
           if (item.batch_last) resolve_batch();
         end
 
-        // Output
-        // The output counters follow the port in the cycle of each handshake, since a beat
-        // may wait in the model for the end of its batch on the sorted stream
+        // Output. The counters follow the port in the cycle of each handshake, since a beat
+        // may wait in the model for the end of its batch on the sorted stream.
         if (pkt_tvalid === 1'b1 && pkt_tready === 1'b1) begin
           beat_t beat;
           beat.payload = {pkt_tuser, pkt_tdata};
@@ -1798,7 +1796,6 @@ module tb_scoreboard
     stray_set[index] = 1;
     stray_open[index] = 0;
     stray_cycle[index] = when;
-    stray_count[index]++;
   endfunction
 
   // The first error response turns the context to ABORTING in the next cycle
@@ -2117,9 +2114,9 @@ module tb_scoreboard
       if (!failed)
         $fatal(1, "scoreboard: %s was diverted to the save writer, but no record of it was written",
                ray_text(seq));
-      // Taken well before the error, it was diverted and then discarded by the writer, which
-      // is not a drop. Near the error, or from the bypass FIFO, whose takes the ports do not
-      // show, it may have been dropped at dispatch instead.
+      // Taken up to the error's cycle, it was diverted and then discarded by the writer, which
+      // is not a drop. A bypass ray, whose take the ports do not show, may have been dropped
+      // at dispatch instead.
       if (rays[seq].fate_open || rays[seq].bypass) drop_slack++;
     end
     // Stopped restores whose RESTORE_RECORDS was never read after the stop

@@ -1,5 +1,4 @@
-// Top-level tests of the exact rules: stray AXI4 responses, drop flags, the DISABLE boundary at
-// dispatch, rays against close markers and configuration writes with rays inside
+// Top-level tests of the cycle-exact rules of the specification
 
 // A read decoded two cycles after a stray response's handshake finds its bit set, so o_irq,
 // registered from the bit, is high by the cycle after that
@@ -29,18 +28,19 @@ task automatic check_stray(input string name, input int bit_index, input logic [
   read_after_stray(name, bit_index, stray_cycle);
   repeat (3) @(posedge clk);
   if (irq_in_cycle(stray_cycle) || !irq_in_cycle(stray_cycle + STRAY_READ_DELAY + 1))
-    $fatal(1, "%s: o_irq %0d in the cycle of the stray response at cycle %0d and %0d %0d cycles later",
-           name, irq_in_cycle(stray_cycle), stray_cycle, irq_in_cycle(stray_cycle + STRAY_READ_DELAY + 1),
-           STRAY_READ_DELAY + 1);
+    $fatal(1, "%s: o_irq is %0d in cycle %0d of the stray response and %0d in cycle %0d",
+           name, irq_in_cycle(stray_cycle), stray_cycle,
+           irq_in_cycle(stray_cycle + STRAY_READ_DELAY + 1), stray_cycle + STRAY_READ_DELAY + 1);
   u_apb.read_check(REG_IRQ_STATUS, 32'(1) << bit_index, 32'hFFFF);
   u_apb.read_check(REG_STATUS, status_before, 32'h3FF);
   reg_write(REG_IRQ_STATUS, 32'(1) << bit_index);
   u_apb.read_check(REG_IRQ_STATUS, 0, 32'hFFFF);
 endtask
 
-// A B response with no write burst due: with the save engine idle, with a restore running,
-// and with a save running whose first AW waits for AWREADY. Each sets STRAY_B alone, and the
-// save and restore around it end as if it had not come.
+// A B response with no write response due: with the save engine idle, with a restore
+// running, with a save whose first AW waits for AWREADY, and after that AW but before its
+// WLAST. Each sets STRAY_B alone, and the save or restore around it ends as if it had not
+// come.
 task automatic test_stray_b();
   string name;
   payload_t records[$], sent[$];

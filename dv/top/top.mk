@@ -21,6 +21,10 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 # Make targets (top-test-NAME) whose failure is reported but does not fail the run
 KNOWN_FAIL_TESTS ?=
 
+# Verilator's gate optimization took about 100 of the 110 seconds that Verilator itself spends
+# on this testbench, in one thread, and the simulation does not need it
+TOP_SIM_FLAGS ?= -fno-gate
+
 .PHONY: top-build top-tests
 
 # Parallel test targets share one build, so the build runs under a lock and
@@ -31,7 +35,7 @@ top-build:
 
 $(TOP_BIN): $(TOP_SOURCES)
 	@mkdir -p $(TOP_DIR)
-	@$(VERILATOR) $(SIM_FLAGS) --timescale 1ps/1ps -Wno-TIMESCALEMOD --Mdir $(TOP_DIR) \
+	@$(VERILATOR) $(SIM_FLAGS) $(TOP_SIM_FLAGS) --timescale 1ps/1ps -Wno-TIMESCALEMOD --Mdir $(TOP_DIR) \
 		--top-module tb_top -f $(RTL_F) -f dv/top/tb.f -o Vtb_top \
 		> $(TOP_DIR)/build.log 2>&1 || { tail -40 $(TOP_DIR)/build.log; exit 1; }
 
