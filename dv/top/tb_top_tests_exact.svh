@@ -364,8 +364,9 @@ task automatic test_marker_cycle();
         start = cycle;
         while (!probe_left(probe) && cycle - start < 4_000) @(posedge clk);
         if (probe_left(probe) != ahead)
-          $fatal(1, "%s: opcode %0d decoded at cycle %0d, the probe accepted at %0d %s without a FLUSH",
-                 name, opcodes[k], decode, accept, ahead ? "did not leave" : "left");
+          $fatal(1, "%s: opcode %0d decoded at cycle %0d, the probe accepted at %0d is %s the marker, but it %0s without a FLUSH",
+                 name, opcodes[k], decode, accept, ahead ? "ahead of" : "behind",
+                 probe_left(probe) ? "left" : "stayed");
       end
       if (!ahead) begin
         u_scoreboard.predicted_sizes.push_back(1);
@@ -375,8 +376,12 @@ task automatic test_marker_cycle();
       drain(20_000);
       if (u_scoreboard.predicted_sizes.size() != 0)
         $fatal(1, "%s: a predicted batch did not close", name);
-      $display("%s: opcode %0d decoded at cycle %0d, probe accepted at %0d, %s the marker", name,
-               opcodes[k], decode, accept, ahead ? "ahead of" : "behind");
+      if (ahead)
+        $display("%s: opcode %0d decoded at cycle %0d, probe accepted at %0d, ahead of the marker",
+                 name, opcodes[k], decode, accept);
+      else
+        $display("%s: opcode %0d decoded at cycle %0d, probe accepted at %0d, behind the marker",
+                 name, opcodes[k], decode, accept);
     end
 endtask
 

@@ -87,7 +87,7 @@ endtask
 // RAY_DROPPED, and their slots freed.
 task automatic test_disable_inside();
   longint disable_cycle;
-  int early, late, seen, first, context1;
+  int early, late, seen, first, context0;
   logic [31:0] dropped, dropped_at_clear;
   start_test(200_000);
   configure_context(0, 1, -300, -300, -300);
@@ -136,21 +136,22 @@ task automatic test_disable_inside();
   reg_write(REG_CTRL, 1);
 
   // One full batch of contexts 0 and 1 stalls in pass 2 and a few hundred more wait in the
-  // open batch
+  // open batch. Context 0 sorts first in every batch, so the rays that dispatch holds at the
+  // DISABLE are its own.
   u_sink.set_never();
   disable_takes.delete();
-  disable_watch = 1;
+  disable_watch = 0;
   first = u_source.accepted.size();
   send_random(1300, 4'b0011);
   u_source.wait_idle(20_000);
   repeat (400) @(posedge clk);
-  if (u_dut.occupancy[1] < 300)
-    $fatal(1, "disable_inside: context 1 holds only %0d slots before the DISABLE",
-           u_dut.occupancy[1]);
+  if (u_dut.occupancy[0] < 300)
+    $fatal(1, "disable_inside: context 0 holds only %0d slots before the DISABLE",
+           u_dut.occupancy[0]);
 
-  command(OP_DISABLE, 1);
+  command(OP_DISABLE, 0);
   disable_cycle = u_apb.first_access_cycle;
-  u_apb.read_check(REG_STATUS, 32'(CTX_ACTIVE), 32'h3F, 0, 1);
+  u_apb.read_check(REG_STATUS, 32'(CTX_ACTIVE) << 2, 32'h3F, 0, 1);
 
   // Rays of the disabled context still arriving are discarded at the input
   for (int i = 0; i < 30; i++) u_source.push(make_ray(i % 2));
@@ -164,7 +165,7 @@ task automatic test_disable_inside();
   u_apb.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED, 32'h3FFF);
   reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED);
 
-  // Context 1 rays on the output: exactly those dispatch took up to the cycle after the
+  // Context 0 rays on the output: exactly those dispatch took up to the cycle after the
   // DISABLE's decode cycle, at most ten, since dispatch holds no more
   early = 0;
   late = 0;
@@ -172,26 +173,27 @@ task automatic test_disable_inside();
     if (disable_takes[i] <= disable_cycle + 1) early++;
     else late++;
   seen = 0;
-  foreach (u_sink.received[i]) if (u_sink.received[i].user.ctx == 1) seen++;
-  if (late == 0)
-    $fatal(1, "disable_inside: dispatch took no ray of context 1 after the DISABLE, so nothing was dropped");
+  foreach (u_sink.received[i]) if (u_sink.received[i].user.ctx == 0) seen++;
+  if (early == 0 || late == 0)
+    $fatal(1, "disable_inside: dispatch took %0d rays of context 0 before the DISABLE and %0d after it, expected some of each",
+           early, late);
   if (seen != early || seen > 10)
-    $fatal(1, "disable_inside: %0d rays of context 1 left, dispatch took %0d up to the cycle after the DISABLE and %0d later, at most 10 may leave",
+    $fatal(1, "disable_inside: %0d rays of context 0 left, dispatch took %0d up to the cycle after the DISABLE and %0d later, at most 10 may leave",
            seen, early, late);
   disable_watch = -1;
   $display("MEASURE disable_inside taken_before=%0d after=%0d output=%0d", early, late, seen);
 
-  // Every ray of context 1 that did not leave was dropped, and 15 more were discarded
-  context1 = 0;
-  for (int i = first; i < first + 1300; i++) if (u_source.accepted[i].user.ctx == 1) context1++;
+  // Every ray of context 0 that did not leave was dropped, and 15 more were discarded
+  context0 = 0;
+  for (int i = first; i < first + 1300; i++) if (u_source.accepted[i].user.ctx == 0) context0++;
   u_apb.read_check(REG_CNT_RAYS_IN, 1315);
-  u_apb.read_check(REG_CNT_RAYS_DROPPED, 32'(context1 - seen + 15));
+  u_apb.read_check(REG_CNT_RAYS_DROPPED, 32'(context0 - seen + 15));
 
   // Both contexts work again. Sorted rays go first, because the scoreboard settles the
   // dropped rays at the end of the last batch only when the next sorted ray leaves.
-  enable(1);
+  enable(0);
   enable(2);
-  send_random(300, 4'b0010);
+  send_random(300, 4'b0001);
   flush_and_drain(30_000);
   send_random(100, 4'b0100);
   flush_and_drain(30_000);
