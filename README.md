@@ -58,6 +58,7 @@ table in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the p
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds |
 | `make test` | Every unit test and top-level test, ending in one `N passed, N failed` line |
+| `make regress SEEDS="1 2 3"` | Every unit test and top-level test on each seed, one summary line per seed and a total, failing if a test fails that is not a listed known failure (outside CI) |
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net, and no combinational path from an input port to an output port |
 | `make mutants` | Deliberate one-line faults in copies of the RTL, each run against its test |
 | `make coverage` | Line and branch coverage of the RTL over every test, with the cover points |
@@ -71,6 +72,14 @@ table in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the p
 
 The test command is `make test`. `.ci/run` installs what is missing and runs lint,
 elab, formal, mutants, coverage and test, which took 33 minutes on 8 cores.
+The top-level testbench runs every test in a fork of its own, which Verilator compiles
+into a C++ function of its own, so the build splits into about 50 files that compile in
+parallel, and it is built without Verilator's gate optimization (`-fno-gate`), which took
+most of Verilator's own single-threaded time on it. On a shared 8-core machine under a
+load of about 11, a clean top-level build takes 2 minutes 12 seconds with `JOBS=4` and
+2 minutes 37 seconds with `JOBS=2`. Before, with all tests in one function of 205,000
+lines, it took 16 minutes 26 seconds and 16 minutes 47 seconds, nearly all of it one
+compiler process on that file.
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla and Yices,
 eqy and Python 3 with NumPy are needed.
 
@@ -175,27 +184,19 @@ version of `disable_inside`) failed the same way on the RTL.
   +522.7, +581.2, +594.6 and +515.8 ps setup slack and no hold violation after global
   routing, and were stopped unfinished when the session ended. So `make pnr-sta` has
   not timed the block from routed units.
-- `counter_clear_traffic` fails and is a listed known failure of `make test`:
-  COUNTER_CLEAR loses the output events (rays out, packets, output stalls) of the cycle
-  before the write's decode cycle instead of those of the decode cycle, because those
-  events reach the counters a cycle after the port. Each such counter can be off by one
-  event around a clear. No data is affected. `make coverage` leaves this run out.
-- The specification leaves open which cycle a port counter's event belongs to, how far
-  ahead of a DISABLE dispatch may take a ray, whether a drop at dispatch sets
-  RAY_DROPPED (the RTL does not), whether NAN_RAY is set for a discarded NaN ray, whether
-  a ray taken in the cycle a FLUSH, ABORT or SAVE is decoded goes ahead of its marker, and
-  when a configuration write takes effect for rays already inside.
-- The scoreboard applies APB writes at PREADY, a cycle after the block decodes them, so
-  it cannot predict a counter clear under traffic. It counts bypass rays dropped at
-  dispatch after a DISABLE as discarded at the input, and treats an unaligned APB
-  address as mapped, so no test sends one. `disable_inside` checks the first two cases
-  with its own exact counts. Save records are matched to rays by content, so their order
-  against dispatch order is not checked. CNT_RAYS_DROPPED after a save write error is
-  checked within a range, because the specification does not fix the cycle in which
-  dispatch samples the context state. Rays within 32 cycles of a context state change
-  may take either fate.
-- The save writer and restore reader trust the AXI4 slave: a B response or R beat for a
-  burst never issued is caught only by simulation assertions.
+- The scoreboard counts CNT_RAYS_IN, CNT_NAN_RAYS and CNT_RAYS_DROPPED when it settles a
+  ray, not in the cycle of the specification's counter table, so it predicts a
+  COUNTER_CLEAR exactly only for the port counters and the close counters. A bypass ray
+  accepted within 32 cycles before a DISABLE, ABORT or write error, or one that met an
+  input stall before the change, may have been admitted and dropped at dispatch or
+  discarded at the input, and the model counts it as discarded. A CTX_EXP or CTX_BASE
+  write while a ray waits at the input head, and a CTX_CFG.BYPASS write within the key
+  pipeline's latency after a ray's handshake, may apply to that ray or not, and the
+  model gives it the old value. The tests keep clear of these cases, which
+  `doc/test_plan.rst` lists under "Open items".
+- The specification does not say in which cycle `ev_close` pulses against the close it
+  reports. The batch unit notes give the cycle after the close decision, and
+  `config_timing` expects that.
 - Verilator runs the ASAP7 flip-flop cell models wrongly (some flip-flops take the value
   their D input gets at the same edge), so `make gate-sim` simulates the netlist as the
   Liberty functions of its cells, flattened by Yosys. `make gate-reset` runs the cell
@@ -218,6 +219,6 @@ version of `disable_inside`) failed the same way on the RTL.
   and its progress at depth 20, because abc pdr and k-induction did not converge on
   them in 14 to 29 minutes. The free list is unbounded only at 16 slots. See
   `doc/formal.rst`.
-- CI runs every test on seed 1. Every unit and top-level test was also run on seeds 1
-  to 40 before the testbench fixes of this release, which found testbench faults only,
-  and the fixed tests were run again on the seeds that had failed.
+- CI runs every test on seed 1. `make regress` runs them on more seeds. The top-level
+  tests passed on seeds 1 to 10 on the RTL of this release with the hit path units
+  stubbed, and the unit tests of the hit path units do not exist yet.
