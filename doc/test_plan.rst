@@ -132,8 +132,11 @@ Contexts, quotas and registers
      - ``test-ath_ctx`` (marker_order), ``test-ath_ingest`` (marker_ordering),
        ``flush_after_last``, ``abort_after_last``, ``save_after_last``
    * - An abort completes only when its marker has passed the input, its context holds
-       no slot, dispatch holds none of its rays and no restore into it drains
-     - ``test-ath_ctx`` (abort_completion, restore_abort), ``abort_after_last``,
+       no slot, dispatch holds none of its rays, no restore into it drains and it holds
+       no hit, in the first cycle all of these hold. A save waits for held hits the
+       same way, and its final short burst does not
+     - ``test-ath_ctx`` (abort_completion, restore_abort, held_hits, and held hits
+       driven at random against the model), ``abort_after_last``,
        ``abort_pass2_stalled``, ``abort_output_held``, ``abort_restore``
    * - Rays of a disabled or aborting context are discarded at the input, counted and
        flagged, and never stall the stream
@@ -150,15 +153,18 @@ Contexts, quotas and registers
    * - Free plus occupied slots equal 2,048 in every cycle
      - Scoreboard in every top-level test
    * - Registers: reset values, access kinds, byte strobes, legal ranges, PSLVERR, RW1C,
-       counters, clear against event, set against clear, ``o_irq`` timing
-     - ``test-ath_regs``, ``registers``, ``irq_causes`` (every IRQ_STATUS cause on its
-       own, exact ``o_irq`` timing, masking, W1C), ``counter_clear_traffic``
-       (COUNTER_CLEAR under port events, each output counter against the port events
-       after the clear's decode cycle)
-   * - An address that is not a multiple of 4 gives PSLVERR and has no effect, on reads
-       and writes
-     - ``registers`` (offsets 1 to 3 next to ID, THRESHOLD, PREFIX, CMD, CTRL, IRQ_STATUS
-       and CTX_QUOTA, then the registers and counters unchanged), scoreboard on every access
+       counters, clear against event, set against clear, ``o_irq`` timing. The hit path
+       registers, HIT_FLUSH, the hit counters and status. An unaligned address gives
+       PSLVERR with no effect. A COUNTER_CLEAR against events in the cycles before, at
+       and after its decode cycle, and a read against the events of its own cycle
+     - ``test-ath_regs`` (every case, each counter on its own, unaligned, clear_timing,
+       and 6,000 random accesses against its model), ``registers``, ``irq_causes``
+       (every IRQ_STATUS cause on its own, exact ``o_irq`` timing, masking, W1C),
+       ``counter_clear_traffic`` (COUNTER_CLEAR under port events, each output counter
+       against the port events after the clear's decode cycle). ``registers`` sends
+       addresses at offsets 1 to 3 next to ID, THRESHOLD, PREFIX, CMD, CTRL, IRQ_STATUS
+       and CTX_QUOTA and finds the registers and counters unchanged, and the scoreboard
+       treats every unaligned access as unmapped
    * - A DISABLE decoded in cycle d: rays that dispatch takes up to d + 1 are output,
        every later one is dropped, counted and flags RAY_DROPPED, and at most ten leave
        after d + 1
@@ -252,16 +258,20 @@ Save and restore
        areas that cross one. ``test-ath_ctx_save`` (page_boundary) and
        ``test-ath_ctx_restore`` (4 KB boundary cases)
    * - A B response with no write response due, or an R beat with no read burst due, is
-       taken and ignored whatever its response, and a read decoded two cycles after it
-       finds STRAY_B or STRAY_R set
-     - ``stray_b`` (with both engines idle, with a restore running, with the save's first
-       AW waiting for AWREADY, and after that AW but before its WLAST, the last two with
-       DECERR and SLVERR), ``stray_r`` (idle, during a save, and with the restore's first
-       AR waiting). Each reads IRQ_STATUS in the decode cycle two after the stray
-       handshake, checks ``o_irq`` in the cycle after and STATUS unchanged, and the save
-       or restore around it must end clean with every record. The memory model sends the
-       stray responses, and the scoreboard follows the specification's rule for a
-       response being due
+       taken and ignored whatever its response and sets STRAY_B or STRAY_R, which a read
+       decoded two cycles after it finds set
+     - ``test-ath_ctx_save`` (stray_b: strays while idle, between AW and WLAST, with
+       WLAST ahead of AW and with SLVERR, around clean and failing saves),
+       ``test-ath_ctx_restore`` (stray beats while idle, in the cycle of an AR
+       handshake, around clean, failing and stopped restores), ``test-ath_regs``
+       (the two bits). At the top level ``stray_b`` (with both engines idle, with a
+       restore running, with the save's first AW waiting for AWREADY, and after that AW
+       but before its WLAST, the last two with DECERR and SLVERR) and ``stray_r`` (idle,
+       during a save, and with the restore's first AR waiting). Each reads IRQ_STATUS in
+       the decode cycle two after the stray handshake, checks ``o_irq`` in the cycle
+       after and STATUS unchanged, and the save or restore around it must end clean with
+       every record. The memory model sends the stray responses, and the scoreboard
+       follows the specification's rule for a response being due
    * - RREADY is high in every cycle outside reset and never waits
      - Memory model (RREADY low with RVALID high fails) in every test.
        ``restore_error_beat`` and ``save_restore_serialized`` fail on any cycle with
@@ -582,11 +592,10 @@ Open items
   Tests that clear counters there restart both with the block idle.
 * A ray accepted within 32 cycles before a DISABLE, ABORT or write error, or one that met
   an input stall between its handshake and the change, may have been admitted or
-  discarded. The scoreboard
-  settles a sorted ray of that kind by the keys on the sorted stream. A bypass ray of that
-  kind that does not leave is counted as discarded at the input, although it may have
-  been dropped at dispatch, so CNT_RAYS_IN can then be one lower in the model. The tests
-  send no bypass ray that close to a state change.
+  discarded. The scoreboard settles a sorted ray of that kind by the keys on the sorted
+  stream. A bypass ray of that kind that does not leave is counted as discarded at the
+  input, although it may have been dropped at dispatch, so CNT_RAYS_IN can then be one
+  lower in the model. The tests send no bypass ray that close to a state change.
 * A CTX_EXP or CTX_BASE write while a ray accepted two or more cycles earlier still waits
   at the input head, and a CTX_CFG.BYPASS write within the key pipeline's latency after a
   ray's handshake, can go either way by the specification. The scoreboard gives such rays
