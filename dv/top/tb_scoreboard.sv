@@ -569,7 +569,7 @@ module tb_scoreboard
       target = data[9:8];
       if (strb[1:0] != 2'b11)
         $fatal(1, "model: the testbench writes CMD with all strobes only");
-      if (opcode < 1 || opcode > 6) return 1;
+      if (opcode < 1 || opcode > 7) return 1;
       case (opcode)
         4'd1:
         if (state[target] == CTX_DISABLED) set_state(target, CTX_ACTIVE, when);
@@ -579,7 +579,7 @@ module tb_scoreboard
           set_state(target, CTX_DISABLED, when);
           mark_unsettled(target);
         end else if (state[target] != CTX_DISABLED) cmd_errors++;
-        4'd3: ;  // FLUSH changes no state
+        4'd3, 4'd7: ;  // FLUSH and HIT_FLUSH change no state
         4'd4:
         if (state[target] == CTX_ACTIVE) begin
           set_state(target, CTX_ABORTING, when);
@@ -1399,8 +1399,10 @@ module tb_scoreboard
         if (arvalid === 1'b1 && arready === 1'b1) restore_address(araddr, arlen, event_cycle);
         if (rvalid === 1'b1 && rready === 1'b1) restore_beat_seen(rdata, rresp, event_cycle);
 
-        // Register accesses, after the events of the cycle so a counter clear loses them
-        if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1) begin
+        // Register accesses, after the events of the cycle so a counter clear loses them. The
+        // hit scoreboard checks the hit path's own registers.
+        if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 &&
+            !tb_top.u_hit_scoreboard.hit_register(paddr)) begin
           if (pwrite) begin
             bit error;
             error = apb_write(paddr, pwdata, pstrb, event_cycle);

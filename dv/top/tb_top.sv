@@ -34,6 +34,9 @@ module tb_top;
   logic pkt_tvalid, pkt_tready, pkt_tlast;
   logic [TDATA_W-1:0] pkt_tdata;
   logic [TUSER_W-1:0] pkt_tuser;
+  logic hit_tvalid, hit_tready, hitpkt_tvalid, hitpkt_tready, hitpkt_tlast;
+  logic [HIT_DATA_W-1:0] hit_tdata, hitpkt_tdata;
+  logic [HIT_USER_W-1:0] hit_tuser, hitpkt_tuser;
   logic psel, penable, pwrite, pready, pslverr;
   logic [APB_ADDR_W-1:0] paddr;
   logic [APB_DATA_W-1:0] pwdata, prdata;
@@ -83,6 +86,15 @@ module tb_top;
       .o_pkt_tdata  (pkt_tdata),
       .o_pkt_tuser  (pkt_tuser),
       .o_pkt_tlast  (pkt_tlast),
+      .i_hit_tvalid (hit_tvalid),
+      .o_hit_tready (hit_tready),
+      .i_hit_tdata  (hit_tdata),
+      .i_hit_tuser  (hit_tuser),
+      .o_hitpkt_tvalid(hitpkt_tvalid),
+      .i_hitpkt_tready(hitpkt_tready),
+      .o_hitpkt_tdata (hitpkt_tdata),
+      .o_hitpkt_tuser (hitpkt_tuser),
+      .o_hitpkt_tlast (hitpkt_tlast),
       .i_apb_psel   (psel),
       .i_apb_penable(penable),
       .i_apb_pwrite (pwrite),
@@ -272,6 +284,8 @@ module tb_top;
     end
   end
 
+  `include "tb_hit_instances.svh"
+
   `include "tb_top_tasks.svh"
   `include "tb_top_tests.svh"
   `include "tb_top_tests_model.svh"
@@ -279,6 +293,7 @@ module tb_top;
   `include "tb_top_tests_flow.svh"
   `include "tb_top_tests_release.svh"
   `include "tb_top_tests_limits.svh"
+  `include "tb_top_tests_hit.svh"
 
   initial begin
     u_memory.expect_idle = 1;
@@ -333,7 +348,7 @@ module tb_top;
       "irq_causes": test_irq_causes();
       "restore_burst_limit": test_restore_burst_limit();
       "abort_restore_full": test_abort_restore_full();
-      default: $fatal(1, "unknown test %s", test_name);
+      default: run_hit_test(test_name);
     endcase
     finish(test_name);
   end

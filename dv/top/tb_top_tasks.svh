@@ -197,6 +197,7 @@ task automatic finish(input string name);
   u_scoreboard.final_check();
   check_idle();
   check_counters();
+  hit_finish_checks();
   $display("PASS %s", name);
   $finish;
 endtask

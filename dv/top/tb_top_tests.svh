@@ -534,7 +534,7 @@ endtask
 
 // Register map: reset values, access rules, strobes, refused commands and the interrupt
 task automatic test_registers();
-  logic [APB_ADDR_W-1:0] unmapped[6] = '{12'h018, 12'h03C, 12'h050, 12'h11C, 12'h180, 12'h23C};
+  logic [APB_ADDR_W-1:0] unmapped[6] = '{12'h058, 12'h03C, 12'h26C, 12'h11C, 12'h180, 12'h23C};
   logic [APB_ADDR_W-1:0] read_only[7] = '{REG_ID, REG_SAVE_RECORDS, REG_RESTORE_RECORDS,
                                           REG_STATUS, REG_FREE_COUNT, REG_CNT_RAYS_IN,
                                           REG_CNT_RAYS_RESTORED};
@@ -577,7 +577,7 @@ task automatic test_registers();
 
   // Illegal and refused commands
   reg_write(REG_CMD, 32'h0000_0000, 1);
-  reg_write(REG_CMD, 32'h0000_0007, 1);
+  reg_write(REG_CMD, 32'h0000_0008, 1);
   // A command's effect can be read in the access right after it, each with one wait state
   command(OP_SAVE, 0);
   u_apb.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_CMD_ERROR, 32'h3FFF, 0, 1);

@@ -15,7 +15,10 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 	round_trip save_after_last save_ingest_stalled save_restore_serialized save_pass2_stalled \
 	save_records_resume save_dispatch_bound restore_rate \
 	disable_inside quota_lowered batch_close_rules reset_edge counter_clear_traffic irq_causes \
-	restore_burst_limit abort_restore_full
+	restore_burst_limit abort_restore_full \
+	hit_stream hit_one_key hit_keys_32 hit_keys_33 hit_store_full hit_causes hit_flush_offsets \
+	hit_abort_save hit_disable hit_reset_mid hit_registers hit_ray_mixed hit_throughput \
+	throughput_hits
 
 # Make targets (top-test-NAME) whose failure is reported but does not fail the run
 KNOWN_FAIL_TESTS ?= top-test-counter_clear_traffic

@@ -1,0 +1,727 @@
+// Hit return path tests, included in tb_top
+
+localparam int OP_HIT_FLUSH = 7;
+
+task automatic hit_setup(input int threshold, input int timeout_cycles = 0);
+  /*verilator no_inline_task*/
+  reg_write(REG_HIT_THRESHOLD, 32'(threshold));
+  reg_write(REG_HIT_TIMEOUT, 32'(timeout_cycles));
+endtask
+
+// Wait until every admitted hit the model expects has left
+task automatic hit_drain(input longint limit = 50_000);
+  /*verilator no_inline_task*/
+  longint start;
+  u_hit_source.wait_idle(limit);
+  start = cycle;
+  while (u_hit_scoreboard.outstanding() != 0) begin
+    @(posedge clk);
+    if (cycle - start > limit)
+      $fatal(1, "hit drain: %0d hits still expected after %0d cycles",
+             u_hit_scoreboard.outstanding(), limit);
+  end
+  repeat (32) @(posedge clk);
+endtask
+
+task automatic hit_flush_and_drain(input longint limit = 50_000);
+  /*verilator no_inline_task*/
+  u_hit_source.wait_idle(limit);
+  command(OP_HIT_FLUSH, 0);
+  hit_drain(limit);
+endtask
+
+function automatic int hits_out_of(input int c, input int from);
+  int count;
+  count = 0;
+  for (int i = from; i < u_hit_sink.received.size(); i++)
+    if (u_hit_sink.received[i].user.ctx == c) count++;
+  return count;
+endfunction
+
+task automatic read_held(output int held[N_CTX]);
+  /*verilator no_inline_task*/
+  logic [31:0] value;
+  reg_read(REG_HIT_HELD, value);
+  for (int c = 0; c < N_CTX; c++) held[c] = int'(value[8*c+:8]);
+endtask
+
+// Counters and the quiet hit path, at the end of every test that used it
+task automatic hit_finish_checks();
+  /*verilator no_inline_task*/
+  u_hit_scoreboard.final_check();
+  if (!u_hit_scoreboard.seen_traffic) return;
+  u_apb.read_check(REG_HIT_HELD, 0);
+  u_apb.read_check(REG_HIT_STATUS, 32'(HIT_HELD_MAX) << 8);
+  check_counter(REG_CNT_HITS_IN, u_hit_scoreboard.count_in, "CNT_HITS_IN",
+                u_hit_scoreboard.in_slack);
+  check_counter(REG_CNT_HITS_OUT, u_hit_scoreboard.count_out, "CNT_HITS_OUT");
+  check_counter(REG_CNT_HIT_PACKETS, u_hit_scoreboard.count_packets, "CNT_HIT_PACKETS");
+  check_counter(REG_CNT_HITS_DROPPED, u_hit_scoreboard.count_dropped, "CNT_HITS_DROPPED",
+                u_hit_scoreboard.drop_slack);
+  check_counter(REG_CNT_HIT_CLOSE_FILL, u_hit_scoreboard.count_close[HIT_CLOSE_FILL],
+                "CNT_HIT_CLOSE_FILL");
+  check_counter(REG_CNT_HIT_CLOSE_FLUSH, u_hit_scoreboard.count_close[HIT_CLOSE_FLUSH],
+                "CNT_HIT_CLOSE_FLUSH");
+  check_counter(REG_CNT_HIT_CLOSE_STANDING, u_hit_scoreboard.count_close[HIT_CLOSE_STANDING],
+                "CNT_HIT_CLOSE_STANDING");
+  check_counter(REG_CNT_HIT_CLOSE_BINS, u_hit_scoreboard.count_close[HIT_CLOSE_BINS],
+                "CNT_HIT_CLOSE_BINS");
+  check_counter(REG_CNT_HIT_CLOSE_ENTRIES, u_hit_scoreboard.count_close[HIT_CLOSE_ENTRIES],
+                "CNT_HIT_CLOSE_ENTRIES");
+  check_counter(REG_CNT_HIT_CLOSE_TIMEOUT, u_hit_scoreboard.count_close[HIT_CLOSE_TIMEOUT],
+                "CNT_HIT_CLOSE_TIMEOUT");
+  check_counter(REG_CNT_HIT_OUT_STALL, u_hit_scoreboard.count_out_stall, "CNT_HIT_OUT_STALL");
+
+  // The model checks the reads above once it has caught up with them
+  repeat (16) @(posedge clk);
+  u_hit_scoreboard.catch_up();
+endtask
+
+task automatic expect_cause(input string name, input int cause, input longint seen);
+  /*verilator no_inline_task*/
+  if (u_hit_scoreboard.cause_seen[cause] <= seen)
+    $fatal(1, "%s: no hand-over by %s", name, u_hit_scoreboard.cause_name(cause));
+endtask
+
+// Mixed contexts and keys at random rates, with random and long output stalls
+task automatic test_hit_stream();
+  /*verilator no_inline_task*/
+  start_test(200_000);
+  for (int c = 0; c < N_CTX; c++) enable(c);
+
+  // Uniform IDs, input gaps, random ready
+  u_hit_source.new_shader_ids(8);
+  u_hit_source.gap_percent = 20;
+  u_hit_sink.set_random(80);
+  u_hit_source.send_random(2000);
+  u_hit_source.wait_idle();
+
+  // Skewed IDs in bursts, long stalls
+  u_hit_source.new_shader_ids(12, 1);
+  u_hit_source.gap_percent = 0;
+  u_hit_source.burst_length = 40;
+  u_hit_source.burst_gap = 30;
+  u_hit_sink.set_random(90, 5);
+  u_hit_source.send_random(2000, 4'b0111);
+  hit_flush_and_drain();
+  u_hit_sink.set_always();
+  if (u_hit_sink.beats != 4000)
+    $fatal(1, "hit_stream: %0d hits out, expected 4000", u_hit_sink.beats);
+endtask
+
+// 224 hits with one key fill the store and leave as 14 full packets
+task automatic test_hit_one_key();
+  /*verilator no_inline_task*/
+  logic [SHADER_W-1:0] shader;
+  start_test(50_000);
+  enable(1);
+  hit_setup(224);
+  shader = SHADER_W'($urandom);
+  for (int i = 0; i < 224; i++) u_hit_source.send(1, shader);
+  hit_drain(5_000);
+  if (u_hit_sink.beats != 224 || u_hit_sink.packets != 14)
+    $fatal(1, "hit_one_key: %0d hits in %0d packets, expected 224 in 14", u_hit_sink.beats,
+           u_hit_sink.packets);
+  expect_cause("hit_one_key", HIT_CLOSE_FILL, 0);
+  for (int i = 0; i < u_hit_sink.received_last.size(); i++)
+    if (u_hit_sink.received_last[i] != (i % 16 == 15))
+      $fatal(1, "hit_one_key: TLAST %0d on hit %0d", u_hit_sink.received_last[i], i);
+endtask
+
+// Three hits of each of 32 or 33 keys, interleaved so the 33rd key arrives with 32 bins taken
+task automatic test_hit_keys(input int keys);
+  /*verilator no_inline_task*/
+  string name;
+  longint bins_before;
+  name = keys == 32 ? "hit_keys_32" : "hit_keys_33";
+  start_test(50_000);
+  for (int c = 0; c < N_CTX; c++) enable(c);
+  hit_setup(224);
+  u_hit_source.new_shader_ids(9);
+  bins_before = u_hit_scoreboard.cause_seen[HIT_CLOSE_BINS];
+  for (int round = 0; round < 3; round++)
+    for (int k = 0; k < keys; k++)
+      u_hit_source.send(k % N_CTX, u_hit_source.shader_ids[k%N_CTX][k/N_CTX]);
+  hit_flush_and_drain(5_000);
+  if (u_hit_sink.beats != 3 * keys)
+    $fatal(1, "%s: %0d hits out, expected %0d", name, u_hit_sink.beats, 3 * keys);
+  if (keys == 32) begin
+    if (u_hit_sink.packets != 32 || u_hit_scoreboard.batches_done != 1)
+      $fatal(1, "%s: %0d packets in %0d batches, expected 32 in one", name, u_hit_sink.packets,
+             u_hit_scoreboard.batches_done);
+    expect_cause(name, HIT_CLOSE_FLUSH, 0);
+  end else begin
+    expect_cause(name, HIT_CLOSE_BINS, bins_before);
+  end
+endtask
+
+// Output stalled: the store fills to 224 held hits, the input stalls, then everything drains
+task automatic test_hit_store_full();
+  /*verilator no_inline_task*/
+  int held[N_CTX];
+  int total;
+  logic [31:0] status;
+  longint stalled;
+  start_test(80_000);
+  for (int c = 0; c < N_CTX; c++) enable(c);
+  u_hit_sink.set_never();
+  u_hit_source.new_shader_ids(8);
+  u_hit_source.send_random(300);
+
+  // Wait for the input to stall for good
+  stalled = 0;
+  while (stalled < 300) begin
+    @(posedge clk);
+    if (hit_tvalid === 1'b1 && hit_tready !== 1'b1) stalled++;
+    else stalled = 0;
+  end
+  // The store holds 224 hits. A hit that was admitted and waits for an entry counts as held
+  // too, so HIT_HELD adds up to every hit accepted so far.
+  read_held(held);
+  total = 0;
+  for (int c = 0; c < N_CTX; c++) total += held[c];
+  reg_read(REG_HIT_STATUS, status);
+  $display("hit_store_full: %0d hits accepted, HIT_HELD adds up to %0d, HIT_STATUS 0x%08h",
+           u_hit_source.accepted.size(), total, status);
+  if (status[15:8] != 0)
+    $fatal(1, "hit_store_full: HIT_STATUS shows %0d free entries with the input stalled",
+           status[15:8]);
+  if (u_hit_source.accepted.size() < HIT_HELD_MAX)
+    $fatal(1, "hit_store_full: the input stalled after %0d hits, the store takes %0d",
+           u_hit_source.accepted.size(), HIT_HELD_MAX);
+  if (total != u_hit_source.accepted.size())
+    $fatal(1, "hit_store_full: HIT_HELD adds up to %0d with %0d hits accepted and none out", total,
+           u_hit_source.accepted.size());
+
+  u_hit_sink.set_always();
+  hit_flush_and_drain(20_000);
+  if (u_hit_sink.beats != 300)
+    $fatal(1, "hit_store_full: %0d hits out, expected 300", u_hit_sink.beats);
+endtask
+
+// Every hand-over cause on its own
+task automatic test_hit_causes();
+  /*verilator no_inline_task*/
+  longint seen;
+  longint start;
+  logic [SHADER_W-1:0] shader;
+  int first_out;
+  start_test(150_000);
+  for (int c = 0; c < N_CTX; c++) enable(c);
+  u_hit_source.new_shader_ids(4);
+
+  // FILL at the threshold
+  hit_setup(16);
+  seen = u_hit_scoreboard.cause_seen[HIT_CLOSE_FILL];
+  for (int i = 0; i < 16; i++) u_hit_source.send(0, u_hit_source.shader_ids[0][i%4]);
+  hit_drain(2_000);
+  expect_cause("hit_causes fill", HIT_CLOSE_FILL, seen);
+
+  // FLUSH of a few hits
+  hit_setup(224);
+  seen = u_hit_scoreboard.cause_seen[HIT_CLOSE_FLUSH];
+  for (int i = 0; i < 5; i++) u_hit_source.send(1, u_hit_source.shader_ids[1][i%4]);
+  hit_flush_and_drain(2_000);
+  expect_cause("hit_causes flush", HIT_CLOSE_FLUSH, seen);
+
+  // FILL after HIT_THRESHOLD is written below the open count
+  seen = u_hit_scoreboard.cause_seen[HIT_CLOSE_FILL];
+  for (int i = 0; i < 50; i++) u_hit_source.send(2, u_hit_source.shader_ids[2][i%4]);
+  u_hit_source.wait_idle();
+  repeat (100) @(posedge clk);
+  if (u_hit_scoreboard.outstanding() != 50)
+    $fatal(1, "hit_causes: %0d hits left before the threshold was lowered",
+           50 - u_hit_scoreboard.outstanding());
+  reg_write(REG_HIT_THRESHOLD, 16);
+  hit_drain(2_000);
+  expect_cause("hit_causes lowered threshold", HIT_CLOSE_FILL, seen);
+
+  // TIMEOUT with one hit
+  hit_setup(224, 60);
+  seen = u_hit_scoreboard.cause_seen[HIT_CLOSE_TIMEOUT];
+  first_out = u_hit_sink.beats;
+  u_hit_source.send(3, u_hit_source.shader_ids[3][0]);
+  u_hit_source.wait_idle();
+  start = u_hit_source.accept_cycle[$];
+  while (u_hit_sink.beats == first_out) begin
+    @(posedge clk);
+    if (cycle - start > 2_000) $fatal(1, "hit_causes: the single hit never timed out");
+  end
+
+  // Handed over 60 cycles after its handshake at the earliest, and out within the latency
+  // bound of a batch of one after that, plus a few cycles for the hand-over itself
+  if (u_hit_sink.last_beat_cycle - start < 60 || u_hit_sink.last_beat_cycle - start > 60 + 33 + 8)
+    $fatal(1, "hit_causes: the single hit left %0d cycles after its handshake, timeout 60",
+           u_hit_sink.last_beat_cycle - start);
+  repeat (32) @(posedge clk);
+  expect_cause("hit_causes timeout", HIT_CLOSE_TIMEOUT, seen);
+  hit_setup(224, 0);
+
+  // STANDING: a save of a context with hits in the open batch
+  seen = u_hit_scoreboard.cause_seen[HIT_CLOSE_STANDING];
+  first_out = u_hit_sink.received.size();
+  for (int i = 0; i < 6; i++) u_hit_source.send(2, u_hit_source.shader_ids[2][i%4]);
+  u_hit_source.wait_idle();
+  repeat (40) @(posedge clk);
+  begin
+    bit error;
+    start_save(2, 32'h0010_0000);
+    wait_save_end(2, 5_000, error);
+    if (error) $fatal(1, "hit_causes: the save ended with SAVE_ERROR");
+  end
+  hit_drain(2_000);
+  expect_cause("hit_causes standing", HIT_CLOSE_STANDING, seen);
+  if (hits_out_of(2, first_out) != 6)
+    $fatal(1, "hit_causes: %0d of 6 hits of the saved context left", hits_out_of(2, first_out));
+  enable(2);
+
+  // BINS: a 33rd key
+  seen = u_hit_scoreboard.cause_seen[HIT_CLOSE_BINS];
+  u_hit_source.new_shader_ids(9);
+  for (int k = 0; k < 33; k++) u_hit_source.send(k % N_CTX, u_hit_source.shader_ids[k%N_CTX][k/N_CTX]);
+  hit_flush_and_drain(5_000);
+  expect_cause("hit_causes bins", HIT_CLOSE_BINS, seen);
+
+  // ENTRIES: a small batch is held at the output while the open batch fills the store. The
+  // drain must be idle for a hand-over, so we try batches of one to four hits.
+  seen = u_hit_scoreboard.cause_seen[HIT_CLOSE_ENTRIES];
+  u_hit_source.new_shader_ids(8);
+  for (int size = 1; size <= 4; size++) begin
+    longint stalled;
+    u_hit_sink.set_never();
+    for (int i = 0; i < size; i++) u_hit_source.send(0, u_hit_source.shader_ids[0][i]);
+    hit_flush_wait();
+    u_hit_source.send_random(240);
+    stalled = 0;
+    while (stalled < 100) begin
+      @(posedge clk);
+      if (hit_tvalid === 1'b1 && hit_tready !== 1'b1) stalled++;
+      else stalled = 0;
+    end
+    u_hit_sink.set_always();
+    hit_flush_and_drain(10_000);
+  end
+  $display("hit_causes: %0d hand-overs by ENTRIES",
+           u_hit_scoreboard.cause_seen[HIT_CLOSE_ENTRIES] - seen);
+  expect_cause("hit_causes entries", HIT_CLOSE_ENTRIES, seen);
+endtask
+
+// A flush after the last hit, while the hit may still be on its way into the batch
+task automatic hit_flush_wait();
+  /*verilator no_inline_task*/
+  u_hit_source.wait_idle();
+  command(OP_HIT_FLUSH, 0);
+  repeat (64) @(posedge clk);
+endtask
+
+task automatic hit_flush_at(input int offset);
+  /*verilator no_inline_task*/
+  forever begin
+    @(negedge clk);
+    if (u_hit_source.pending.size() == 1 && hit_tvalid === 1'b1 && hit_tready === 1'b1) break;
+  end
+  repeat (offset) @(negedge clk);
+  command(OP_HIT_FLUSH, $urandom % N_CTX, 1);
+  if (u_apb.first_access_cycle != u_hit_source.accept_cycle[$] + 1 + offset)
+    $fatal(1, "testbench: hit flush decoded at cycle %0d, last hit at %0d, offset %0d",
+           u_apb.first_access_cycle, u_hit_source.accept_cycle[$], offset);
+endtask
+
+// HIT_TIMEOUT 0: a flush in any cycle after the last hit's handshake sends every hit out
+task automatic test_hit_flush_offsets();
+  /*verilator no_inline_task*/
+  start_test(100_000);
+  for (int c = 0; c < N_CTX; c++) enable(c);
+  hit_setup(224, 0);
+  for (int offset = 0; offset <= 12; offset++) begin
+    longint start;
+    int out_before;
+    out_before = u_hit_sink.beats;
+    for (int i = 0; i <= offset % 4; i++) u_hit_source.send_random(1);
+    hit_flush_at(offset);
+    start = cycle;
+    while (u_hit_sink.beats != out_before + offset % 4 + 1) begin
+      @(posedge clk);
+      if (cycle - start > 2_000)
+        $fatal(1, "hit_flush_offsets: %0d of %0d hits left after a flush %0d cycles after the last hit",
+               u_hit_sink.beats - out_before, offset % 4 + 1, offset);
+    end
+    repeat (40) @(posedge clk);
+  end
+  u_apb.read_check(REG_HIT_STATUS, 32'(HIT_HELD_MAX) << 8);
+endtask
+
+// Context state of STATUS, read with the held-hit count
+task automatic read_state(input int c, output ctx_state_e state, output int held);
+  /*verilator no_inline_task*/
+  logic [31:0] value;
+  int counts[N_CTX];
+  reg_read(REG_STATUS, value);
+  state = ctx_state_e'(value[2*c+:2]);
+  read_held(counts);
+  held = counts[c];
+endtask
+
+// ABORT and SAVE with hits of the context in the open and the draining batch and the
+// output stalled: neither completes while a hit is held, no stale hit leaves afterwards
+task automatic test_hit_abort_save();
+  /*verilator no_inline_task*/
+  ctx_state_e state;
+  int held;
+  int first_new_id;
+  int first_out;
+  bit error;
+  start_test(120_000);
+  for (int c = 0; c < N_CTX; c++) enable(c);
+  hit_setup(32);
+  u_hit_source.new_shader_ids(6);
+
+  for (int round = 0; round < 2; round++) begin
+    int c;
+    longint start;
+    c = round == 0 ? 1 : 0;
+    u_hit_sink.set_never();
+    u_hit_source.send_random(32, 4'b0011);
+    for (int i = 0; i < 8; i++) u_hit_source.send(i % 2, u_hit_source.pick_shader(i % 2));
+    u_hit_source.wait_idle();
+    repeat (60) @(posedge clk);
+    if (u_hit_scoreboard.open_hits() == 0)
+      $fatal(1, "hit_abort_save: no hit in the open batch before the command");
+
+    if (round == 0) command(OP_ABORT, c);
+    else start_save(c, 32'h0020_0000);
+
+    // Held hits keep the command from completing while the output is stalled
+    for (int poll = 0; poll < 20; poll++) begin
+      read_state(c, state, held);
+      if (held == 0) $fatal(1, "hit_abort_save: no held hit of context %0d to wait for", c);
+      if (state != (round == 0 ? CTX_ABORTING : CTX_SAVING))
+        $fatal(1, "hit_abort_save: context %0d reads state %0d with %0d hits held", c, state,
+               held);
+      repeat (20) @(posedge clk);
+    end
+    u_apb.read_check(REG_IRQ_STATUS, 0, 32'h00FF);
+
+    // Release the output; completion follows the last held hit
+    u_hit_sink.set_random(50);
+    start = cycle;
+    do begin
+      read_state(c, state, held);
+      if (cycle - start > 5_000)
+        $fatal(1, "hit_abort_save: context %0d still in state %0d with %0d hits held", c, state,
+               held);
+    end while (state != CTX_DISABLED);
+    if (held != 0)
+      $fatal(1, "hit_abort_save: context %0d completed with %0d hits held", c, held);
+    if (round == 0) begin
+      wait_irq_bit(IRQ_ABORT_DONE_LSB + c, 1_000);
+      u_scoreboard.note_abort_done(c);
+      reg_write(REG_IRQ_STATUS, 32'(1) << (IRQ_ABORT_DONE_LSB + c));
+    end else begin
+      wait_save_end(c, 1_000, error);
+      if (error) $fatal(1, "hit_abort_save: the save ended with SAVE_ERROR");
+    end
+    hit_flush_and_drain(10_000);
+
+    // The context works again, and only its new hits leave
+    first_out = u_hit_sink.received.size();
+    enable(c);
+    first_new_id = u_hit_source.next_id;
+    u_hit_source.send_random(50, 4'b0011);
+    hit_flush_and_drain(10_000);
+    for (int i = first_out; i < u_hit_sink.received.size(); i++)
+      if (u_hit_sink.received[i].user.ctx == c &&
+          int'(u_hit_sink.received[i].user.ray_id) < (first_new_id & 16'hFFFF))
+        $fatal(1, "hit_abort_save: stale hit 0x%04h of context %0d left after the %s completed",
+               u_hit_sink.received[i].user.ray_id, c, round == 0 ? "abort" : "save");
+    if (hits_out_of(c, first_out) == 0)
+      $fatal(1, "hit_abort_save: context %0d sent nothing after it was enabled again", c);
+  end
+  u_hit_sink.set_always();
+endtask
+
+// DISABLE with hits waiting: dropped at the drain, or output if enabled again in time
+task automatic test_hit_disable();
+  /*verilator no_inline_task*/
+  int first_out;
+  int waiting;
+  start_test(80_000);
+  for (int c = 0; c < N_CTX; c++) enable(c);
+  hit_setup(224);
+  u_hit_source.new_shader_ids(5);
+
+  // Dropped: a batch held at the output and an open batch, then DISABLE
+  u_hit_sink.set_never();
+  u_hit_source.send_random(30, 4'b1100);
+  hit_flush_wait();
+  u_hit_source.send_random(30, 4'b1100);
+  u_hit_source.wait_idle();
+  repeat (40) @(posedge clk);
+  first_out = u_hit_sink.received.size();
+  waiting = 0;
+  foreach (u_hit_source.accepted[i]) if (u_hit_source.accepted[i].user.ctx == 2) waiting++;
+  waiting -= hits_out_of(2, 0);
+  command(OP_DISABLE, 2);
+  u_apb.read_check(REG_STATUS, 32'(CTX_DISABLED) << 4, 32'h30);
+  repeat (40) @(posedge clk);
+  u_hit_sink.set_random(70);
+  hit_flush_and_drain(10_000);
+
+  // The drain may have taken a hit or two before the DISABLE
+  if (hits_out_of(2, first_out) > 2)
+    $fatal(1, "hit_disable: %0d hits of the disabled context left", hits_out_of(2, first_out));
+  if (u_hit_scoreboard.count_dropped < waiting - 2)
+    $fatal(1, "hit_disable: %0d hits dropped, %0d of the disabled context were waiting",
+           u_hit_scoreboard.count_dropped, waiting);
+
+  // Output: disabled and enabled again before the drain takes them
+  enable(2);
+  u_hit_sink.set_never();
+  u_hit_source.send_random(20, 4'b0100);
+  hit_flush_wait();
+  u_hit_source.send_random(20, 4'b0100);
+  u_hit_source.wait_idle();
+  repeat (40) @(posedge clk);
+  first_out = u_hit_sink.received.size();
+  command(OP_DISABLE, 2);
+  enable(2);
+  u_hit_sink.set_always();
+  hit_flush_and_drain(10_000);
+  if (hits_out_of(2, first_out) < 38)
+    $fatal(1, "hit_disable: %0d of 40 hits left after the context was enabled again",
+           hits_out_of(2, first_out));
+endtask
+
+// Reset in the middle of a batch: nothing survives and the path works again
+task automatic test_hit_reset_mid();
+  /*verilator no_inline_task*/
+  longint release_cycle;
+  start_test(80_000);
+  for (int c = 0; c < N_CTX; c++) enable(c);
+  hit_setup(100);
+  u_hit_sink.set_random(60);
+  u_hit_source.send_random(1000);
+  repeat (400 + $urandom_range(0, 100)) @(posedge clk);
+
+  // Reset is raised after a falling edge, like the ray reset tests
+  @(negedge clk);
+  #(RESET_SKEW);
+  rst_n = 1'b0;
+  u_hit_source.clear();
+  u_hit_sink.set_always();
+  repeat (6) @(posedge clk);
+  #(RESET_SKEW);
+  rst_n = 1'b1;
+  release_cycle = cycle;
+  repeat (2) @(posedge clk);
+
+  // Registers after reset
+  u_apb.read_check(REG_HIT_THRESHOLD, HIT_THRESHOLD_RESET);
+  u_apb.read_check(REG_HIT_TIMEOUT, HIT_TIMEOUT_RESET);
+  u_apb.read_check(REG_HIT_HELD, 0);
+  u_apb.read_check(REG_HIT_STATUS, 32'(HIT_HELD_MAX) << 8);
+  for (int a = REG_CNT_HITS_IN; a <= REG_CNT_HIT_OUT_STALL; a += 4) u_apb.read_check(12'(a), 0);
+
+  // Everything works again
+  for (int c = 0; c < N_CTX; c++) enable(c);
+  u_hit_source.send_random(300);
+  hit_flush_and_drain(10_000);
+  if (u_hit_scoreboard.count_out != 300)
+    $fatal(1, "hit_reset_mid: %0d hits out after reset, expected 300",
+           u_hit_scoreboard.count_out);
+endtask
+
+// Hit registers: reset values, legal range, strobes, access kinds, status and held fields
+task automatic test_hit_registers();
+  /*verilator no_inline_task*/
+  logic [31:0] value;
+  start_test(40_000);
+  u_apb.read_check(REG_HIT_THRESHOLD, 128);
+  u_apb.read_check(REG_HIT_TIMEOUT, 0);
+  u_apb.read_check(REG_HIT_STATUS, 32'h0000_E000);
+  u_apb.read_check(REG_HIT_HELD, 0);
+  for (int a = REG_CNT_HITS_IN; a <= REG_CNT_HIT_OUT_STALL; a += 4) begin
+    u_apb.read_check(12'(a), 0);
+    reg_write(12'(a), 32'h1, 1);
+  end
+  reg_write(REG_HIT_STATUS, 0, 1);
+  reg_write(REG_HIT_HELD, 0, 1);
+
+  // Legal range 16 to 224 on the merged value
+  reg_write(REG_HIT_THRESHOLD, 15, 1);
+  reg_write(REG_HIT_THRESHOLD, 225, 1);
+  reg_write(REG_HIT_THRESHOLD, 255, 1);
+  reg_write(REG_HIT_THRESHOLD, 0, 1);
+  reg_write(REG_HIT_THRESHOLD, 16);
+  u_apb.read_check(REG_HIT_THRESHOLD, 16);
+  reg_write(REG_HIT_THRESHOLD, 224);
+  u_apb.read_check(REG_HIT_THRESHOLD, 224);
+  reg_write(REG_HIT_THRESHOLD, 32'hFFFF_FF40);
+  u_apb.read_check(REG_HIT_THRESHOLD, 32'h40);
+  reg_write(REG_HIT_THRESHOLD, 32'h0000_0005, 0, 4'b1110);
+  u_apb.read_check(REG_HIT_THRESHOLD, 32'h40);
+  reg_write(REG_HIT_THRESHOLD, 32'h0000_00F0, 1, 4'b0001);
+  u_apb.read_check(REG_HIT_THRESHOLD, 32'h40);
+  reg_write(REG_HIT_TIMEOUT, 32'hABCD_1234);
+  u_apb.read_check(REG_HIT_TIMEOUT, 32'h1234);
+  reg_write(REG_HIT_TIMEOUT, 32'h0000_7700, 0, 4'b0010);
+  u_apb.read_check(REG_HIT_TIMEOUT, 32'h7734);
+  reg_write(REG_HIT_TIMEOUT, 0);
+
+  // HIT_FLUSH is legal with any context field, opcode 8 is not, and neither sets CMD_ERROR
+  command(OP_HIT_FLUSH, 3);
+  command(OP_HIT_FLUSH, 0);
+  reg_write(REG_CMD, 32'h0000_0008, 1);
+  u_apb.read_check(REG_IRQ_STATUS, 0, 32'h0800);
+  u_apb.read_check(REG_HIT_STATUS, 32'h0000_E000);
+
+  // Drain busy, flush pending and held counts with the output stalled
+  enable(0);
+  enable(1);
+  reg_write(REG_HIT_THRESHOLD, 16);
+  u_hit_sink.set_never();
+  for (int i = 0; i < 16; i++) u_hit_source.send(0, 16'h0100);
+  u_hit_source.wait_idle();
+  repeat (40) @(posedge clk);
+  for (int i = 0; i < 5; i++) u_hit_source.send(1, 16'(i));
+  u_hit_source.wait_idle();
+  repeat (40) @(posedge clk);
+  u_apb.read_check(REG_HIT_HELD, 32'h0000_0510);
+  reg_read(REG_HIT_STATUS, value);
+  if (value[16] !== 1'b1 || value[17] !== 1'b0 || value[7:0] != 5)
+    $fatal(1, "hit_registers: HIT_STATUS 0x%08h with a stalled batch and 5 open hits", value);
+  command(OP_HIT_FLUSH, 0);
+  reg_read(REG_HIT_STATUS, value);
+  if (value[17] !== 1'b1)
+    $fatal(1, "hit_registers: HIT_STATUS 0x%08h, no flush pending behind a busy drain", value);
+  u_hit_sink.set_always();
+  hit_drain(2_000);
+  u_apb.read_check(REG_HIT_STATUS, 32'h0000_E000);
+  u_apb.read_check(REG_HIT_HELD, 0);
+
+  // Counter clear
+  reg_write(REG_CTRL, 1);
+  for (int a = REG_CNT_HITS_IN; a <= REG_CNT_HIT_OUT_STALL; a += 4) u_apb.read_check(12'(a), 0);
+  u_hit_source.send(1, 16'h0007);
+  hit_flush_and_drain(2_000);
+endtask
+
+// Rays and hits together, both outputs backpressured at random
+task automatic test_hit_ray_mixed();
+  /*verilator no_inline_task*/
+  start_test(300_000);
+  for (int c = 0; c < N_CTX; c++) begin
+    random_configuration(c, c == 3);
+    enable(c);
+  end
+  reg_write(REG_THRESHOLD, 256);
+  hit_setup(64);
+  u_scoreboard.bound_check = 0;
+  u_sink.set_random(70);
+  u_hit_sink.set_random(60, 3);
+  u_hit_source.new_shader_ids(10, 1);
+  u_hit_source.gap_percent = 10;
+  u_source.gap_percent = 10;
+  send_random(3000);
+  u_hit_source.send_random(3000);
+  u_hit_source.wait_idle(200_000);
+  command(OP_HIT_FLUSH, 0);
+  flush_and_drain(100_000);
+  hit_drain(20_000);
+  u_sink.set_always();
+  u_hit_sink.set_always();
+  if (u_hit_sink.beats != 3000)
+    $fatal(1, "hit_ray_mixed: %0d hits out, expected 3000", u_hit_sink.beats);
+endtask
+
+// Full-rate hits from random contexts, no backpressure
+task automatic hit_rate_run(input int ids, output real rate);
+  /*verilator no_inline_task*/
+  longint span;
+  apply_reset(8);
+  repeat (2) @(posedge clk);
+  for (int c = 0; c < N_CTX; c++) enable(c);
+  hit_setup(96);
+  u_hit_source.new_shader_ids(ids);
+  u_hit_scoreboard.clear_measurements();
+  u_hit_source.send_random(16384);
+  hit_flush_and_drain(100_000);
+  span = u_hit_scoreboard.last_output_cycle - u_hit_scoreboard.first_accept_cycle + 1;
+  rate = real'(u_hit_scoreboard.total_out) / real'(span);
+  $display("MEASURE hit_throughput%s hits_per_cycle=%0.3f hits=%0d cycles=%0d batches=%0d fill=%0d bins=%0d max_batch=%0d latency_margin=%0d",
+           ids == 8 ? "" : $sformatf("_%0d_ids", ids), rate, u_hit_scoreboard.total_out, span,
+           u_hit_scoreboard.batches_done, u_hit_scoreboard.cause_seen[HIT_CLOSE_FILL],
+           u_hit_scoreboard.cause_seen[HIT_CLOSE_BINS], u_hit_scoreboard.max_batch,
+           -u_hit_scoreboard.max_latency_excess);
+  if (u_hit_scoreboard.total_out != 16384)
+    $fatal(1, "hit_throughput: %0d hits out, expected 16384", u_hit_scoreboard.total_out);
+endtask
+
+task automatic test_hit_throughput();
+  /*verilator no_inline_task*/
+  real rate_8, rate_16;
+  watchdog_limit = 400_000;
+  hit_rate_run(16, rate_16);
+  hit_rate_run(8, rate_8);
+  if (rate_8 < 0.9)
+    $fatal(1, "hit_throughput: %0.3f hits per cycle with 8 shader IDs per context, target at least 0.9",
+           rate_8);
+endtask
+
+// The ray throughput run and its dispatch bound with hits at full rate on the hit ports
+task automatic test_throughput_hits();
+  /*verilator no_inline_task*/
+  real rate;
+  real hit_rate;
+  longint span;
+  start_test(300_000);
+  for (int c = 0; c < N_CTX; c++) begin
+    random_configuration(c);
+    enable(c);
+  end
+  hit_setup(96);
+  u_scoreboard.bound_check = 0;
+  u_scoreboard.clear_measurements();
+  u_hit_scoreboard.clear_measurements();
+  u_hit_source.new_shader_ids(8);
+  u_hit_source.send_random(16384);
+  send_random(16384, 4'hF, 10);
+  flush_and_drain(100_000);
+  hit_flush_and_drain(100_000);
+  span = u_scoreboard.last_output_cycle - u_scoreboard.first_accept_cycle + 1;
+  rate = real'(u_scoreboard.total_beats) / real'(span);
+  hit_rate = real'(u_hit_scoreboard.total_out) /
+      real'(u_hit_scoreboard.last_output_cycle - u_hit_scoreboard.first_accept_cycle + 1);
+  $display("MEASURE throughput_hits rays_per_cycle=%0.3f max_close_to_dispatch=%0d rays=%0d cycles=%0d hits_per_cycle=%0.3f hits=%0d",
+           rate, u_scoreboard.max_close_to_dispatch, u_scoreboard.total_beats, span, hit_rate,
+           u_hit_scoreboard.total_out);
+  if (u_scoreboard.total_beats != 16384)
+    $fatal(1, "throughput_hits: %0d rays out, expected 16384", u_scoreboard.total_beats);
+  if (u_hit_scoreboard.total_out != 16384)
+    $fatal(1, "throughput_hits: %0d hits out, expected 16384", u_hit_scoreboard.total_out);
+  if (rate < 0.45) $fatal(1, "throughput_hits: %0.3f rays per cycle, target at least 0.45", rate);
+  if (u_scoreboard.max_close_to_dispatch > 3500)
+    $fatal(1, "throughput_hits: %0d cycles from close to last dispatch, bound 3500",
+           u_scoreboard.max_close_to_dispatch);
+endtask
+
+task automatic run_hit_test(input string name);
+  /*verilator no_inline_task*/
+  case (name)
+    "hit_stream": test_hit_stream();
+    "hit_one_key": test_hit_one_key();
+    "hit_keys_32": test_hit_keys(32);
+    "hit_keys_33": test_hit_keys(33);
+    "hit_store_full": test_hit_store_full();
+    "hit_causes": test_hit_causes();
+    "hit_flush_offsets": test_hit_flush_offsets();
+    "hit_abort_save": test_hit_abort_save();
+    "hit_disable": test_hit_disable();
+    "hit_reset_mid": test_hit_reset_mid();
+    "hit_registers": test_hit_registers();
+    "hit_ray_mixed": test_hit_ray_mixed();
+    "hit_throughput": test_hit_throughput();
+    "throughput_hits": test_throughput_hits();
+    default: $fatal(1, "unknown test %s", name);
+  endcase
+endtask
