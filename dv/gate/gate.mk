@@ -21,7 +21,8 @@ GATE_RAM_LIBS = $(addprefix $(GATE_LIB_DIR)/,fakeram7_256x256.lib fakeram7_256x3
 	fakeram7_256x34.lib fakeram_512x8.lib)
 
 # Top-level nets that tb_gate_rsu reads
-GATE_PROBES = rst_n_r free_count* occupancy* ev_close* sorted_valid sorted_ready sorted_data*
+GATE_PROBES = rst_n_r free_count* occupancy* ev_close* sorted_valid sorted_ready sorted_data* \
+	hit_free_entries* hit_open_count* hit_drain_entries* hits_held* ev_hit_close*
 
 GATE_SIM_DIR := $(GATE_DIR)/sim
 GATE_SIM_BIN := $(GATE_SIM_DIR)/Vtb_top

@@ -13,6 +13,15 @@ module tb_gate_rsu
     output logic [   TDATA_W-1:0] o_pkt_tdata,
     output logic [   TUSER_W-1:0] o_pkt_tuser,
     output logic                  o_pkt_tlast,
+    input  logic                  i_hit_tvalid,
+    output logic                  o_hit_tready,
+    input  logic [HIT_DATA_W-1:0] i_hit_tdata,
+    input  logic [HIT_USER_W-1:0] i_hit_tuser,
+    output logic                  o_hitpkt_tvalid,
+    input  logic                  i_hitpkt_tready,
+    output logic [HIT_DATA_W-1:0] o_hitpkt_tdata,
+    output logic [HIT_USER_W-1:0] o_hitpkt_tuser,
+    output logic                  o_hitpkt_tlast,
     input  logic                  i_apb_psel,
     input  logic                  i_apb_penable,
     input  logic                  i_apb_pwrite,
@@ -70,11 +79,18 @@ module tb_gate_rsu
   logic                 sorted_valid;
   logic                 sorted_ready;
   sort_elem_t           sorted_data;
+  logic [HIT_COUNT_W-1:0] hit_free_entries;
+  logic [HIT_COUNT_W-1:0] hit_open_count;
+  logic [HIT_COUNT_W-1:0] hit_drain_entries;
+  logic [HIT_COUNT_W-1:0] hits_held [N_CTX];
+  logic                 ev_hit_close;
+  hit_close_e           ev_hit_close_cause;
 
   assign rst_n_r = u_netlist.rst_n_r;
   assign ev_close = u_netlist.ev_close;
   assign sorted_valid = u_netlist.sorted_valid;
   assign sorted_ready = u_netlist.sorted_ready;
+  assign ev_hit_close = u_netlist.ev_hit_close;
 
   // Vectors are split into one net per bit. Yosys packs an unpacked array with element 0 at
   // the top, so context 0 is occupancy[47:36].
@@ -134,6 +150,61 @@ module tb_gate_rsu
       u_netlist.\sorted_data[7] , u_netlist.\sorted_data[6] , u_netlist.\sorted_data[5] ,
       u_netlist.\sorted_data[4] , u_netlist.\sorted_data[3] , u_netlist.\sorted_data[2] ,
       u_netlist.\sorted_data[1] , u_netlist.\sorted_data[0] 
+  });
+
+  assign hit_free_entries = {
+      u_netlist.\hit_free_entries[7] , u_netlist.\hit_free_entries[6] ,
+      u_netlist.\hit_free_entries[5] , u_netlist.\hit_free_entries[4] ,
+      u_netlist.\hit_free_entries[3] , u_netlist.\hit_free_entries[2] ,
+      u_netlist.\hit_free_entries[1] , u_netlist.\hit_free_entries[0] 
+  };
+
+  assign hit_open_count = {
+      u_netlist.\hit_open_count[7] , u_netlist.\hit_open_count[6] ,
+      u_netlist.\hit_open_count[5] , u_netlist.\hit_open_count[4] ,
+      u_netlist.\hit_open_count[3] , u_netlist.\hit_open_count[2] ,
+      u_netlist.\hit_open_count[1] , u_netlist.\hit_open_count[0] 
+  };
+
+  assign hit_drain_entries = {
+      u_netlist.\hit_drain_entries[7] , u_netlist.\hit_drain_entries[6] ,
+      u_netlist.\hit_drain_entries[5] , u_netlist.\hit_drain_entries[4] ,
+      u_netlist.\hit_drain_entries[3] , u_netlist.\hit_drain_entries[2] ,
+      u_netlist.\hit_drain_entries[1] , u_netlist.\hit_drain_entries[0] 
+  };
+
+  // Context 0 of hits_held is at the top, as for occupancy
+  assign hits_held[0] = {
+      u_netlist.\hits_held[31] , u_netlist.\hits_held[30] ,
+      u_netlist.\hits_held[29] , u_netlist.\hits_held[28] ,
+      u_netlist.\hits_held[27] , u_netlist.\hits_held[26] ,
+      u_netlist.\hits_held[25] , u_netlist.\hits_held[24] 
+  };
+
+  assign hits_held[1] = {
+      u_netlist.\hits_held[23] , u_netlist.\hits_held[22] ,
+      u_netlist.\hits_held[21] , u_netlist.\hits_held[20] ,
+      u_netlist.\hits_held[19] , u_netlist.\hits_held[18] ,
+      u_netlist.\hits_held[17] , u_netlist.\hits_held[16] 
+  };
+
+  assign hits_held[2] = {
+      u_netlist.\hits_held[15] , u_netlist.\hits_held[14] ,
+      u_netlist.\hits_held[13] , u_netlist.\hits_held[12] ,
+      u_netlist.\hits_held[11] , u_netlist.\hits_held[10] ,
+      u_netlist.\hits_held[9] , u_netlist.\hits_held[8] 
+  };
+
+  assign hits_held[3] = {
+      u_netlist.\hits_held[7] , u_netlist.\hits_held[6] ,
+      u_netlist.\hits_held[5] , u_netlist.\hits_held[4] ,
+      u_netlist.\hits_held[3] , u_netlist.\hits_held[2] ,
+      u_netlist.\hits_held[1] , u_netlist.\hits_held[0] 
+  };
+
+  assign ev_hit_close_cause = hit_close_e'({
+      u_netlist.\ev_hit_close_cause[2] , u_netlist.\ev_hit_close_cause[1] ,
+      u_netlist.\ev_hit_close_cause[0] 
   });
 
 endmodule
