@@ -24,6 +24,12 @@ Every top-level test runs the same checkers, whatever it was written for:
   idle mode, where any AWVALID, WVALID or ARVALID fails the test.
 * ``tb_top`` checks that every ready and valid output and ``o_irq`` are low in each cycle
   that follows an edge with ``i_rst_n`` low, which includes the first cycle after reset.
+* The hit scoreboard (``tb_hit_scoreboard.sv``) models the hit return path from the
+  hits admitted at the hit input, the context states of the ray scoreboard and the
+  HIT_FLUSH commands. It is described under `Hit return path`_ below. The hit sink
+  checks the AXI4-Stream rules of the hit packet output, including TLAST low while
+  TVALID is low. With the hit ports idle both stay quiet, apart from the entry invariant
+  and the reset values of the hit ports, which they check in every test.
 
 ``make coverage`` builds the same testbenches with Verilator line and branch coverage,
 runs every test once with the same seed and plusargs, merges the data with
@@ -267,6 +273,116 @@ Save and restore
      - ``restore_burst_limit`` (bursts of 16, 8, 1, 8 and 3 beats near a 4 KB
        boundary at long latency, so the limit binds)
 
+Hit return path
+~~~~~~~~~~~~~~~
+
+The hit scoreboard sees every hit handshake at the input and decides its admission from
+the state of its context in that cycle. Each pulse of ``ev_hit_close`` hands over the
+oldest ``hit_open_count`` admitted hits that were not handed over yet. The model sorts
+them by hit key and arrival and expects them on the hit packet output in that order,
+compared bit for bit on TDATA and TUSER. A hit missing from the output must have been
+dropped, which is legal only if its context was DISABLED or ABORTING at some point
+between the hand-over and the next output beat. TLAST is predicted from the packet
+length, the end of the bin and the fate of the next hit of the bin. For example, a batch
+with keys (1, 7) × 18, (0, 9) × 2 and (1, 3) × 1 must give packets of 2, 1, 16 and 2
+hits in that order.
+
+The specification does not give the cycle in which a command's new state reaches the
+hit units, so the model runs eight cycles behind the ports and leaves the fate of a hit
+open when a state change of its context lies within four cycles of the hit's handshake,
+or of the interval in which the drain can have taken it. An open admission is settled
+by the held-hit count of the next cycle where that count can tell. An open drop is
+counted in a slack that CNT_HITS_IN and CNT_HITS_DROPPED may use. The tests keep hits
+away from state changes, so in practice the slack is 0.
+
+On every hand-over the scoreboard checks the cause against the conditions of the
+specification. The cause must be possible in that cycle, and no cause of higher
+priority may be certain. FILL is certain when the count is at or above HIT_THRESHOLD,
+FLUSH when a hit admitted before a flush was still open four cycles after the flush,
+STANDING when the batch holds a hit of a context that is ABORTING or SAVING, and BINS
+when the batch holds 32 keys and an admitted hit with a new key waits. ENTRIES needs a
+waiting hit with the batch and the draining hits using all 224 entries, and TIMEOUT
+needs HIT_TIMEOUT cycles since the first hit, less four cycles of slack. A batch with
+more than 32 keys fails.
+
+In every cycle it also checks that the free, open and draining entries plus the 32
+reserved entries add up to 256, that ``hit_open_count`` never exceeds the admitted
+hits not yet handed over, and that ``hits_held[c]`` lies between the hits of context c
+that the model holds for certain and those it may hold. Every output beat of a batch
+must come within (hits in the batch + 32) cycles of the hand-over while the output has
+not stalled since. HIT_STATUS and HIT_HELD reads must match the observation points in
+the decode cycle or the cycle before, and read their quiet values once nothing is left.
+At the end of every test that used the hit path, the held counts, HIT_STATUS and every
+hit counter are read and compared with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Item
+     - Covered by
+   * - Every admitted hit leaves once with TDATA and TUSER as received, in hit key
+       order and arrival order within a batch, in packets that end at 16 hits, at the
+       end of a bin and before a dropped hit
+     - Hit scoreboard in every top-level test. ``hit_stream`` (four contexts, uniform
+       and skewed shader IDs, input gaps and bursts, random ready and long stalls),
+       ``hit_one_key`` (224 hits of one key: one FILL batch, 14 full packets, TLAST on
+       every 16th hit)
+   * - A batch holds at most 32 keys, and a hit with a 33rd key waits and hands the
+       batch over by BINS
+     - ``hit_keys_32`` (three hits of each of 32 keys give one batch of 32 packets),
+       ``hit_keys_33`` (the 33rd key arrives with every bin taken)
+   * - At most 224 hits are held, the input stalls with the store full, and the path
+       drains once the output moves
+     - ``hit_store_full`` (output stalled, 300 hits offered: HIT_STATUS shows no free
+       entry, HIT_HELD adds up to the hits accepted, then all 300 leave)
+   * - Hand-over causes FILL, FLUSH, STANDING, BINS, ENTRIES and TIMEOUT, counted under
+       the first cause that holds
+     - Hit scoreboard on every hand-over. ``hit_causes`` reaches each cause on its own:
+       FILL at the threshold and after HIT_THRESHOLD is written below the open count,
+       FLUSH, TIMEOUT of a single hit (out no earlier than 60 and no later than 101
+       cycles after its handshake with HIT_TIMEOUT 60), STANDING through a SAVE, BINS
+       through a 33rd key and ENTRIES with a small batch held at the output while the
+       open batch fills the store
+   * - With HIT_TIMEOUT 0, a HIT_FLUSH in any cycle after the last hit's handshake
+       sends every hit out
+     - ``hit_flush_offsets`` decodes the flush 1 to 13 cycles after the last handshake,
+       after one to four hits, and waits for every hit
+   * - ABORT and SAVE complete only with no held hit of the context, hits of a saving
+       context are output and those of an aborting context dropped, and no hit admitted
+       before the completion leaves after it
+     - ``hit_abort_save`` (hits of the context in the draining and the open batch with
+       the output stalled: STATUS keeps ABORTING or SAVING and IRQ_STATUS stays clear
+       for 400 cycles, HIT_HELD reads 0 once the state reads DISABLED, then the context
+       is enabled again and only its new hits leave), ``hit_causes`` (STANDING save)
+   * - DISABLE does not wait for hits. Hits inside are dropped at the drain, or output
+       if the context is enabled again before the drain takes them
+     - ``hit_disable``
+   * - Reset clears the hit path, its registers and counters, and the hit ports follow
+       the reset rules
+     - Hit scoreboard at every reset, ``hit_reset_mid`` (reset with hits in the open
+       batch, in the drain and at the input, then 300 hits)
+   * - HIT_THRESHOLD legal range with PSLVERR, byte strobes, HIT_TIMEOUT, HIT_STATUS
+       fields, HIT_HELD, read-only hit registers, HIT_FLUSH with any context field,
+       counter clear
+     - ``hit_registers`` (drain busy and a pending flush are read with the output
+       stalled), ``registers``
+   * - Rays and hits do not wait on each other
+     - ``hit_ray_mixed`` (3,000 rays and 3,000 hits with both outputs backpressured at
+       random), ``throughput_hits``
+   * - At least 0.9 hits per cycle with eight shader IDs per context and HIT_THRESHOLD
+       96, and every hit out within (hits in the batch + 32) cycles of its hand-over
+     - ``hit_throughput`` fails below 0.9 and prints ``MEASURE hit_throughput``. It also
+       runs 16 shader IDs per context, where BINS hand-overs set in, and prints
+       ``MEASURE hit_throughput_16_ids`` beside it with no target. The latency bound is
+       checked on every beat of every test without output stalls
+   * - The ray targets hold with hit traffic on the hit ports
+     - ``throughput_hits`` runs the ray throughput traffic with 16,384 hits at full
+       rate, fails below 0.45 rays per cycle or above 3,500 cycles from close to
+       dispatch, and prints ``MEASURE throughput_hits``
+   * - Hit path storage at most 56,000 bits
+     - Not covered by simulation. It needs ``make synth``
+
 Reset and port timing
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -484,6 +600,32 @@ A final save or restore burst that happens to end on a 4 KB boundary also counts
 cut for ``cp_write_cut_4k`` and ``cp_read_cut_4k``. ``save_4k`` and ``restore_4k`` place
 their areas so that the bursts are cut in the middle of the run.
 
+The hit path has cover points of its own in ``dv/coverage/tb_cover_hit.sv``, bound into
+``ath_rsu`` in the same way. They have not been counted yet, because ``make coverage``
+has not been run since they were added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Name
+     - What it shows
+   * - ``cp_hit_close_fill``, ``_flush``, ``_standing``, ``_bins``, ``_entries``,
+       ``_timeout``
+     - A hit batch is handed over by that cause
+   * - ``cp_hit_close_one``
+     - A hit batch of one hit is handed over
+   * - ``cp_hit_close_224``
+     - A hit batch of 224 hits is handed over
+   * - ``cp_hit_store_full``
+     - No hit store entry is free (cycles)
+   * - ``cp_hit_input_stall``
+     - Hit TVALID high and TREADY low (cycles)
+   * - ``cp_hit_output_stall``
+     - Hit packet TVALID high and TREADY low (cycles)
+   * - ``cp_hit_packet``
+     - A hit packet ends
+
 Code coverage
 -------------
 
@@ -540,3 +682,10 @@ Open items
   because the specification does not say whether they are kept.
 * The slot cost and the absence of port-to-port paths on the netlist need
   ``make synth``, which runs outside CI.
+* The hit scoreboard takes its context states from the ray scoreboard, which learns of a
+  completed save or abort only when software reads IRQ_STATUS. A hit of a saving context
+  offered while its held count is 0 therefore gets an open admission, settled by the
+  held count. The hit tests do not combine hits with save errors or restores.
+* ``tb_gate_rsu.sv`` rebuilds the hit observation points from netlist nets, taking
+  ``hits_held`` to be packed like ``occupancy``. ``make gate-sim`` has not been run with
+  the hit path.
