@@ -7,10 +7,11 @@ rays by context, direction octant and the Morton code of their origins. Rays lea
 packets of up to 16 that share a context, an octant and a neighbourhood, so the
 traversal unit's BVH fetches stay coherent. A context can be saved to memory and
 restored later, under the same or another context number, through a 128-bit AXI4
-master.
+master. On the way back, a hit return path regroups the traversal unit's hit results
+into packets of up to 16 that share a context and a shader ID.
 
-This is release 1.0. The ID register reads 0x4154_0100, the block code "AT" followed by
-major version 1 and minor version 0.
+This is release 1.1, which adds the hit return path. The ID register reads 0x4154_0101,
+the block code "AT" followed by major version 1 and minor version 1.
 
 ```
  rays (AXI4-Stream) ──► ath_ingest ──payload──► ath_store (4 banks) ◄──read── ath_dispatch ──► packets (AXI4-Stream)
@@ -25,6 +26,11 @@ major version 1 and minor version 0.
  APB4 ──► ath_regs ──► ath_ctx (context states, close markers)
                           ├─ ath_ctx_save: diverted rays ──► 48-byte records ──► AXI4 AW, W, B
                           └─ ath_ctx_restore: AXI4 AR, R ──► records ──► ath_ingest restore port
+
+ hits (AXI4-Stream) ──► ath_hit_gather ──record, link──► ath_hit_store (256 entries, 1R1W)
+                          │ 32 bins in key order              ▲ list walk, one read per cycle
+                          └──── bin table at hand-over ──► ath_hit_drain ──► hit packets (AXI4-Stream)
+                                                              └─► entries freed
 ```
 
 ## Features
@@ -44,6 +50,12 @@ major version 1 and minor version 0.
   them back into the input with a new context number. Write and read errors, engine
   refusals, aborts of a restore's target and 4 KB boundaries are handled as the
   specification states.
+- Hit return path: 128-bit hits with a 42-bit TUSER gather in an open batch of up to 32
+  bins keyed by context and shader ID, in a 256-entry store with one write per hit, and
+  leave in key order and arrival order in packets of up to 16. Batches are handed over
+  on a fill threshold, a hit-flush, a hit of an aborting or saving context, a full bin
+  table, a full store or a timeout. An abort or save completes only once the context
+  holds no hit, so no stale hit meets the context's next work.
 - APB4 registers with one interrupt and event counters. The APB response comes from
   flip-flops with one wait state, and no input port reaches an output port
   combinationally. The C header is `sw/ath_rsu_regs.h`.
@@ -61,7 +73,7 @@ table in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the p
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net, and no combinational path from an input port to an output port |
 | `make mutants` | Deliberate one-line faults in copies of the RTL, each run against its test |
 | `make coverage` | Line and branch coverage of the RTL over every test, with the cover points |
-| `make formal` | SymbiYosys proofs of the merge cell, the merge tree and the free list |
+| `make formal` | SymbiYosys proofs of the merge cell, the merge tree, the free list and the hit gather |
 | `make synth` | OpenROAD flow synthesis and floorplan on ASAP7, then the port path check and the storage report (needs `FLOW_HOME`, outside CI) |
 | `make pnr` | Layout of each unit with the OpenROAD flow on ASAP7, then `make pnr-sta` and `make pnr-report` (needs `FLOW_HOME`, outside CI) |
 | `make pnr-sta` | OpenSTA timing of the assembled block: the top-level glue and every unit's routed netlist with its parasitics, at WC and BC |
@@ -100,6 +112,7 @@ named test.
 | Merge cell proofs at 4-bit keys | | sortedness, counted permutation and progress unbounded | `make formal` |
 | Merge tree proofs at 4-bit keys | | sortedness unbounded; counts, tokens and ties bounded at depth 10; progress within 6 cycles, bounded at depth 20 | `make formal` |
 | Free-list conservation | | unbounded from reset at 16 slots; 2,048 slots bounded at depth 16 from a reachable state | `make formal` |
+| Hit gather entry conservation and ownership | | unbounded from reset at 8 entries and 2 bins | `make formal` |
 
 Flip-flops per unit from `make synth`: ath_ctx 4,683 (save writer and restore reader
 included), runmem 2,487, rungen 1,859, merge 1,771, dispatch 1,771, store 1,475, ingest
@@ -175,16 +188,6 @@ version of `disable_inside`) failed the same way on the RTL.
   +522.7, +581.2, +594.6 and +515.8 ps setup slack and no hold violation after global
   routing, and were stopped unfinished when the session ended. So `make pnr-sta` has
   not timed the block from routed units.
-- `counter_clear_traffic` fails and is a listed known failure of `make test`:
-  COUNTER_CLEAR loses the output events (rays out, packets, output stalls) of the cycle
-  before the write's decode cycle instead of those of the decode cycle, because those
-  events reach the counters a cycle after the port. Each such counter can be off by one
-  event around a clear. No data is affected. `make coverage` leaves this run out.
-- The specification leaves open which cycle a port counter's event belongs to, how far
-  ahead of a DISABLE dispatch may take a ray, whether a drop at dispatch sets
-  RAY_DROPPED (the RTL does not), whether NAN_RAY is set for a discarded NaN ray, whether
-  a ray taken in the cycle a FLUSH, ABORT or SAVE is decoded goes ahead of its marker, and
-  when a configuration write takes effect for rays already inside.
 - The scoreboard applies APB writes at PREADY, a cycle after the block decodes them, so
   it cannot predict a counter clear under traffic. It counts bypass rays dropped at
   dispatch after a DISABLE as discarded at the input, and treats an unaligned APB
@@ -194,8 +197,6 @@ version of `disable_inside`) failed the same way on the RTL.
   checked within a range, because the specification does not fix the cycle in which
   dispatch samples the context state. Rays within 32 cycles of a context state change
   may take either fate.
-- The save writer and restore reader trust the AXI4 slave: a B response or R beat for a
-  burst never issued is caught only by simulation assertions.
 - Verilator runs the ASAP7 flip-flop cell models wrongly (some flip-flops take the value
   their D input gets at the same edge), so `make gate-sim` simulates the netlist as the
   Liberty functions of its cells, flattened by Yosys. `make gate-reset` runs the cell
