@@ -318,7 +318,6 @@ module tb_hit_scoreboard
   // Input side
 
   function automatic void hit_accepted(input hit_rec_t rec, input sample_t now);
-    /*verilator no_inline_task*/
     hit_t hit;
     logic [3:0] states;
     int seq;
@@ -368,7 +367,6 @@ module tb_hit_scoreboard
 
   // Held counts: resident hits per context, and whether a drain drop may have removed some
   function automatic void held_bounds(input int c, output int lower, output int upper);
-    /*verilator no_inline_task*/
     longint oldest;
     lower = 0;
     upper = 0;
@@ -398,7 +396,6 @@ module tb_hit_scoreboard
 
   // A hit of uncertain admission: the held count of its context in the next cycle tells
   function automatic void resolve_by_held(input sample_t now, input sample_t earlier);
-    /*verilator no_inline_task*/
     int candidates[$];
     candidates.delete();
     foreach (open_list[i])
@@ -445,7 +442,6 @@ module tb_hit_scoreboard
   // Hand-over
 
   function automatic void check_cause(input hit_batch batch, input sample_t now);
-    /*verilator no_inline_task*/
     bit possible[N_CAUSES];
     bit sure[N_CAUSES];
     longint t;
@@ -551,7 +547,6 @@ module tb_hit_scoreboard
   endfunction
 
   function automatic void hand_over(input sample_t now);
-    /*verilator no_inline_task*/
     hit_batch batch;
     longint sort_values[$];
     int n;
@@ -633,7 +628,6 @@ module tb_hit_scoreboard
 
   // A hit skipped by the output was dropped at the drain
   function automatic void skip(input hit_batch batch, input longint when);
-    /*verilator no_inline_task*/
     int seq;
     logic [1:0] options;
     seq = batch.order[batch.cursor];
@@ -660,7 +654,6 @@ module tb_hit_scoreboard
   endfunction
 
   function automatic void hit_output(input sample_t now);
-    /*verilator no_inline_task*/
     hit_batch batch;
     int seq;
     int position;
@@ -780,7 +773,6 @@ module tb_hit_scoreboard
 
   // Writes that a hand-over of the same cycle may already see, applied from their decode cycle
   function automatic void apb_settings(input sample_t now);
-    /*verilator no_inline_task*/
     logic [APB_ADDR_W-1:0] a;
     logic [31:0] value;
     bit expect_error;
@@ -820,7 +812,6 @@ module tb_hit_scoreboard
 
   // Counter clear and reads, after the events of the cycle
   function automatic void apb_access(input sample_t now);
-    /*verilator no_inline_task*/
     logic [APB_ADDR_W-1:0] a;
     a = now.apb_addr;
     if (now.apb_write && a == REG_CTRL && !now.apb_error && now.apb_strb[0] && now.apb_wdata[0])
@@ -874,7 +865,6 @@ module tb_hit_scoreboard
   // One cycle of the model, PIPE_DELAY cycles behind the ports
 
   function automatic void process(input sample_t now);
-    /*verilator no_inline_task*/
     processed_cycle = now.cycle;
     if (now.active) begin
       // Observation points against the model
@@ -976,7 +966,6 @@ module tb_hit_scoreboard
 
   // Admitted hits the model still expects to leave
   function automatic int outstanding();
-    /*verilator no_inline_task*/
     int count;
     count = 0;
     foreach (open_list[i]) if (hits[open_list[i]].admission == ADMIT) count++;
@@ -996,7 +985,6 @@ module tb_hit_scoreboard
 
   // End of test: every admitted hit has left or was dropped, and nothing is held
   function automatic void final_check();
-    /*verilator no_inline_task*/
     catch_up();
     foreach (open_list[i])
       if (hits[open_list[i]].admission == ADMIT)

@@ -14,8 +14,6 @@ module tb_hit_source
     output logic [HIT_USER_W-1:0] tuser
 );
 
-  localparam int unsigned MAX_IDS = 64;
-
   // Pending and accepted hits
   hit_rec_t pending[$];
   hit_rec_t accepted[$];
@@ -32,8 +30,10 @@ module tb_hit_source
   int unsigned gap_left = 0;
 
   // Shader IDs: ids_per_context distinct IDs for each context, picked uniformly or skewed,
-  // where skewed halves the chance of each next ID
-  logic [SHADER_W-1:0] shader_ids[N_CTX][MAX_IDS];
+  // where skewed halves the chance of each next ID. ID k of context c is base + k * step with
+  // an odd step, so the IDs of a context never repeat.
+  logic [SHADER_W-1:0] shader_base[N_CTX];
+  logic [SHADER_W-1:0] shader_step[N_CTX];
   int unsigned ids_per_context = 8;
   bit skewed = 0;
 
@@ -59,22 +59,20 @@ module tb_hit_source
     end
   endtask
 
-  // A new table of shader IDs, distinct within each context
+  // A new set of shader IDs for every context
   function automatic void new_shader_ids(input int unsigned per_context, input bit skew = 0);
-    /*verilator no_inline_task*/
-    if (per_context == 0 || per_context > MAX_IDS)
-      $fatal(1, "hit source: %0d shader IDs per context, 1 to %0d allowed", per_context, MAX_IDS);
+    if (per_context == 0 || per_context > 1024)
+      $fatal(1, "hit source: %0d shader IDs per context, 1 to 1024 allowed", per_context);
     ids_per_context = per_context;
     skewed = skew;
-    for (int c = 0; c < N_CTX; c++)
-      for (int i = 0; i < MAX_IDS; i++) begin
-        bit repeated;
-        do begin
-          shader_ids[c][i] = SHADER_W'($urandom);
-          repeated = 0;
-          for (int j = 0; j < i; j++) if (shader_ids[c][j] == shader_ids[c][i]) repeated = 1;
-        end while (repeated);
-      end
+    for (int c = 0; c < N_CTX; c++) begin
+      shader_base[c] = SHADER_W'($urandom);
+      shader_step[c] = SHADER_W'($urandom) | SHADER_W'(1);
+    end
+  endfunction
+
+  function automatic logic [SHADER_W-1:0] shader_id(input int c, input int unsigned index);
+    return shader_base[c] + SHADER_W'(index) * shader_step[c];
   endfunction
 
   function automatic logic [SHADER_W-1:0] pick_shader(input int c);
@@ -82,12 +80,11 @@ module tb_hit_source
     index = 0;
     if (!skewed) index = $urandom % ids_per_context;
     else while (index + 1 < ids_per_context && ($urandom % 2) == 1) index++;
-    return shader_ids[c][index];
+    return shader_id(c, index);
   endfunction
 
   // Hit with a fresh ray ID and random attributes and flags
   function automatic hit_rec_t make_hit(input int c, input logic [SHADER_W-1:0] shader);
-    /*verilator no_inline_task*/
     hit_rec_t hit;
     hit.data = {$urandom, $urandom, $urandom, $urandom};
     hit.user.ray_id = RAY_ID_W'(next_id);
@@ -105,7 +102,6 @@ module tb_hit_source
 
   // Hits of random contexts from context_mask, shader IDs from the table
   task automatic send_random(input int count, input int context_mask = 4'hF);
-    /*verilator no_inline_task*/
     for (int i = 0; i < count; i++) begin
       int c;
       do c = $urandom % N_CTX; while (!context_mask[c]);

@@ -3,14 +3,12 @@
 localparam int OP_HIT_FLUSH = 7;
 
 task automatic hit_setup(input int threshold, input int timeout_cycles = 0);
-  /*verilator no_inline_task*/
   reg_write(REG_HIT_THRESHOLD, 32'(threshold));
   reg_write(REG_HIT_TIMEOUT, 32'(timeout_cycles));
 endtask
 
 // Wait until every admitted hit the model expects has left
 task automatic hit_drain(input longint limit = 50_000);
-  /*verilator no_inline_task*/
   longint start;
   u_hit_source.wait_idle(limit);
   start = cycle;
@@ -24,7 +22,6 @@ task automatic hit_drain(input longint limit = 50_000);
 endtask
 
 task automatic hit_flush_and_drain(input longint limit = 50_000);
-  /*verilator no_inline_task*/
   u_hit_source.wait_idle(limit);
   command(OP_HIT_FLUSH, 0);
   hit_drain(limit);
@@ -39,7 +36,6 @@ function automatic int hits_out_of(input int c, input int from);
 endfunction
 
 task automatic read_held(output int held[N_CTX]);
-  /*verilator no_inline_task*/
   logic [31:0] value;
   reg_read(REG_HIT_HELD, value);
   for (int c = 0; c < N_CTX; c++) held[c] = int'(value[8*c+:8]);
@@ -47,7 +43,6 @@ endtask
 
 // Counters and the quiet hit path, at the end of every test that used it
 task automatic hit_finish_checks();
-  /*verilator no_inline_task*/
   u_hit_scoreboard.final_check();
   if (!u_hit_scoreboard.seen_traffic) return;
   u_apb.read_check(REG_HIT_HELD, 0);
@@ -78,14 +73,12 @@ task automatic hit_finish_checks();
 endtask
 
 task automatic expect_cause(input string name, input int cause, input longint seen);
-  /*verilator no_inline_task*/
   if (u_hit_scoreboard.cause_seen[cause] <= seen)
     $fatal(1, "%s: no hand-over by %s", name, u_hit_scoreboard.cause_name(cause));
 endtask
 
 // Mixed contexts and keys at random rates, with random and long output stalls
 task automatic test_hit_stream();
-  /*verilator no_inline_task*/
   start_test(200_000);
   for (int c = 0; c < N_CTX; c++) enable(c);
 
@@ -111,7 +104,6 @@ endtask
 
 // 224 hits with one key fill the store and leave as 14 full packets
 task automatic test_hit_one_key();
-  /*verilator no_inline_task*/
   logic [SHADER_W-1:0] shader;
   start_test(50_000);
   enable(1);
@@ -130,7 +122,6 @@ endtask
 
 // Three hits of each of 32 or 33 keys, interleaved so the 33rd key arrives with 32 bins taken
 task automatic test_hit_keys(input int keys);
-  /*verilator no_inline_task*/
   string name;
   longint bins_before;
   name = keys == 32 ? "hit_keys_32" : "hit_keys_33";
@@ -141,7 +132,7 @@ task automatic test_hit_keys(input int keys);
   bins_before = u_hit_scoreboard.cause_seen[HIT_CLOSE_BINS];
   for (int round = 0; round < 3; round++)
     for (int k = 0; k < keys; k++)
-      u_hit_source.send(k % N_CTX, u_hit_source.shader_ids[k%N_CTX][k/N_CTX]);
+      u_hit_source.send(k % N_CTX, u_hit_source.shader_id(k%N_CTX, k/N_CTX));
   hit_flush_and_drain(5_000);
   if (u_hit_sink.beats != 3 * keys)
     $fatal(1, "%s: %0d hits out, expected %0d", name, u_hit_sink.beats, 3 * keys);
@@ -157,7 +148,6 @@ endtask
 
 // Output stalled: the store fills to 224 held hits, the input stalls, then everything drains
 task automatic test_hit_store_full();
-  /*verilator no_inline_task*/
   int held[N_CTX];
   int total;
   logic [31:0] status;
@@ -201,7 +191,6 @@ endtask
 
 // Every hand-over cause on its own
 task automatic test_hit_causes();
-  /*verilator no_inline_task*/
   longint seen;
   longint start;
   logic [SHADER_W-1:0] shader;
@@ -213,20 +202,20 @@ task automatic test_hit_causes();
   // FILL at the threshold
   hit_setup(16);
   seen = u_hit_scoreboard.cause_seen[HIT_CLOSE_FILL];
-  for (int i = 0; i < 16; i++) u_hit_source.send(0, u_hit_source.shader_ids[0][i%4]);
+  for (int i = 0; i < 16; i++) u_hit_source.send(0, u_hit_source.shader_id(0, i%4));
   hit_drain(2_000);
   expect_cause("hit_causes fill", HIT_CLOSE_FILL, seen);
 
   // FLUSH of a few hits
   hit_setup(224);
   seen = u_hit_scoreboard.cause_seen[HIT_CLOSE_FLUSH];
-  for (int i = 0; i < 5; i++) u_hit_source.send(1, u_hit_source.shader_ids[1][i%4]);
+  for (int i = 0; i < 5; i++) u_hit_source.send(1, u_hit_source.shader_id(1, i%4));
   hit_flush_and_drain(2_000);
   expect_cause("hit_causes flush", HIT_CLOSE_FLUSH, seen);
 
   // FILL after HIT_THRESHOLD is written below the open count
   seen = u_hit_scoreboard.cause_seen[HIT_CLOSE_FILL];
-  for (int i = 0; i < 50; i++) u_hit_source.send(2, u_hit_source.shader_ids[2][i%4]);
+  for (int i = 0; i < 50; i++) u_hit_source.send(2, u_hit_source.shader_id(2, i%4));
   u_hit_source.wait_idle();
   repeat (100) @(posedge clk);
   if (u_hit_scoreboard.outstanding() != 50)
@@ -240,7 +229,7 @@ task automatic test_hit_causes();
   hit_setup(224, 60);
   seen = u_hit_scoreboard.cause_seen[HIT_CLOSE_TIMEOUT];
   first_out = u_hit_sink.beats;
-  u_hit_source.send(3, u_hit_source.shader_ids[3][0]);
+  u_hit_source.send(3, u_hit_source.shader_id(3, 0));
   u_hit_source.wait_idle();
   start = u_hit_source.accept_cycle[$];
   while (u_hit_sink.beats == first_out) begin
@@ -260,7 +249,7 @@ task automatic test_hit_causes();
   // STANDING: a save of a context with hits in the open batch
   seen = u_hit_scoreboard.cause_seen[HIT_CLOSE_STANDING];
   first_out = u_hit_sink.received.size();
-  for (int i = 0; i < 6; i++) u_hit_source.send(2, u_hit_source.shader_ids[2][i%4]);
+  for (int i = 0; i < 6; i++) u_hit_source.send(2, u_hit_source.shader_id(2, i%4));
   u_hit_source.wait_idle();
   repeat (40) @(posedge clk);
   begin
@@ -278,7 +267,7 @@ task automatic test_hit_causes();
   // BINS: a 33rd key
   seen = u_hit_scoreboard.cause_seen[HIT_CLOSE_BINS];
   u_hit_source.new_shader_ids(9);
-  for (int k = 0; k < 33; k++) u_hit_source.send(k % N_CTX, u_hit_source.shader_ids[k%N_CTX][k/N_CTX]);
+  for (int k = 0; k < 33; k++) u_hit_source.send(k % N_CTX, u_hit_source.shader_id(k%N_CTX, k/N_CTX));
   hit_flush_and_drain(5_000);
   expect_cause("hit_causes bins", HIT_CLOSE_BINS, seen);
 
@@ -289,7 +278,7 @@ task automatic test_hit_causes();
   for (int size = 1; size <= 4; size++) begin
     longint stalled;
     u_hit_sink.set_never();
-    for (int i = 0; i < size; i++) u_hit_source.send(0, u_hit_source.shader_ids[0][i]);
+    for (int i = 0; i < size; i++) u_hit_source.send(0, u_hit_source.shader_id(0, i));
     hit_flush_wait();
     u_hit_source.send_random(240);
     stalled = 0;
@@ -308,14 +297,12 @@ endtask
 
 // A flush after the last hit, while the hit may still be on its way into the batch
 task automatic hit_flush_wait();
-  /*verilator no_inline_task*/
   u_hit_source.wait_idle();
   command(OP_HIT_FLUSH, 0);
   repeat (64) @(posedge clk);
 endtask
 
 task automatic hit_flush_at(input int offset);
-  /*verilator no_inline_task*/
   forever begin
     @(negedge clk);
     if (u_hit_source.pending.size() == 1 && hit_tvalid === 1'b1 && hit_tready === 1'b1) break;
@@ -329,7 +316,6 @@ endtask
 
 // HIT_TIMEOUT 0: a flush in any cycle after the last hit's handshake sends every hit out
 task automatic test_hit_flush_offsets();
-  /*verilator no_inline_task*/
   start_test(100_000);
   for (int c = 0; c < N_CTX; c++) enable(c);
   hit_setup(224, 0);
@@ -353,7 +339,6 @@ endtask
 
 // Context state of STATUS, read with the held-hit count
 task automatic read_state(input int c, output ctx_state_e state, output int held);
-  /*verilator no_inline_task*/
   logic [31:0] value;
   int counts[N_CTX];
   reg_read(REG_STATUS, value);
@@ -365,7 +350,6 @@ endtask
 // ABORT and SAVE with hits of the context in the open and the draining batch and the
 // output stalled: neither completes while a hit is held, no stale hit leaves afterwards
 task automatic test_hit_abort_save();
-  /*verilator no_inline_task*/
   ctx_state_e state;
   int held;
   int first_new_id;
@@ -442,7 +426,6 @@ endtask
 
 // DISABLE with hits waiting: dropped at the drain, or output if enabled again in time
 task automatic test_hit_disable();
-  /*verilator no_inline_task*/
   int first_out;
   int waiting;
   start_test(80_000);
@@ -494,7 +477,6 @@ endtask
 
 // Reset in the middle of a batch: nothing survives and the path works again
 task automatic test_hit_reset_mid();
-  /*verilator no_inline_task*/
   longint release_cycle;
   start_test(80_000);
   for (int c = 0; c < N_CTX; c++) enable(c);
@@ -533,7 +515,6 @@ endtask
 
 // Hit registers: reset values, legal range, strobes, access kinds, status and held fields
 task automatic test_hit_registers();
-  /*verilator no_inline_task*/
   logic [31:0] value;
   start_test(40_000);
   u_apb.read_check(REG_HIT_THRESHOLD, 128);
@@ -608,7 +589,6 @@ endtask
 
 // Rays and hits together, both outputs backpressured at random
 task automatic test_hit_ray_mixed();
-  /*verilator no_inline_task*/
   start_test(300_000);
   for (int c = 0; c < N_CTX; c++) begin
     random_configuration(c, c == 3);
@@ -636,7 +616,6 @@ endtask
 
 // Full-rate hits from random contexts, no backpressure
 task automatic hit_rate_run(input int ids, output real rate);
-  /*verilator no_inline_task*/
   longint span;
   apply_reset(8);
   repeat (2) @(posedge clk);
@@ -658,7 +637,6 @@ task automatic hit_rate_run(input int ids, output real rate);
 endtask
 
 task automatic test_hit_throughput();
-  /*verilator no_inline_task*/
   real rate_8, rate_16;
   watchdog_limit = 400_000;
   hit_rate_run(16, rate_16);
@@ -670,7 +648,6 @@ endtask
 
 // The ray throughput run and its dispatch bound with hits at full rate on the hit ports
 task automatic test_throughput_hits();
-  /*verilator no_inline_task*/
   real rate;
   real hit_rate;
   longint span;
@@ -706,7 +683,6 @@ task automatic test_throughput_hits();
 endtask
 
 task automatic run_hit_test(input string name);
-  /*verilator no_inline_task*/
   case (name)
     "hit_stream": test_hit_stream();
     "hit_one_key": test_hit_one_key();
