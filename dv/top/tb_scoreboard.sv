@@ -180,6 +180,7 @@ module tb_scoreboard
   bit apb_decoded;
   longint apb_decode_cycle;
   bit apb_error;
+  bit apb_hit_register;
   logic [31:0] apb_data, apb_mask;
 
   // Ray records and queues
@@ -1596,12 +1597,18 @@ module tb_scoreboard
 
         // Register accesses take effect in their decode cycle, the first access cycle, after
         // the events of that cycle so that a counter clear loses them. The response is checked
-        // with PREADY in the next cycle.
+        // with PREADY in the next cycle. The hit scoreboard checks the hit path's own registers.
         if (psel === 1'b1 && penable === 1'b1 && !apb_decoded) begin
           apb_decoded = 1;
           apb_decode_cycle = event_cycle;
-          if (pwrite) apb_error = apb_write(paddr, pwdata, pstrb, event_cycle);
-          else apb_read(paddr, apb_error, apb_data, apb_mask);
+          apb_hit_register = tb_top.u_hit_scoreboard.hit_register(paddr);
+          if (apb_hit_register) begin
+            apb_error = 0;
+          end else if (pwrite) begin
+            apb_error = apb_write(paddr, pwdata, pstrb, event_cycle);
+          end else begin
+            apb_read(paddr, apb_error, apb_data, apb_mask);
+          end
         end else if (psel === 1'b1 && penable === 1'b1 && pready !== 1'b1) begin
           $fatal(1, "scoreboard: no PREADY at cycle %0d for the access to 0x%03h decoded at cycle %0d",
                  event_cycle, paddr, apb_decode_cycle);
@@ -1611,6 +1618,8 @@ module tb_scoreboard
             $fatal(1, "scoreboard: PREADY at cycle %0d for the access to 0x%03h decoded at cycle %0d, expected one wait state",
                    event_cycle, paddr, apb_decode_cycle);
           apb_decoded = 0;
+        end
+        if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && !apb_hit_register) begin
           if (pwrite) begin
             if (pslverr !== apb_error)
               $fatal(1, "scoreboard: write of 0x%08h to 0x%03h (strobes %04b) gave PSLVERR %0d, the model predicts %0d",
