@@ -195,3 +195,69 @@ testbench (``make test``) or unit tests (``make test-<unit>``).
        flip-flop behind a clock tree like the unit's own, and ``make pnr-sta`` times
        the paths between units with the real trees.
      - ``make pnr``, ``make pnr-sta`` (outside CI)
+
+Hit return path
+---------------
+
+The plan of the hit return path had the same kind of review before its design began,
+by a reviewer who had no part in it. Rows H1 to H5 are its findings. Row H6 came from
+reading the context unit against the hit gather while the two were integrated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - Context 2 has 12 hits in the open batch while the drain is busy. ABORT of
+       context 2 completes on zero slot occupancy, software enables the context again,
+       and the 12 stale hits leave later as results of the new work. A save likewise
+       completes before its held hits leave, and they are then dropped.
+     - High
+     - A held-hit count per context. ABORT and SAVE complete only when slot occupancy
+       and held hits are both zero. A hit of an aborting or saving context in the open
+       batch is a hand-over cause (STANDING).
+     - ``hit_abort_save``, ``test-ath_ctx``
+   * - H2
+     - Two single-port banks with a write skid. The drain reads bank 0 and the gather's
+       write to bank 0 goes to the skid, and in the next cycle both need bank 0 again,
+       so the gather stalls about one cycle in three (0.67 hits per cycle).
+     - Medium
+     - The store is built from 1R1W register-file macros, so the gather's write and
+       the drain's read never share a port.
+     - ``hit_throughput``
+   * - H3
+     - Reporting the hit path beside the 360-bit figure changes the target. With it
+       the block stores about 383 bits per ray slot.
+     - Medium
+     - The hit store is halved to 256 entries. ``make synth`` reports the whole-block
+       figure against the limit with the ray and hit shares beside it, and the excess
+       is a listed known miss.
+     - ``make synth`` storage report (outside CI)
+   * - H4
+     - HIT_TIMEOUT 0. The last hit is accepted at cycle 100 and a hit-flush arrives at
+       cycle 101 while the hit is still in the match stage. The open batch looks empty,
+       the flush is consumed, and the hit waits for traffic that never comes.
+     - Medium
+     - The open batch counts as not empty from the cycle a hit is admitted, and the
+       flush stays pending until every hit admitted before it has been handed over.
+     - ``hit_flush_offsets``, ``test-ath_hit_gather``
+   * - H5
+     - A new bin's rank found by counting the set bits of 32 less-than results after
+       the 18-bit compares takes 2.4 to 3.1 ns against 2.6 ns.
+     - Low
+     - The insertion point comes straight from the registered less-than results and
+       every bin above it moves up one place.
+     - Synthesis timing of ``ath_hit_gather`` in ``make synth`` (outside CI)
+   * - H6
+     - A hit of a saving context is admitted in the cycle in which the save completes.
+       The held-hit count rises only in the next cycle, so the save completes, the
+       context is enabled again, and the hit later leaves as a result of the new work.
+     - Medium
+     - The gather tells the context unit which context admits a hit in the current
+       cycle, and an abort or save does not complete in that cycle.
+     - ``test-ath_ctx`` (a hit admitted with no hit held holds the abort)
