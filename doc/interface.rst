@@ -1229,7 +1229,10 @@ testbench can check invariants that the ports cannot show. They keep their names
      - Slots held by context c, as in CTX_OCC
    * - ``ev_close``, ``ev_close_cause``
      - One-cycle pulse per batch close with its cause
-       (``ath_pkg::close_cause_e``). A batch's dispatch bound counts from here
+       (``ath_pkg::close_cause_e``), in the cycle after the close is decided. For a
+       close caused by a register write decoded in cycle d (TIMEOUT or WATERMARK), the
+       close is decided in d+1 and the pulse is in d+2. A batch's dispatch bound counts
+       from here
    * - ``hit_free_entries``, ``hit_open_count``, ``hit_drain_entries`` (8 bits each)
      - Free hit store entries, hits in the open batch (as in HIT_STATUS) and hits handed
        to the drain whose entries are not yet freed. The three and the 32 reserved

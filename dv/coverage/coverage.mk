@@ -60,7 +60,7 @@ $(foreach unit,$(UNITS),$(eval $(call cov_unit,$(unit))))
 
 $(COV_DIR)/top/Vtb_top: FORCE
 	@mkdir -p $(COV_DIR)/top
-	@$(VERILATOR) $(SIM_FLAGS) $(COV_TOP_FLAGS) --timescale 1ps/1ps -Wno-TIMESCALEMOD \
+	@$(VERILATOR) $(SIM_FLAGS) $(TOP_SIM_FLAGS) $(COV_TOP_FLAGS) --timescale 1ps/1ps -Wno-TIMESCALEMOD \
 		--Mdir $(COV_DIR)/top --top-module tb_top -f $(RTL_F) -f dv/top/tb.f $(COV_TOP_EXTRA) \
 		-o Vtb_top > $(COV_DIR)/top/build.log 2>&1 || { tail -40 $(COV_DIR)/top/build.log; exit 1; }
 

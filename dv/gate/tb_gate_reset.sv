@@ -20,7 +20,7 @@ module tb_gate_reset;
   // i_rst_n high, which edge 5 samples, and known in every cycle after that
   localparam int LOW_TO_CYCLE = RESET_EDGES;
 
-  localparam logic [APB_DATA_W-1:0] ID_RELEASE_1_0 = 32'h4154_0100;
+  localparam logic [APB_DATA_W-1:0] ID_RELEASE = 32'h4154_0101;
   localparam int N_CONTROL = 11;
 
   logic clk = 1'b0;
@@ -214,10 +214,10 @@ module tb_gate_reset;
         id_seen = 1'b1;
         id_value = prdata;
         $display("gate_reset: ID reads %h in cycle %0d", prdata, cycle);
-        if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== ID_RELEASE_1_0) begin
+        if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== ID_RELEASE) begin
           errors++;
           $display("gate_reset: ID read gave PREADY %b, PSLVERR %b, PRDATA %h, expected 1, 0, %h",
-                   pready, pslverr, prdata, ID_RELEASE_1_0);
+                   pready, pslverr, prdata, ID_RELEASE);
         end
       end
     end
