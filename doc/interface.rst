@@ -769,7 +769,9 @@ this order that holds:
    * - BINS
      - An admitted hit waits for a bin because all 32 bins are taken
    * - ENTRIES
-     - An admitted hit waits because no entry is free
+     - An admitted hit waits because no entry is free. The drain is idle only once it has
+       freed every entry it was given, so when this holds at a hand-over the batch holds
+       224 hits and FILL ranks first. CNT_HIT_CLOSE_ENTRIES therefore stays 0
    * - TIMEOUT
      - HIT_TIMEOUT is not 0 and at least HIT_TIMEOUT cycles have passed since the
        handshake of the batch's first hit
@@ -799,6 +801,13 @@ A hit whose context is DISABLED or ABORTING when the drain takes it from the sto
 dropped and counted in CNT_HITS_DROPPED. A hit of an ACTIVE or SAVING context is
 output. The drain holds each output beat until the fate of the next hit is known, so a
 drop still ends the packet before it with TLAST and no packet is left open.
+
+The drain takes a hit in the cycle its store read returns, and decides its fate from the
+context state of that cycle. For a command decoded in cycle d, a hit taken in cycle d+1
+or earlier has the fate of the state before the command, and a hit taken from d+2 has
+the fate of the new state. The drain holds at most four hits whose fate is decided and
+that have not yet left, so at most four hits of a context leave the hit output after
+cycle d+1 of a DISABLE or ABORT of that context.
 
 Example: a batch holds, in arrival order, hits with keys (context 1, shader 7) × 18,
 (context 0, shader 9) × 2 and (context 1, shader 3) × 1. The output is the two hits of
