@@ -818,6 +818,12 @@ module tb_ath_ctx_restore;
     set_random(70, 1, 12, 20, 70);
     run_error("stray beats, error response", 32'h000d_8000, 80, 3 * 30 + 2, AXI_RESP_SLVERR, 0);
     run_stop("stray beats, stop", 32'h000d_c000, 120, 10, 0);
+
+    // Some seeds send few strays or none in an AR handshake cycle, so run on until both show
+    for (int extra = 0; extra < 8 && (cov_stray_with_ar == 0 || strays_sent <= 30); extra++) begin
+      set_random(40, 2, 14, 20, 70);
+      run_clean("stray beats, more", 32'h000e_0000 + 32'(extra) * 32'h1000, 60, extra % N_CTX);
+    end
     stray_r_percent = 0;
     repeat (4) @(negedge clk);
     check(stray_events == strays_sent && strays_sent > 30, $sformatf(
