@@ -356,8 +356,8 @@ hit counter are read and compared with the model.
        FILL at the threshold and after HIT_THRESHOLD is written below the open count,
        FLUSH, TIMEOUT of a single hit (out no earlier than 60 and no later than 101
        cycles after its handshake with HIT_TIMEOUT 60), STANDING through a SAVE, BINS
-       through a 33rd key and ENTRIES with a small batch held at the output while the
-       open batch fills the store
+       through a 33rd key, and ENTRIES with a batch of 1, 2, 3, 4 or 60 hits held at
+       the output while the open batch fills the store
    * - With HIT_TIMEOUT 0, a HIT_FLUSH in any cycle after the last hit's handshake
        sends every hit out
      - ``hit_flush_offsets`` decodes the flush 1 to 13 cycles after the last handshake,
@@ -366,12 +366,13 @@ hit counter are read and compared with the model.
        context are output and those of an aborting context dropped, and no hit admitted
        before the completion leaves after it
      - ``hit_abort_save`` (hits of the context in the draining and the open batch with
-       the output stalled: STATUS keeps ABORTING or SAVING and IRQ_STATUS stays clear
-       for 400 cycles, HIT_HELD reads 0 once the state reads DISABLED, then the context
-       is enabled again and only its new hits leave), ``hit_causes`` (STANDING save)
+       the output stalled: STATUS keeps ABORTING or SAVING over 20 reads in about 500
+       cycles and the done bits stay clear, HIT_HELD reads 0 once the state reads
+       DISABLED, then the context is enabled again and only its new hits leave), ``hit_causes`` (STANDING save)
    * - DISABLE does not wait for hits. Hits inside are dropped at the drain, or output
        if the context is enabled again before the drain takes them
-     - ``hit_disable``
+     - ``hit_disable``. The specification does not bound the hits that the drain has
+       taken before the DISABLE shows, so the test lets up to one packet of them leave
    * - Reset clears the hit path, its registers and counters, and the hit ports follow
        the reset rules
      - Hit scoreboard at every reset, ``hit_reset_mid`` (reset with hits in the open
@@ -396,6 +397,25 @@ hit counter are read and compared with the model.
        dispatch, and prints ``MEASURE throughput_hits``
    * - Hit path storage at most 56,000 bits
      - Not covered by simulation. It needs ``make synth``
+
+The hit throughput runs gave these figures with seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Hits per cycle
+     - Other figures
+   * - ``hit_throughput``, 8 shader IDs per context
+     - 0.969
+     - 86 batches, all by FILL, up to 224 hits each, latency bound met with 29 cycles
+       to spare
+   * - ``hit_throughput``, 16 shader IDs per context
+     - 0.875
+     - 364 batches, 363 of them by BINS
+   * - ``throughput_hits``
+     - 0.969
+     - 0.466 rays per cycle, 2,273 cycles from close to last dispatch
 
 Reset and port timing
 ~~~~~~~~~~~~~~~~~~~~~

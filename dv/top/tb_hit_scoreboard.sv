@@ -781,6 +781,9 @@ module tb_hit_scoreboard
     setting.cycle = now.cycle - 1;
     if (!now.apb_write) return;
 
+    // A counter clear loses the events of its decode cycle and keeps those of the next
+    if (a == REG_CTRL && !now.apb_error && now.apb_strb[0] && now.apb_wdata[0]) clear_counters();
+
     // HIT_FLUSH goes to CMD, which the ray scoreboard checks
     if (a == REG_CMD && !now.apb_error && now.apb_wdata[3:0] == 4'd7 && now.apb_strb[0]) begin
       flushes.push_back(now.cycle - 1);
@@ -810,12 +813,10 @@ module tb_hit_scoreboard
              now.apb_wdata, a, now.apb_strb, now.apb_error, expect_error);
   endfunction
 
-  // Counter clear and reads, after the events of the cycle
+  // Reads, after the events of the cycle
   function automatic void apb_access(input sample_t now);
     logic [APB_ADDR_W-1:0] a;
     a = now.apb_addr;
-    if (now.apb_write && a == REG_CTRL && !now.apb_error && now.apb_strb[0] && now.apb_wdata[0])
-      clear_counters();
     if (now.apb_write || !hit_register(a)) return;
 
     if (now.apb_error)

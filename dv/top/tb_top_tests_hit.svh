@@ -267,18 +267,23 @@ task automatic test_hit_causes();
   // BINS: a 33rd key
   seen = u_hit_scoreboard.cause_seen[HIT_CLOSE_BINS];
   u_hit_source.new_shader_ids(9);
-  for (int k = 0; k < 33; k++) u_hit_source.send(k % N_CTX, u_hit_source.shader_id(k%N_CTX, k/N_CTX));
+  for (int k = 0; k < 33; k++)
+    u_hit_source.send(k % N_CTX, u_hit_source.shader_id(k % N_CTX, k / N_CTX));
   hit_flush_and_drain(5_000);
   expect_cause("hit_causes bins", HIT_CLOSE_BINS, seen);
 
-  // ENTRIES: a small batch is held at the output while the open batch fills the store. The
-  // drain must be idle for a hand-over, so we try batches of one to four hits.
+  // ENTRIES: a batch is held at the output while the open batch fills the store. The drain
+  // must be idle for a hand-over, so we try batches of one to four hits, which an output
+  // buffer can take whole, and one of 60, which the drain finishes only after the output
+  // moves again while the input refills every freed entry.
   seen = u_hit_scoreboard.cause_seen[HIT_CLOSE_ENTRIES];
   u_hit_source.new_shader_ids(8);
-  for (int size = 1; size <= 4; size++) begin
+  for (int attempt = 0; attempt < 5; attempt++) begin
     longint stalled;
+    int size;
+    size = attempt < 4 ? attempt + 1 : 60;
     u_hit_sink.set_never();
-    for (int i = 0; i < size; i++) u_hit_source.send(0, u_hit_source.shader_id(0, i));
+    for (int i = 0; i < size; i++) u_hit_source.send(0, u_hit_source.shader_id(0, i % 8));
     hit_flush_wait();
     u_hit_source.send_random(240);
     stalled = 0;
@@ -450,10 +455,11 @@ task automatic test_hit_disable();
   u_hit_sink.set_random(70);
   hit_flush_and_drain(10_000);
 
-  // The drain may have taken a hit or two before the DISABLE
-  if (hits_out_of(2, first_out) > 2)
+  // The drain may have taken some hits before the DISABLE. The specification does not bound
+  // how many, as it does for the rays that dispatch holds, so we allow one packet.
+  if (hits_out_of(2, first_out) > HIT_PACKET_MAX)
     $fatal(1, "hit_disable: %0d hits of the disabled context left", hits_out_of(2, first_out));
-  if (u_hit_scoreboard.count_dropped < waiting - 2)
+  if (u_hit_scoreboard.count_dropped < waiting - HIT_PACKET_MAX)
     $fatal(1, "hit_disable: %0d hits dropped, %0d of the disabled context were waiting",
            u_hit_scoreboard.count_dropped, waiting);
 
@@ -556,18 +562,19 @@ task automatic test_hit_registers();
   u_apb.read_check(REG_IRQ_STATUS, 0, 32'h0800);
   u_apb.read_check(REG_HIT_STATUS, 32'h0000_E000);
 
-  // Drain busy, flush pending and held counts with the output stalled
+  // Drain busy, flush pending and held counts with the output stalled. The batch is larger
+  // than any output buffer, so the drain cannot finish it while the output is stalled.
   enable(0);
   enable(1);
-  reg_write(REG_HIT_THRESHOLD, 16);
+  reg_write(REG_HIT_THRESHOLD, 100);
   u_hit_sink.set_never();
-  for (int i = 0; i < 16; i++) u_hit_source.send(0, 16'h0100);
+  for (int i = 0; i < 100; i++) u_hit_source.send(0, 16'h0100);
   u_hit_source.wait_idle();
   repeat (40) @(posedge clk);
   for (int i = 0; i < 5; i++) u_hit_source.send(1, 16'(i));
   u_hit_source.wait_idle();
   repeat (40) @(posedge clk);
-  u_apb.read_check(REG_HIT_HELD, 32'h0000_0510);
+  u_apb.read_check(REG_HIT_HELD, 32'h0000_0564);
   reg_read(REG_HIT_STATUS, value);
   if (value[16] !== 1'b1 || value[17] !== 1'b0 || value[7:0] != 5)
     $fatal(1, "hit_registers: HIT_STATUS 0x%08h with a stalled batch and 5 open hits", value);
@@ -682,22 +689,40 @@ task automatic test_throughput_hits();
            u_scoreboard.max_close_to_dispatch);
 endtask
 
+// Each hit test runs in a process of its own, so that no single process of the testbench
+// grows too large for the C++ compiler
+bit hit_test_done = 0;
+
+function automatic bit hit_selected(input string name);
+  string selected;
+  return $value$plusargs("test=%s", selected) && selected == name;
+endfunction
+
+initial if (hit_selected("hit_stream")) begin test_hit_stream(); hit_test_done = 1; end
+initial if (hit_selected("hit_one_key")) begin test_hit_one_key(); hit_test_done = 1; end
+initial if (hit_selected("hit_keys_32")) begin test_hit_keys(32); hit_test_done = 1; end
+initial if (hit_selected("hit_keys_33")) begin test_hit_keys(33); hit_test_done = 1; end
+initial if (hit_selected("hit_store_full")) begin test_hit_store_full(); hit_test_done = 1; end
+initial if (hit_selected("hit_causes")) begin test_hit_causes(); hit_test_done = 1; end
+initial
+  if (hit_selected("hit_flush_offsets")) begin
+    test_hit_flush_offsets();
+    hit_test_done = 1;
+  end
+initial if (hit_selected("hit_abort_save")) begin test_hit_abort_save(); hit_test_done = 1; end
+initial if (hit_selected("hit_disable")) begin test_hit_disable(); hit_test_done = 1; end
+initial if (hit_selected("hit_reset_mid")) begin test_hit_reset_mid(); hit_test_done = 1; end
+initial if (hit_selected("hit_registers")) begin test_hit_registers(); hit_test_done = 1; end
+initial if (hit_selected("hit_ray_mixed")) begin test_hit_ray_mixed(); hit_test_done = 1; end
+initial if (hit_selected("hit_throughput")) begin test_hit_throughput(); hit_test_done = 1; end
+initial if (hit_selected("throughput_hits")) begin test_throughput_hits(); hit_test_done = 1; end
+
 task automatic run_hit_test(input string name);
   case (name)
-    "hit_stream": test_hit_stream();
-    "hit_one_key": test_hit_one_key();
-    "hit_keys_32": test_hit_keys(32);
-    "hit_keys_33": test_hit_keys(33);
-    "hit_store_full": test_hit_store_full();
-    "hit_causes": test_hit_causes();
-    "hit_flush_offsets": test_hit_flush_offsets();
-    "hit_abort_save": test_hit_abort_save();
-    "hit_disable": test_hit_disable();
-    "hit_reset_mid": test_hit_reset_mid();
-    "hit_registers": test_hit_registers();
-    "hit_ray_mixed": test_hit_ray_mixed();
-    "hit_throughput": test_hit_throughput();
-    "throughput_hits": test_throughput_hits();
+    "hit_stream", "hit_one_key", "hit_keys_32", "hit_keys_33", "hit_store_full", "hit_causes",
+    "hit_flush_offsets", "hit_abort_save", "hit_disable", "hit_reset_mid", "hit_registers",
+    "hit_ray_mixed", "hit_throughput", "throughput_hits":
+    wait (hit_test_done);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
