@@ -275,7 +275,9 @@ task automatic test_hit_causes();
   // ENTRIES: a batch is held at the output while the open batch fills the store. The drain
   // must be idle for a hand-over, so we try batches of one to four hits, which an output
   // buffer can take whole, and one of 60, which the drain finishes only after the output
-  // moves again while the input refills every freed entry.
+  // moves again while the input refills every freed entry. The drain is idle only once it
+  // has freed every entry, so a full store at a hand-over holds 224 hits and FILL ranks
+  // first, and the specification says ENTRIES never counts.
   seen = u_hit_scoreboard.cause_seen[HIT_CLOSE_ENTRIES];
   u_hit_source.new_shader_ids(8);
   for (int attempt = 0; attempt < 5; attempt++) begin
@@ -297,7 +299,8 @@ task automatic test_hit_causes();
   end
   $display("hit_causes: %0d hand-overs by ENTRIES",
            u_hit_scoreboard.cause_seen[HIT_CLOSE_ENTRIES] - seen);
-  expect_cause("hit_causes entries", HIT_CLOSE_ENTRIES, seen);
+  if (u_hit_scoreboard.cause_seen[HIT_CLOSE_ENTRIES] != seen)
+    $fatal(1, "hit_causes entries: a hand-over counted by ENTRIES");
 endtask
 
 // A flush after the last hit, while the hit may still be on its way into the batch
