@@ -739,7 +739,8 @@ Batches and bins
 
 Hits gather in an open hit batch. The batch holds at most 32 distinct hit keys, one
 bin each, and its hits take entries of a 256-entry hit store. Every one of the 32 bins
-keeps one store entry reserved for its next hit, so at most 224 hits are held at once.
+keeps one store entry reserved for its next hit, so at most 224 hits are in the store at
+once.
 When the open batch is handed over, the drain outputs it bin by bin in key order while
 a new open batch gathers.
 
@@ -822,7 +823,10 @@ Contexts and the hit path
 
 Each context has a held-hit count (HIT_HELD), which goes up by one in the cycle after
 an admitted hit's handshake and down by one in the cycle after the hit leaves on the
-hit output or is dropped by the drain. An ABORT or SAVE of a context completes, as in
+hit output or is dropped by the drain. It counts the hits that wait inside the block
+for an entry and those the drain has taken from the store but not yet sent, so the four
+counts can add up to a few more than the 224 hits the store holds. An ABORT or SAVE of
+a context completes, as in
 `Contexts`_ and `Save`_, only in a cycle where the context's held-hit count is also 0
 and no hit of the context is admitted, so a hit taken in the completion's cycle holds
 it off by a cycle.

@@ -432,6 +432,9 @@ task automatic test_hit_abort_save();
   u_hit_sink.set_always();
 endtask
 
+// Hits whose fate the drain has decided and that have not yet left
+localparam int DRAIN_REACH = 4;
+
 // DISABLE with hits waiting: dropped at the drain, or output if enabled again in time
 task automatic test_hit_disable();
   int first_out;
@@ -458,11 +461,11 @@ task automatic test_hit_disable();
   u_hit_sink.set_random(70);
   hit_flush_and_drain(10_000);
 
-  // The drain may have taken some hits before the DISABLE. The specification does not bound
-  // how many, as it does for the rays that dispatch holds, so we allow one packet.
-  if (hits_out_of(2, first_out) > HIT_PACKET_MAX)
+  // The drain may have taken up to four hits before the DISABLE took effect, and those
+  // still leave
+  if (hits_out_of(2, first_out) > DRAIN_REACH)
     $fatal(1, "hit_disable: %0d hits of the disabled context left", hits_out_of(2, first_out));
-  if (u_hit_scoreboard.count_dropped < waiting - HIT_PACKET_MAX)
+  if (u_hit_scoreboard.count_dropped < waiting - DRAIN_REACH)
     $fatal(1, "hit_disable: %0d hits dropped, %0d of the disabled context were waiting",
            u_hit_scoreboard.count_dropped, waiting);
 

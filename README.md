@@ -102,13 +102,17 @@ named test.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Throughput, 16,384 rays from random contexts, full input rate, threshold 1024, no output backpressure | at least 0.45 rays per cycle | 0.466 | `make test` (`top-test-throughput`) |
-| The same with one bypass context, its rays coherent | | 0.534 | `make test` (`top-test-throughput_bypass`) |
+| Throughput, 16,384 rays from random contexts, full input rate, threshold 1024, no output backpressure | at least 0.45 rays per cycle | 0.467 | `make test` (`top-test-throughput`) |
+| The same with one bypass context, its rays coherent | | 0.535 | `make test` (`top-test-throughput_bypass`) |
 | The same with timeout 1,000 | | 0.467 | `make test` (`top-test-throughput_timeout`) |
-| Largest cycles from a batch's close to its last dispatch, no backpressure | at most 3,500 | 2,286 (throughput), 2,498 (bypass), 2,262 (random traffic) | `make test` |
-| The same with a save running, write channel always ready | at most 3,500 | 2,951, against 2,281 for the same traffic without the save | `make test` (`top-test-save_dispatch_bound`) |
-| Random traffic batches that met output backpressure (no bound applies) | | 3,375 | `make test` (`top-test-random_traffic`) |
+| The same with hit traffic at full rate on the hit ports | at least 0.45 rays per cycle | 0.468, with 0.969 hits per cycle beside it | `make test` (`top-test-throughput_hits`) |
+| Largest cycles from a batch's close to its last dispatch, no backpressure | at most 3,500 | 2,265 (throughput), 2,495 (bypass), 2,263 (random traffic), 2,266 (with hit traffic) | `make test` |
+| The same with a save running, write channel always ready | at most 3,500 | 2,982, against 2,272 for the same traffic without the save | `make test` (`top-test-save_dispatch_bound`) |
+| Random traffic batches that met output backpressure (no bound applies) | | 3,397 | `make test` (`top-test-random_traffic`) |
 | Save and restore rate, memory at full rate | one ray every three cycles | save 1.000 W beats per cycle, restore 3.00 cycles per record | `make test` (`top-test-restore_rate`) |
+| Hit throughput, 16,384 hits from random contexts, eight shader IDs per context, full input rate, HIT_THRESHOLD 96, no output backpressure | at least 0.9 hits per cycle | 0.969 | `make test` (`top-test-hit_throughput`) |
+| The same with 16 shader IDs per context | | 0.876 | `make test` (`top-test-hit_throughput`) |
+| Cycles from a hit batch's hand-over to its last hit out, no backpressure | at most the batch's hits plus 32 | at most the batch's hits plus 3 | `make test` (`top-test-hit_throughput`), `make test-ath_hit_drain` |
 | Pass 1 and pass 2 of a 1,024-pair batch, random keys | about 1,024 plus a small latency | 1,079 and 1,088 cycles | `make test-ath_runmem` |
 | Storage per slot | at most 360 bits | 357.6 bits: 714,240 macro bits and 18,089 flip-flops | `make synth` (its synthesis step, run on the release RTL by `make gate-reset`) |
 | Input-to-output port paths | none | none | `make elab`, `make synth` |
