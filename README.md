@@ -211,15 +211,23 @@ version of `disable_inside`) failed the same way on the RTL.
   pipeline's latency after a ray's handshake, may apply to that ray or not, and the
   model gives it the old value. The tests keep clear of these cases, which
   `doc/test_plan.rst` lists under "Open items".
-- The specification does not say in which cycle `ev_close` pulses against the close it
-  reports. The batch unit notes give the cycle after the close decision, and
-  `config_timing` expects that.
 - Verilator runs the ASAP7 flip-flop cell models wrongly (some flip-flops take the value
   their D input gets at the same edge), so `make gate-sim` simulates the netlist as the
   Liberty functions of its cells, flattened by Yosys. `make gate-reset` runs the cell
   models themselves in Icarus.
-- Storage is 357.6 bits per slot against the 360-bit limit, a margin of about 4,900
-  bits.
+- With 16 shader IDs per context the hit path takes 0.876 hits per cycle, against 0.969
+  with eight (the target's case). The 64 keys of four contexts need more than 32 bins, so
+  nearly every batch is handed over by BINS at 40 to 60 hits, and each hand-over costs up
+  to two input cycles in the gather and a batch switch of five cycles in the drain.
+- CNT_HIT_CLOSE_ENTRIES never counts. The drain is idle only once it has freed every
+  entry, so when no entry is free at a hand-over the batch holds 224 hits and FILL ranks
+  first. The gather's own testbench reaches the cause with a drain model that breaks that
+  rule, and the specification says so.
+- The scoreboard of the hit path lets a hit within four cycles of a context state change
+  take either fate, because it follows the state through the ray scoreboard's model.
+- `make gate-sim` has not been run on a netlist with the hit path. Its wrapper rebuilds
+  the hit observation points on the assumption that the netlist keeps `hits_held` laid
+  out like `occupancy`, which has not been checked.
 - With one bypass context whose rays have random octants, throughput is 0.417 rays per
   cycle, because bypass packets are then about one ray long and may start only once
   per 48 sorted rays. With coherent bypass rays it is 0.534.
