@@ -244,6 +244,11 @@ version of `disable_inside`) failed the same way on the RTL.
   and its progress at depth 20, because abc pdr and k-induction did not converge on
   them in 14 to 29 minutes. The free list is unbounded only at 16 slots. See
   `doc/formal.rst`.
-- CI runs every test on seed 1. `make regress` runs them on more seeds. The top-level
-  tests passed on seeds 1 to 10 on the RTL of this release with the hit path units
-  stubbed, and the unit tests of the hit path units do not exist yet.
+- CI runs every test on seed 1. `make regress SEEDS="1 ... 20"` ran every unit and
+  top-level test on seeds 1 to 20 on the RTL that ships: 1,720 passed and 0 failed. An
+  earlier run on the same RTL found 42 failures, all in the testbenches: `hit_causes`
+  expected a hand-over by ENTRIES, which cannot happen, `hit_disable` bounded the hits
+  that leave after a DISABLE by the wrong figure, and the restore engine's testbench
+  required a stray beat in an AR handshake cycle that seeds 14 and 19 did not send. All
+  three were fixed, and `hit_disable`, changed once more after the 20-seed run, was run
+  again on seeds 1 to 20 and passed.
