@@ -15,7 +15,8 @@ module tb_cover_hit
     input hit_close_e ev_hit_close_cause
 );
 
-  // Hand-over causes
+  // Hand-over causes. ENTRIES has none: the drain is idle only once it has freed every
+  // entry, so a full store at a hand-over holds 224 hits and FILL ranks first
   cp_hit_close_fill: cover property (@(posedge i_clk) disable iff (!i_rst_n)
       ev_hit_close && ev_hit_close_cause == HIT_CLOSE_FILL);
   cp_hit_close_flush: cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -24,8 +25,6 @@ module tb_cover_hit
       ev_hit_close && ev_hit_close_cause == HIT_CLOSE_STANDING);
   cp_hit_close_bins: cover property (@(posedge i_clk) disable iff (!i_rst_n)
       ev_hit_close && ev_hit_close_cause == HIT_CLOSE_BINS);
-  cp_hit_close_entries: cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      ev_hit_close && ev_hit_close_cause == HIT_CLOSE_ENTRIES);
   cp_hit_close_timeout: cover property (@(posedge i_clk) disable iff (!i_rst_n)
       ev_hit_close && ev_hit_close_cause == HIT_CLOSE_TIMEOUT);
   cp_hit_close_one: cover property (@(posedge i_clk) disable iff (!i_rst_n)
