@@ -690,9 +690,9 @@ has not been run since they were added.
 
    * - Name
      - What it shows
-   * - ``cp_hit_close_fill``, ``_flush``, ``_standing``, ``_bins``, ``_entries``,
-       ``_timeout``
-     - A hit batch is handed over by that cause
+   * - ``cp_hit_close_fill``, ``_flush``, ``_standing``, ``_bins``, ``_timeout``
+     - A hit batch is handed over by that cause. ENTRIES has no cover point, because the
+       specification rules it out as a counted cause
    * - ``cp_hit_close_one``
      - A hit batch of one hit is handed over
    * - ``cp_hit_close_224``
