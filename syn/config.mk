@@ -23,11 +23,22 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# The SRAM units have a fixed core with their macros in two rows, one at the bottom and one
+# at the top, and the standard cells in the channels and the band between the rows
+ifeq ($(DESIGN_NAME),ath_store)
+# Each row is eight macros, 246 um with four 20 um channels for the 282-bit bank buses
+export DIE_AREA = 0 0 262 240
+export CORE_AREA = 5 5 257 235
+export MACRO_CHANNEL = 20
+export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/macro_rows.tcl
+else ifeq ($(DESIGN_NAME),ath_runmem)
+# Each row is one key bank, 112 um with four 14 um channels, and an 80 um band between
+export DIE_AREA = 0 0 126 175
+export CORE_AREA = 5 5 121 170
+export MACRO_CHANNEL = 14
+export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/macro_rows.tcl
+else
 export CORE_UTILIZATION = 40
-# The store and the run memory are mostly SRAM macros with wide buses between them, and
-# at 40% the run memory's clock buffers found no room between the macros
-ifneq ($(filter $(DESIGN_NAME),ath_store ath_runmem),)
-export CORE_UTILIZATION = 25
 endif
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
