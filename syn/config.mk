@@ -14,7 +14,7 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE =
 
-MACROS = fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 fakeram_512x8
+MACROS = fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 fakeram_512x8 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 

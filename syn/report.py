@@ -8,6 +8,8 @@ from pathlib import Path
 
 SLOTS = 2048
 BITS_PER_SLOT_LIMIT = 360
+HIT_PATH_BUDGET = 56000
+HIT_PREFIX = "ath_hit_"
 
 # ASAP7 sequential cells: DFF*, SDF* and ASYNC_DFF* are flip-flops, DHL* and DLL* latches.
 # We count one bit per flip-flop cell, so the multi-bit cells of the clustering option
@@ -15,7 +17,7 @@ BITS_PER_SLOT_LIMIT = 360
 FLOP_PATTERN = re.compile(r"^(ASYNC_)?(DFF|SDF)")
 MULTIBIT_PATTERN = re.compile(r"^DFFHQN(H\d)?V\dX")
 LATCH_PATTERN = re.compile(r"^(DHL|DLL)")
-MACRO_PATTERN = re.compile(r"^fakeram\d*_(\d+)x(\d+)$")
+MACRO_PATTERN = re.compile(r"^fake(?:ram\d*|regfile)_(\d+)x(\d+)$")
 
 # "count area name" rows of yosys stat, where area is "-" when unknown
 STAT_ROW = re.compile(r"^\s+(\d+)\s+(?:-|[0-9.eE+-]+) (\s*)(\S+)$")
@@ -102,15 +104,34 @@ def parse_synth_stat(path, top):
 
     # Units are grouped by their instance under the top, because the flow flattens small
     # modules into their parent and a flattened unit shows up only through its children.
+    # A unit belongs to the hit path when its own module is one of the ath_hit_ modules.
     units = {}
     for sub, count in sorted(modules[top][1].items()):
-        _, _, path = sub.partition("$")
+        module, _, path = sub.partition("$")
         parts = path.split(".")
         unit = parts[1] if len(parts) > 1 and parts[0] == top else sub
-        flops = count * count_matching(module_totals(sub, modules, cache), FLOP_PATTERN)
-        units[unit] = units.get(unit, 0) + flops
-    units[f"{top} top level"] = count_matching(modules[top][0], FLOP_PATTERN)
+        entry = units.setdefault(unit, {"cells": {}, "modules": set()})
+        entry["modules"].add(module)
+        for cell, cell_count in module_totals(sub, modules, cache).items():
+            entry["cells"][cell] = entry["cells"].get(cell, 0) + count * cell_count
+    units[f"{top} top level"] = {"cells": dict(modules[top][0]), "modules": {top}}
     return totals, units
+
+
+def storage(cells):
+    """Macro bits, flip-flops and latches of a cell count."""
+    macro_bits = 0
+    for cell, count in cells.items():
+        shape = MACRO_PATTERN.match(cell)
+        if shape:
+            macro_bits += count * int(shape.group(1)) * int(shape.group(2))
+    return macro_bits + count_matching(cells, FLOP_PATTERN) + count_matching(cells, LATCH_PATTERN)
+
+
+def hit_modules(file_list):
+    """Modules of the hit path, one per ath_hit_ file of the RTL file list."""
+    names = [Path(line.strip()).stem for line in read_text(file_list).splitlines()]
+    return sorted(name for name in names if name.startswith(HIT_PREFIX))
 
 
 def section_lines(text, title):
@@ -159,11 +180,14 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("reports", type=Path, help="flow reports folder of the run")
     parser.add_argument("--top", default="ath_rsu")
+    parser.add_argument("--rtl-list", type=Path, default=Path("rtl/ath_rsu.f"),
+                        help="RTL file list, which names the hit path's modules")
     args = parser.parse_args()
 
     try:
         totals, units = parse_synth_stat(args.reports / "synth_stat.txt", args.top)
         slack, fmax = parse_floorplan(args.reports / "2_floorplan_final.rpt")
+        expected_hit = hit_modules(args.rtl_list)
     except (ReportError, OSError) as error:
         print(f"synth report: {error}")
         return 1
@@ -205,19 +229,50 @@ def main():
         print(f"{cell:<28}{count:>10}{bits:>12,}{count * bits:>12,}")
     print(f"{'All macros':<28}{sum(c for _, c, _ in macros):>10}{'':>12}{macro_bits:>12,}")
     print()
-    print(f"{'Unit':<28}{'Flip-flops':>10}")
-    for name, unit_flops in units.items():
-        print(f"{name:<28}{unit_flops:>10,}")
+    # A hit unit flattened into the top would be counted in the ray path
+    hit_units = {name: unit for name, unit in units.items()
+                 if any(module.startswith(HIT_PREFIX) for module in unit["modules"])}
+    found_hit = sorted({module for unit in hit_units.values() for module in unit["modules"]
+                        if module.startswith(HIT_PREFIX)})
+    missing = sorted(set(expected_hit) - set(found_hit))
+    if missing:
+        print(f"synth report: hit path modules not kept as units: {', '.join(missing)}")
+        return 1
+
+    print(f"{'Unit':<28}{'Flip-flops':>10}{'Storage bits':>14}  Path")
+    for name, unit in units.items():
+        path = "hit" if name in hit_units else "ray"
+        print(f"{name:<28}{count_matching(unit['cells'], FLOP_PATTERN):>10,}"
+              f"{storage(unit['cells']):>14,}  {path}")
     print()
+
+    hit_bits = sum(storage(unit["cells"]) for unit in hit_units.values())
+    ray_bits = storage_bits - hit_bits
     print(f"{'Storage bits':<28}{storage_bits:>10,}")
     print(f"{'Bits per slot':<28}{bits_per_slot:>10.1f}  (limit {BITS_PER_SLOT_LIMIT}, {SLOTS} slots)")
+    print(f"{'  ray path':<28}{ray_bits / SLOTS:>10.1f}  ({ray_bits:,} bits)")
+    print(f"{'  hit path':<28}{hit_bits / SLOTS:>10.1f}  ({hit_bits:,} bits,"
+          f" budget {HIT_PATH_BUDGET:,})")
     print(f"{'Worst setup slack':<28}{slack:>10.1f}  ps after floorplan")
     print(f"{'Clock':<28}{fmax:>10.1f}  MHz after floorplan")
 
+    status = 0
+    if expected_hit and hit_bits > HIT_PATH_BUDGET:
+        print(f"synth report: FAIL, the hit path holds {hit_bits:,} bits,"
+              f" above its budget of {HIT_PATH_BUDGET:,}")
+        status = 1
+    elif expected_hit:
+        print(f"synth report: the hit path holds {hit_bits:,} bits,"
+              f" within its budget of {HIT_PATH_BUDGET:,}")
+    else:
+        print(f"synth report: {args.rtl_list} lists no {HIT_PREFIX} module, so there is no hit path")
     if bits_per_slot > BITS_PER_SLOT_LIMIT:
-        print(f"synth report: FAIL, {bits_per_slot:.1f} bits per slot is above {BITS_PER_SLOT_LIMIT}")
-        return 1
-    return 0
+        print(f"synth report: FAIL, {bits_per_slot:.1f} bits per slot is"
+              f" {bits_per_slot - BITS_PER_SLOT_LIMIT:.1f} above the limit of {BITS_PER_SLOT_LIMIT}"
+              f" (ray path {ray_bits / SLOTS:.1f}, hit path {hit_bits / SLOTS:.1f}).")
+        print("synth report: this is a known miss of the block, listed in the README")
+        status = 1
+    return status
 
 
 if __name__ == "__main__":
