@@ -37,6 +37,13 @@ export DIE_AREA = 0 0 126 175
 export CORE_AREA = 5 5 121 170
 export MACRO_CHANNEL = 14
 export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/macro_rows.tcl
+else ifeq ($(DESIGN_NAME),ath_hit_store)
+# Each row is three register-file tiles, 39 um with one 14 um channel and room for the third
+# tile's pins on its right
+export DIE_AREA = 0 0 70 100
+export CORE_AREA = 5 5 65 95
+export MACRO_CHANNEL = 14
+export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/macro_rows.tcl
 else
 export CORE_UTILIZATION = 40
 endif
