@@ -22,10 +22,11 @@ not cleared, because they are never read before they are written. Every ray in f
 reset is lost, and the testbench models reset with the block.
 
 From the first rising edge with ``i_rst_n`` low, ``o_ray_tready``, ``o_pkt_tvalid``,
-``o_apb_pready``, ``o_apb_pslverr``, ``o_irq`` and every AXI4 valid and ready output
+``o_hit_tready``, ``o_hitpkt_tvalid``, ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq`` and
+every AXI4 valid and ready output
 (``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_arvalid``, ``o_axi_bready``,
-``o_axi_rready``) are low, and so is ``o_pkt_tlast``, which is low whenever
-``o_pkt_tvalid`` is low. They stay low through the first cycle after reset, the first
+``o_axi_rready``) are low, and so are ``o_pkt_tlast`` and ``o_hitpkt_tlast``, which are
+low whenever their TVALID is low. They stay low through the first cycle after reset, the first
 cycle with ``i_rst_n`` high, and the ports work from the second cycle after reset. For
 example, with ``i_rst_n`` sampled low at edges 1 to 4 and high from edge 5, the ports are
 low from edge 1 to edge 5 and the first transfer can happen at edge 6.
@@ -92,6 +93,42 @@ Ports
      - out
      - 1
      - Last ray of a packet
+   * - ``i_hit_tvalid``
+     - in
+     - 1
+     - Hit input, AXI4-Stream slave
+   * - ``o_hit_tready``
+     - out
+     - 1
+     -
+   * - ``i_hit_tdata``
+     - in
+     - 128
+     - Hit attributes, see `Hit format`_
+   * - ``i_hit_tuser``
+     - in
+     - 42
+     - Ray ID, context, shader ID and flags
+   * - ``o_hitpkt_tvalid``
+     - out
+     - 1
+     - Hit packet output, AXI4-Stream master
+   * - ``i_hitpkt_tready``
+     - in
+     - 1
+     -
+   * - ``o_hitpkt_tdata``
+     - out
+     - 128
+     - Hit attributes as received
+   * - ``o_hitpkt_tuser``
+     - out
+     - 42
+     - Hit TUSER as received
+   * - ``o_hitpkt_tlast``
+     - out
+     - 1
+     - Last hit of a hit packet
    * - ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``
      - in
      - 1 each
@@ -133,9 +170,9 @@ Ports
        ``arburst``, ``arcache``, ``arprot``, ``rid``, ``rdata``, ``rresp``,
        ``rlast``
 
-Both streams follow AXI4-Stream rules. A transfer happens in a cycle with valid and
+All four streams follow AXI4-Stream rules. A transfer happens in a cycle with valid and
 ready both high, the data is held while valid is high and ready is low, and the block
-never waits for ready before raising valid. The ray input has no TLAST.
+never waits for ready before raising valid. The ray and hit inputs have no TLAST.
 
 Port timing
 ~~~~~~~~~~~
@@ -163,6 +200,12 @@ of the clock period. ``make elab`` checks this on the synthesis view.
    * - ``o_ray_tready``
      - Logic from flip-flops only: input buffer room and the input arbiter, gated by the
        reset flip-flop
+   * - ``o_hitpkt_tvalid``, ``o_hitpkt_tdata``, ``o_hitpkt_tuser``, ``o_hitpkt_tlast``
+     - Logic from flip-flops only: the hit drain's output register, with
+       ``o_hitpkt_tvalid`` gated by the reset flip-flop and ``o_hitpkt_tlast`` by
+       ``o_hitpkt_tvalid``
+   * - ``o_hit_tready``
+     - Logic from flip-flops only, gated by the reset flip-flop
    * - ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq``, every AXI4 valid and ready
      - Logic from flip-flops only: one flip-flop gated by the reset flip-flop
 
@@ -254,8 +297,9 @@ With cells x = 1, y = 2, z = 3 the Morton code is ``0b011_101`` = 29. A directio
 (-1.0, 2.0, -0.0) gives octant ``3'b101``, so the key is
 ``{2'b10, 3'b101, 30'd29}`` = 0x5_4000_001D.
 
-Configuration written while a context is active applies to rays that enter the key
-pipeline after the write, and rays already inside keep the values they started with.
+A ray takes CTX_EXP and CTX_BASE when it enters the key pipeline and keeps them, so a
+write while the context is active changes only later rays (see `Configuration
+changes`_).
 
 Contexts
 --------
@@ -291,12 +335,14 @@ state when it reaches the head of the input buffer, which is one cycle after its
 handshake at the earliest, and the state is checked again in every cycle that the ray
 waits there for a slot. So a ray of a disabled context accepted in the cycle before an
 ENABLE takes effect can be admitted. A discarded ray never takes a slot, increments
-CNT_RAYS_DROPPED and sets IRQ_STATUS.RAY_DROPPED. Rays are never refused at the input
+CNT_RAYS_DROPPED and sets IRQ_STATUS.RAY_DROPPED. It does not count in CNT_NAN_RAYS or set
+NAN_RAY, even when it holds a NaN. Rays are never refused at the input
 for their context, so a misbehaving shader cannot block the stream.
 
-Software changes states with the CMD register. The context unit decides each command
-in the cycle it arrives, from the state before that cycle's update. A refused command
-has no effect except setting IRQ_STATUS.CMD_ERROR.
+Software changes states with the CMD register. A CMD write decoded in cycle d reaches
+the context unit in cycle d+1, which decides it from the state before that cycle's
+update, and a new state shows in STATUS from cycle d+2. A refused command has no effect
+except setting IRQ_STATUS.CMD_ERROR.
 
 .. list-table::
    :header-rows: 1
@@ -349,10 +395,25 @@ it, and a FLUSH in the cycle in which the input takes the waiting flush marker s
 marker of its own. No accepted command loses its marker, however long the input holds
 the markers off.
 
+The marker of a FLUSH, ABORT or SAVE decoded in cycle d is offered to the input from
+cycle d+2, or later if markers of earlier commands wait ahead of it. The input takes the
+stream, restore and marker sources round robin, one per cycle, and the source after the
+last winner goes first: after a stream ray the order is restore, marker, stream, after a
+restored ray it is marker, stream, restore, and after a marker it is stream, restore,
+marker. Nothing is taken in a cycle in which the two-entry input buffer is full. The
+rays accepted at the stream input before the cycle in which the input takes the marker
+are ahead of it, no ray is accepted in that cycle, and the later rays are behind it. So
+every ray accepted in cycle d+1 or earlier, the decode cycle and the cycle before it
+included, is ahead of the marker. For example, with a ray offered in every cycle, no
+restore running, room in the buffer and a stream ray as the last winner, the input takes
+the marker in cycle d+2 with ``o_ray_tready`` low. The rays accepted up to cycle d+1 are
+ahead of it and the rays accepted from cycle d+3 are behind it.
+
 An aborting context returns to DISABLED and sets IRQ_STATUS.ABORT_DONE for it when all
 of these hold in one cycle: its close marker has passed the input into the key
-pipeline, it holds no slot (CTX_OCC is 0), dispatch holds none of its rays, and no restore into it is still
-draining. A context that turned to ABORTING through a save error completes with
+pipeline, it holds no slot (CTX_OCC is 0), dispatch holds none of its rays, no
+restore into it is still draining, and it holds no hit (see `Contexts and the hit
+path`_). A context that turned to ABORTING through a save error completes with
 SAVE_ERROR instead (see `Save and restore`_). A ray of the context that was
 accepted at the input but has no slot yet when the abort arrives is discarded. Rays of
 the context that are inside the block are dropped at dispatch, and the open batch is
@@ -360,7 +421,14 @@ closed by the standing cause (see `Batches`_), so an abort always completes with
 timeout disabled.
 
 Disabling an active context is immediate. Its rays still inside are dropped at
-dispatch and their slots are freed, with no interrupt.
+dispatch and their slots are freed. Each of them counts in CNT_RAYS_DROPPED and sets
+RAY_DROPPED, and no completion bit is set. Dispatch may already have taken rays of the
+context before the DISABLE shows (see `Packets`_). For a DISABLE decoded in cycle d,
+a ray that dispatch takes in cycle d+1 or earlier is still output, and every ray it
+takes from cycle d+2 on is dropped. At most ten rays of the context can be output after
+cycle d+1, because dispatch holds at most ten rays at a time, two in each of its input
+registers, one waiting for its TLAST decision and five in its read pipeline and output
+buffer.
 
 Quotas
 ------
@@ -450,9 +518,13 @@ ended. This caps bypass at a quarter of the output while a batch streams.
 
 The fate of a ray is decided by its context's state when dispatch takes it: ACTIVE
 rays are output, SAVING rays are diverted to the save writer, and DISABLED or ABORTING
-rays are dropped. Dispatch frees a ray's slot once its payload has been read, and a
+rays are dropped. Dispatch takes a sorted ray in the cycle of its handshake on the
+sorted stream (``sorted_valid`` and ``sorted_ready`` both high) and a bypass ray in the
+cycle it leaves the bypass FIFO, and the fate comes from the state that STATUS shows in
+that cycle. A state that changes at the end of cycle n therefore decides the rays taken
+from cycle n+1 on. Dispatch frees a ray's slot once its payload has been read, and a
 dropped ray's slot without a read, in the order the rays were taken. It never waits on
-the input side.
+the input side. Every drop counts in CNT_RAYS_DROPPED.
 
 Example with PREFIX 0: sorted rays with (context, octant) of (0,1) × 20, then (0,2) × 3
 give packets of 16, 4 and 3 rays. With PREFIX 3, rays whose Morton codes are 0x0000_0000,
@@ -498,7 +570,21 @@ AxCACHE ``4'b0011`` and AxPROT 0. A burst has at most 16 beats and never crosses
 is outstanding from its AW handshake to its B response and a read burst from its AR
 handshake to its last R beat. Responses come back in order because all use one ID.
 WSTRB is all ones. OKAY and EXOKAY responses are successes, SLVERR and DECERR are
-errors. BID, RID and RLAST are not checked.
+errors. BID, RID and RLAST are not checked, and the last R beat of a burst is the one
+numbered ARLEN + 1. BREADY and RREADY are high in every cycle outside reset.
+
+A write response is due from the cycle after both the AW handshake and the handshake of
+the last W beat (WLAST) of a burst without a response have taken place, in either order,
+until that burst's B handshake. A read burst is due from the cycle after its AR
+handshake until its last beat. A B handshake in a cycle in which no write response is
+due is stray, and so is an R beat in a cycle in which no read burst is due. AXI4 lets a
+slave answer only after the address and the last data beat, so a B in the cycle of the
+later of these two handshakes, or before it, never counts for that burst, and an R beat
+in the cycle of its burst's AR handshake never counts for that burst. A stray response
+is taken and ignored, whatever its BRESP or RRESP: no burst completes, no record or beat
+is counted and the engine's state does not change. It sets IRQ_STATUS.STRAY_B or
+STRAY_R, which a register read decoded two cycles after the stray handshake, or later,
+finds set.
 
 The save writer issues an AW only when every W beat of the burst is in its buffer, so
 WVALID never drops inside a burst. The first W beat of a burst is offered no earlier
@@ -523,13 +609,14 @@ should stop the shaders sending the context's rays before it saves it. SAVE clea
 SAVE_RECORDS, which then counts the records whose bursts have been acknowledged with
 OKAY.
 
-The context has drained when its close marker has passed the input into the key
-pipeline, it holds no slot (CTX_OCC is 0) and dispatch holds none of its rays. The
+The context's rays have drained when its close marker has passed the input into the
+key pipeline, it holds no slot (CTX_OCC is 0) and dispatch holds none of its rays. The
 marker passes only after every ray accepted before it has been admitted or discarded,
 so a ray of the context that waits at the input for a slot when SAVE arrives is saved
-too. The save completes in the first
-cycle in which the context has drained, the save writer holds no data and no write
-response is due. The context then returns to DISABLED and SAVE_DONE is set for it.
+too. The writer's final short burst waits only for the rays. The save completes in the
+first cycle in which the context's rays have drained, it holds no hit (see `Contexts
+and the hit path`_), the save writer holds no data and every burst it issued has had its
+response. The context then returns to DISABLED and SAVE_DONE is set for it.
 SAVE_RECORDS gives the number of records written and stays stable until the next save
 starts.
 
@@ -538,10 +625,15 @@ cycle after the response, the writer issues no new burst, still sends the W beat
 every burst already issued and discards the rest of its data and every ray diverted
 to it later. Dispatch drops the context's remaining rays and frees their slots, and
 counts them in CNT_RAYS_DROPPED. Rays that were already diverted to the writer and are
-discarded there are not counted. Once
-the context has drained and no write response is due, the context returns to DISABLED
-and SAVE_ERROR is set. ABORT_DONE is not set for it. SAVE_RECORDS then holds the
-number of records acknowledged with OKAY before the first error.
+discarded there are neither counted nor flagged. With the error response's B handshake
+in cycle n, the context's rays that dispatch takes in cycle n or earlier are diverted,
+and those it takes from cycle n+1 on are dropped (see `Packets`_). Rays of the context
+that are at the input head without a slot in cycle n+1 or later are discarded there and
+counted too. Once
+the context's rays have drained, it holds no hit and every issued burst has had its
+response, the context returns to DISABLED and SAVE_ERROR is set. ABORT_DONE is not set
+for it. SAVE_RECORDS then holds the number of records acknowledged with OKAY before the
+first error.
 
 Restore
 ~~~~~~~
@@ -606,6 +698,147 @@ outstanding burst and drives every AXI4 valid and ready low, so the memory syste
 must be reset together with the block. Records already written stay in memory, and
 SAVE_RECORDS and RESTORE_RECORDS read 0.
 
+Hit return path
+---------------
+
+The traversal unit returns one hit result per ray, and the shaders run the hit or miss
+shader that the result names. The hit path regroups these results so that a packet of
+up to 16 hits shares a context and a shader ID, which keeps a shader warp on one
+program. It is a second path through the block with its own ports, storage and close
+rules. It shares only the clock, the reset, the APB registers and the context states
+with the ray path, and neither path ever waits on the other.
+
+Hit format
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Bits
+     - Field
+   * - TDATA [127:0]
+     - Hit attributes in the traversal unit's format, never read by the block
+   * - TUSER [15:0]
+     - Ray ID
+   * - TUSER [17:16]
+     - Context
+   * - TUSER [33:18]
+     - Shader ID
+   * - TUSER [41:34]
+     - Flags, never read by the block
+
+Every hit leaves with its TDATA and TUSER exactly as received.
+
+The hit key is ``{context, shader ID}``, 18 bits, with the context in the upper two
+bits. A hit batch is output in hit key order, and hits with equal keys keep their
+arrival order.
+
+Batches and bins
+~~~~~~~~~~~~~~~~
+
+Hits gather in an open hit batch. The batch holds at most 32 distinct hit keys, one
+bin each, and its hits take entries of a 256-entry hit store. Every one of the 32 bins
+keeps one store entry reserved for its next hit, so at most 224 hits are held at once.
+When the open batch is handed over, the drain outputs it bin by bin in key order while
+a new open batch gathers.
+
+A hit is admitted or dropped by its context's state in the cycle of its handshake at the
+hit input. Hits of an ACTIVE or SAVING context are admitted and join the open batch.
+Hits of a DISABLED or ABORTING context are accepted, counted in CNT_HITS_DROPPED and
+discarded, so a late result never blocks the traversal unit. An admitted hit that needs
+a bin when all 32 are taken, or an entry when none is free, waits inside the block and
+TREADY is low until it can join.
+
+The open batch is handed over when the drain is idle, the batch is not empty and one of
+these causes holds. A hand-over increments one counter, chosen by the first cause in
+this order that holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cause
+     - Condition
+   * - FILL
+     - The batch holds at least HIT_THRESHOLD hits (16 to 224)
+   * - FLUSH
+     - A hit-flush command is pending
+   * - STANDING
+     - The batch holds a hit of a context that is ABORTING or SAVING
+   * - BINS
+     - An admitted hit waits for a bin because all 32 bins are taken
+   * - ENTRIES
+     - An admitted hit waits because no entry is free
+   * - TIMEOUT
+     - HIT_TIMEOUT is not 0 and at least HIT_TIMEOUT cycles have passed since the
+       handshake of the batch's first hit
+
+The batch keeps taking hits while it waits for the drain, so a batch can be handed over
+with more than HIT_THRESHOLD hits. The timeout runs from the first hit whether or not
+the drain is busy.
+
+The hit-flush command (CMD opcode 7, context field ignored) covers every hit admitted
+before it. The open batch counts as not empty from the cycle a hit is admitted, so a
+flush that arrives while the last hit is still on its way into the batch stays pending
+until that hit has joined and the batch has been handed over. A flush stays pending
+until every hit admitted before it has been handed over, and a flush that finds no
+admitted hit that has not been handed over is consumed at once with no hand-over. So
+with HIT_TIMEOUT 0, a flush written in any cycle after the last hit's handshake sends
+every hit out.
+
+Hit packets
+~~~~~~~~~~~
+
+The drain outputs the bins of a handed-over batch in hit key order, and each bin's hits
+in arrival order. A hit packet is a run of consecutive output hits with one hit key,
+ended by TLAST. A packet ends at 16 hits, at the last hit of its bin, or before a hit
+of its bin that is dropped.
+
+A hit whose context is DISABLED or ABORTING when the drain takes it from the store is
+dropped and counted in CNT_HITS_DROPPED. A hit of an ACTIVE or SAVING context is
+output. The drain holds each output beat until the fate of the next hit is known, so a
+drop still ends the packet before it with TLAST and no packet is left open.
+
+Example: a batch holds, in arrival order, hits with keys (context 1, shader 7) × 18,
+(context 0, shader 9) × 2 and (context 1, shader 3) × 1. The output is the two hits of
+(0, 9) as one packet, the hit of (1, 3) as a packet of one, then the hits of (1, 7) as
+packets of 16 and 2.
+
+With no backpressure on the hit output, every hit of a batch leaves within
+(hits in the batch + 32) cycles of the batch's hand-over.
+
+Contexts and the hit path
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each context has a held-hit count (HIT_HELD), which goes up by one in the cycle after
+an admitted hit's handshake and down by one in the cycle after the hit leaves on the
+hit output or is dropped by the drain. An ABORT or SAVE of a context completes, as in
+`Contexts`_ and `Save`_, only in a cycle where the context's held-hit count is also 0
+and no hit of the context is admitted, so a hit taken in the completion's cycle holds
+it off by a cycle.
+Hits are not part of a saved context. Hits of a saving context are output as usual, so
+SAVE_DONE follows the output of the last of them, and hits of an aborting context are
+dropped at the drain. A hit of an ABORTING or SAVING context in the open batch is a
+hand-over cause (STANDING), so an abort or save always completes with HIT_TIMEOUT 0.
+Once an abort or save has completed, no hit admitted before it can leave the block,
+so hits of the next work on that context never meet stale results.
+
+DISABLE does not wait for hits. Hits of a disabled context that are still inside are
+dropped when the drain takes them, or output if the context has been enabled again by
+then.
+
+The hit path has no interrupt cause of its own, and its drops do not set
+IRQ_STATUS.RAY_DROPPED.
+
+Hit path reset
+~~~~~~~~~~~~~~
+
+Reset clears the hit path with the rest of the block. Every hit inside is lost, every
+bin and entry is free again, the held-hit counts read 0, and a pending hit-flush is
+forgotten. ``o_hit_tready``, ``o_hitpkt_tvalid`` and ``o_hitpkt_tlast`` follow the
+reset rules of `Clock and reset`_.
+
 Registers
 ---------
 
@@ -617,8 +850,10 @@ come from flip-flops together with PREADY.
 
 A byte lane whose PSTRB bit is 0 keeps its old value, and the legality checks apply to
 the merged value. PSLVERR is set, and nothing changes, for an access to an unmapped
-address, a write to a read-only register, and a write of an illegal value. Reads of CMD
-and CTRL return 0 with no error. Unused bits read 0 and are ignored on writes.
+address, a write to a read-only register, and a write of an illegal value. Every address
+that is not a multiple of 4 is unmapped, for reads and writes alike, even next to a
+register. Reads of CMD and CTRL return 0 with no error. Unused bits read 0 and are
+ignored on writes.
 
 .. list-table::
    :header-rows: 1
@@ -632,12 +867,11 @@ and CTRL return 0 with no error. Unused bits read 0 and are ignored on writes.
      - ID
      - RO
      - [31:16] block code 0x4154 ("AT"), [15:8] major version, [7:0] minor version.
-       Release 1.0 reads 0x4154_0100
+       Release 1.1 reads 0x4154_0101
    * - 0x004
      - CTRL
      - WO
-     - [0] COUNTER_CLEAR. Writing 1 clears every counter. An event in the same cycle
-       is lost
+     - [0] COUNTER_CLEAR. Writing 1 clears every counter (see `Counters`_)
    * - 0x008
      - THRESHOLD
      - RW
@@ -654,11 +888,19 @@ and CTRL return 0 with no error. Unused bits read 0 and are ignored on writes.
      - PREFIX
      - RW
      - [4:0] Morton prefix length, reset 0 (off), legal 0 to 30
+   * - 0x018
+     - HIT_THRESHOLD
+     - RW
+     - [7:0] hit batch fill threshold, reset 128, legal 16 to 224
+   * - 0x01C
+     - HIT_TIMEOUT
+     - RW
+     - [15:0] hit batch timeout in cycles, reset 0 (off)
    * - 0x020
      - CMD
      - WO
-     - [3:0] opcode: 1 ENABLE, 2 DISABLE, 3 FLUSH, 4 ABORT, 5 SAVE, 6 RESTORE, other
-       values illegal. [9:8] context. A legal write issues one command
+     - [3:0] opcode: 1 ENABLE, 2 DISABLE, 3 FLUSH, 4 ABORT, 5 SAVE, 6 RESTORE,
+       7 HIT_FLUSH, other values illegal. [9:8] context. A legal write issues one command
    * - 0x024
      - SAVE_ADDR
      - RW
@@ -689,16 +931,27 @@ and CTRL return 0 with no error. Unused bits read 0 and are ignored on writes.
      - IRQ_STATUS
      - RW1C
      - [3:0] ABORT_DONE per context. [7:4] SAVE_DONE per context. [8] RESTORE_DONE.
-       [9] SAVE_ERROR. [10] RESTORE_ERROR. [11] CMD_ERROR. [12] RAY_DROPPED.
-       [13] NAN_RAY. Reset 0
+       [9] SAVE_ERROR. [10] RESTORE_ERROR. [11] CMD_ERROR. [12] RAY_DROPPED, set by
+       every ray counted in CNT_RAYS_DROPPED. [13] NAN_RAY, set by every ray counted in
+       CNT_NAN_RAYS. [14] STRAY_B, a write response with no write burst due.
+       [15] STRAY_R, a read beat with no read burst due (see `Bursts`_). Reset 0
    * - 0x048
      - IRQ_ENABLE
      - RW
-     - [13:0], reset 0
+     - [15:0], reset 0
    * - 0x04C
      - FREE_COUNT
      - RO
      - [11:0] free slots, 2048 after reset
+   * - 0x050
+     - HIT_STATUS
+     - RO
+     - [7:0] hits that have joined the open hit batch. [15:8] free hit
+       store entries, 224 after reset. [16] drain busy. [17] hit-flush pending
+   * - 0x054
+     - HIT_HELD
+     - RO
+     - Held-hit count of each context, eight bits each, context 0 in [7:0]
    * - 0x100 + 0x20 × c
      - CTX_CFG
      - RW
@@ -779,14 +1032,119 @@ and CTRL return 0 with no error. Unused bits read 0 and are ignored on writes.
      - CNT_RAYS_RESTORED
      - RO
      - Restored rays admitted
+   * - 0x240
+     - CNT_HITS_IN
+     - RO
+     - Hits admitted
+   * - 0x244
+     - CNT_HITS_OUT
+     - RO
+     - Beats transferred on the hit packet output
+   * - 0x248
+     - CNT_HIT_PACKETS
+     - RO
+     - Hit packet beats with TLAST transferred
+   * - 0x24C
+     - CNT_HITS_DROPPED
+     - RO
+     - Hits dropped at the hit input plus hits dropped by the drain
+   * - 0x250 to 0x264
+     - CNT_HIT_CLOSE_FILL, _FLUSH, _STANDING, _BINS, _ENTRIES, _TIMEOUT
+     - RO
+     - Hit batches handed over, by cause (see `Batches and bins`_), in this address order
+   * - 0x268
+     - CNT_HIT_OUT_STALL
+     - RO
+     - Cycles with hit packet TVALID high and TREADY low
 
-Counters are 32 bits and wrap. IRQ_STATUS bits are set by hardware events and cleared
-by writing 1. A command's effect on STATUS and CMD_ERROR can be read in the access
-right after the CMD write. ABORT_DONE is set one cycle after STATUS shows the context
-DISABLED. A flush marker is counted against no context. ``o_irq`` is registered: it is high in the cycle after
+IRQ_STATUS bits are set by hardware events and cleared by writing 1. A command's effect
+on STATUS and CMD_ERROR can be read in the access right after the CMD write. ABORT_DONE
+is set one cycle after STATUS shows the context DISABLED. A flush marker is counted
+against no context. ``o_irq`` is registered: it is high in the cycle after
 (IRQ_STATUS & IRQ_ENABLE) becomes non-zero and low in the cycle after it becomes 0.
 
 The C header ``sw/ath_rsu_regs.h`` gives the same map.
+
+Counters
+~~~~~~~~
+
+Counters are 32 bits and wrap. Every event belongs to the cycle in which it happens at
+a port or in a unit, as listed below, and a cycle with two drops adds 2. A
+COUNTER_CLEAR decoded in cycle d sets every counter to 0, and from then on the counters
+count exactly the events of cycles d+1 and later. Events of cycle d and earlier are
+never counted after the clear. A read decoded in cycle r returns the events of the
+cycles before r. For example, with one packet beat transferred in every cycle,
+CNT_RAYS_OUT read in an access decoded in cycle d+10 holds 9.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Counters
+     - Cycle of the event
+   * - CNT_RAYS_IN, CNT_NAN_RAYS, CNT_RAYS_RESTORED
+     - The ray takes a slot at the head of the input buffer
+   * - CNT_RAYS_OUT, CNT_PACKETS, CNT_FULL_PACKETS
+     - The beat's handshake on the packet output
+   * - CNT_RAYS_DROPPED
+     - The ray is discarded at the head of the input buffer, or dispatch frees the slot
+       of a dropped ray
+   * - CNT_CLOSE_*
+     - The ``ev_close`` pulse of the close
+   * - CNT_IN_STALL, CNT_OUT_STALL, CNT_HIT_OUT_STALL
+     - The stalled cycle at the port
+   * - CNT_RAYS_SAVED
+     - The handshake of the record's last W beat
+   * - CNT_HITS_IN
+     - The hit's handshake on the hit input
+   * - CNT_HITS_OUT, CNT_HIT_PACKETS
+     - The beat's handshake on the hit packet output
+   * - CNT_HITS_DROPPED
+     - The hit's handshake on the hit input, or the drain drops the hit
+   * - CNT_HIT_CLOSE_*
+     - The ``ev_hit_close`` pulse of the hand-over
+
+Configuration changes
+~~~~~~~~~~~~~~~~~~~~~
+
+A write decoded in cycle d stores its value at the end of that cycle. The table gives the
+first decisions that use it. A ray that has already used a value keeps it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Register
+     - Takes effect
+   * - CTX_EXP, CTX_BASE_X, _Y, _Z
+     - For rays that enter the key pipeline in cycle d+1 or later. This includes every
+       ray accepted at the input in cycle d-1 or later. A ray accepted earlier that
+       waited at the input head for a slot can still get the new value
+   * - CTX_CFG.BYPASS
+     - For rays that leave the key pipeline for the batch unit in cycle d+1 or later,
+       which includes every ray accepted at the input after cycle d
+   * - CTX_QUOTA
+     - For slot grants from cycle d+2. A ray that gets its slot in cycle d+1 is judged
+       by the old quota. If the write changes MIN, a ray gets a slot in cycle d+2 only if
+       its context holds fewer slots than its new minimum (and than its maximum), and
+       the full rule of `Quotas`_ applies from cycle d+3
+   * - THRESHOLD
+     - For every ray that joins the open batch in cycle d+1 or later, so a value below
+       the open batch's count closes the batch with its next ray
+   * - TIMEOUT
+     - For the timeout check of cycle d+1 and later. The count from the batch's first
+       ray is not restarted, so a value no larger than the cycles counted so far closes
+       a batch that is filling the sort memory in cycle d+1, and 0 stops the timeout at
+       once
+   * - WATERMARK
+     - For the pressure check of cycle d+1 and later
+   * - PREFIX
+     - For every packet decision in front of a ray that dispatch takes from the sorted
+       stream after cycle d. A decision between two rays taken earlier can use either
+       value, depending on the output backpressure
+   * - HIT_THRESHOLD, HIT_TIMEOUT
+     - For the hand-over decision of cycle d+1 and later. The timeout's count from the
+       batch's first hit is not restarted
 
 Where requests meet
 -------------------
@@ -799,8 +1157,8 @@ Where requests meet
      - Outcome
    * - A hardware event sets an IRQ_STATUS bit while software writes 1 to clear it
      - The bit stays set
-   * - A counter event while software writes CTRL.COUNTER_CLEAR
-     - The counter is cleared and the event is lost
+   * - A counter event in the decode cycle of a CTRL.COUNTER_CLEAR write
+     - The counter is cleared and the event is lost. Events of the next cycle count
    * - A ray dropped at the input and one dropped at dispatch
      - CNT_RAYS_DROPPED increases by 2
    * - A command while the context's state changes in the same cycle (for example
@@ -815,13 +1173,21 @@ Where requests meet
    * - The stream and restore both offer a ray
      - Round robin between the two
    * - A configuration write while rays of the context are inside
-     - Rays that enter the key pipeline after the write use the new value
+     - Later decisions use the new value, as in `Configuration changes`_
    * - THRESHOLD written below the open batch's count
      - The batch closes with its next ray
    * - A close marker and the THRESHOLD-th ray close the same batch
      - The ray closes it by FILL. The marker then finds the batch empty and is dropped
    * - Several close causes in one cycle
      - One close, counted under the highest-priority cause
+   * - A hit admitted and a hit leaving or dropped, of one context, in one cycle
+     - Both count, so HIT_HELD is unchanged
+   * - HIT_FLUSH while an admitted hit is still on its way into the open batch
+     - The flush waits for the hit and hands the batch over with it
+   * - Several hand-over causes in one cycle
+     - One hand-over, counted under the first cause in the order of `Batches and bins`_
+   * - HIT_THRESHOLD written below the open hit batch's count
+     - The batch is handed over once the drain is idle
 
 Performance
 -----------
@@ -837,6 +1203,13 @@ Performance
    * - Every ray dispatched within 3,500 cycles of its batch closing
      - No backpressure on the packet output or the save writer
    * - At most 360 bits of SRAM and flip-flops per slot
+     - Counted from ``make synth`` and the macro configuration
+   * - At least 0.9 hits per cycle
+     - 16,384 hits from random contexts with eight shader IDs per context, full input
+       rate, HIT_THRESHOLD 96, no hit output backpressure
+   * - Every hit of a batch out within (hits in the batch + 32) cycles of its hand-over
+     - No hit output backpressure
+   * - Hit path storage at most 56,000 bits
      - Counted from ``make synth`` and the macro configuration
 
 Testbench observation points
@@ -857,6 +1230,17 @@ testbench can check invariants that the ports cannot show. They keep their names
    * - ``ev_close``, ``ev_close_cause``
      - One-cycle pulse per batch close with its cause
        (``ath_pkg::close_cause_e``). A batch's dispatch bound counts from here
+   * - ``hit_free_entries``, ``hit_open_count``, ``hit_drain_entries`` (8 bits each)
+     - Free hit store entries, hits in the open batch (as in HIT_STATUS) and hits handed
+       to the drain whose entries are not yet freed. The three and the 32 reserved
+       entries add up to 256 in every cycle outside reset
+   * - ``hits_held[c]`` (8 bits)
+     - Held-hit count of context c, as in HIT_HELD
+   * - ``ev_hit_close``, ``ev_hit_close_cause``
+     - One-cycle pulse per hit batch hand-over with its cause
+       (``ath_pkg::hit_close_e``). The hit latency bound counts from here. In that
+       cycle ``hit_open_count`` is the number of hits handed over, which are the oldest
+       admitted hits not yet handed over
    * - ``sorted_valid``, ``sorted_ready``, ``sorted_data``
      - The sorted stream into dispatch. ``sorted_data.batch_last`` marks the last
        ray of each batch and ``sorted_data.pair.slot`` its slot

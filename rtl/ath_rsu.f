@@ -2,6 +2,7 @@ rtl/ath_pkg.sv
 rtl/ath_fifo.sv
 rtl/ath_reg_slice.sv
 rtl/ath_spram.sv
+rtl/ath_regs_counters.sv
 rtl/ath_regs.sv
 rtl/ath_ctx_save.sv
 rtl/ath_ctx_restore.sv
@@ -19,4 +20,8 @@ rtl/ath_runmem.sv
 rtl/ath_merge_cell.sv
 rtl/ath_merge.sv
 rtl/ath_dispatch.sv
+rtl/ath_rfram.sv
+rtl/ath_hit_gather.sv
+rtl/ath_hit_store.sv
+rtl/ath_hit_drain.sv
 rtl/ath_rsu.sv
