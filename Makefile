@@ -81,7 +81,8 @@ synth:
 # Layout of each unit on its own with the stock OpenROAD flow (outside CI). The block is too
 # large for one run, so every unit is a design of its own from syn/config.mk and the block's
 # SDC: each unit port gets the block's port budgets. PNR_JOBS units run at once.
-PNR_ALL_UNITS := ath_ctx ath_store ath_runmem ath_merge ath_rungen ath_dispatch ath_ingest ath_regs ath_keygen ath_batch
+PNR_ALL_UNITS := ath_ctx ath_store ath_runmem ath_merge ath_rungen ath_dispatch ath_ingest ath_regs ath_keygen ath_batch \
+	ath_hit_gather ath_hit_store ath_hit_drain
 PNR_UNITS ?= $(PNR_ALL_UNITS)
 PNR_JOBS ?= 3
 # The flow runs in a make of its own, without this one's -j and -k, which it does not support
