@@ -209,6 +209,35 @@ of the clock period. ``make elab`` checks this on the synthesis view.
    * - ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq``, every AXI4 valid and ready
      - Logic from flip-flops only: one flip-flop gated by the reset flip-flop
 
+The block is timed at both corners against the budgets below, which ``syn/constraint.sdc``
+sets on every port but ``i_clk``. A delay counts from the rising edge of ``i_clk`` at the
+block's clock port and is spent outside the block. For an input it is the time until the
+input changes, and for an output the time from the output to the capturing flip-flop,
+setup included for the maximum and hold taken off for the minimum.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 16 52
+
+   * - Ports
+     - Maximum (ps)
+     - Minimum (ps)
+     - Needed from the surrounding logic
+   * - Every input
+     - 859
+     - 260
+     - Inputs settle within 859 ps of the clock edge and stay unchanged for 260 ps after it
+   * - Every output
+     - 859
+     - 20
+     - At most 859 ps from an output to the next flip-flop, its setup time included, and
+       at least 20 ps more than its hold time
+
+The maximum is a third of the 2,604 ps period. The minimum input delay stands for a
+driving flip-flop whose clock comes through a tree about as deep as the block's own (about
+250 ps at the slow corner), so an input that can change earlier needs hold delay outside
+the block.
+
 Ray format
 ----------
 
