@@ -26,10 +26,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The SRAM units have a fixed core with their macros in two rows, one at the bottom and one
 # at the top, and the standard cells in the channels and the band between the rows
 ifeq ($(DESIGN_NAME),ath_store)
-# Each row is eight macros, 246 um with four 20 um channels for the 282-bit bank buses
-export DIE_AREA = 0 0 262 240
-export CORE_AREA = 5 5 257 235
-export MACRO_CHANNEL = 20
+# Each row is eight macros, 222 um with four 14 um channels for the 282-bit bank buses, and
+# a 36 um band between the rows. Detailed routing memory grows with the die, and a die of
+# 262 x 240 um took it past 12.8 GB.
+export DIE_AREA = 0 0 234 214
+export CORE_AREA = 5 5 229 209
+export MACRO_CHANNEL = 14
 export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/macro_rows.tcl
 else ifeq ($(DESIGN_NAME),ath_runmem)
 # Each row is one key bank, 112 um with four 14 um channels, and an 80 um band between
