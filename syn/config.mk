@@ -49,6 +49,10 @@ export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/macro_rows.tcl
 else
 export CORE_UTILIZATION = 40
 endif
+# The whole block's floorplan leaves the macros to the flow's placer
+ifeq ($(DESIGN_NAME),ath_rsu)
+export PDN_TCL = $(PROJECT_ROOT)/syn/pdn.tcl
+endif
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
