@@ -107,7 +107,7 @@ pnr-unit-%:
 # keep_hierarchy, so the glue is synthesized flat. The flow's run target starts OpenSTA rather
 # than openroad, whose link flattens the unit instances that read_spef -path names.
 PNR_GLUE_FLOW = $(PNR_FLOW) DESIGN_NAME=ath_rsu FLOW_VARIANT=glue SYNTH_HIERARCHICAL=0 \
-	SYNTH_BLACKBOXES="$(PNR_ALL_UNITS)"
+	SYNTH_BLACKBOXES="$(PNR_ALL_UNITS)" SYNTH_KEEP_MODULES=
 
 pnr-sta:
 	@test -n "$(FLOW_HOME)" && test -d "$(FLOW_HOME)" || { echo "pnr-sta: FLOW_HOME is not set"; exit 1; }

@@ -49,9 +49,12 @@ export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/macro_rows.tcl
 else
 export CORE_UTILIZATION = 40
 endif
-# The whole block's floorplan leaves the macros to the flow's placer
+# The whole block's floorplan leaves the macros to the flow's placer. The hit path units stay
+# modules of their own, so the storage report can give the hit path's share (the small hit
+# store would be flattened into the top).
 ifeq ($(DESIGN_NAME),ath_rsu)
 export PDN_TCL = $(PROJECT_ROOT)/syn/pdn.tcl
+export SYNTH_KEEP_MODULES = $(foreach unit,hit_gather hit_store hit_drain,ath_$(unit)$$ath_rsu.u_$(unit))
 endif
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
