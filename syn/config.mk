@@ -46,6 +46,9 @@ export DIE_AREA = 0 0 70 100
 export CORE_AREA = 5 5 65 95
 export MACRO_CHANNEL = 14
 export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/macro_rows.tcl
+# The tiles need 50 ps of hold on their write data at BC, and a path repaired to just above
+# zero before routing came out at -5.3 ps after it
+export HOLD_SLACK_MARGIN = 20
 else
 export CORE_UTILIZATION = 40
 endif
