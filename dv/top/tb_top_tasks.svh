@@ -136,6 +136,7 @@ task automatic drain(input longint limit = 100_000);
              u_scoreboard.outstanding(), u_dut.free_count, limit);
   end
   repeat (32) @(posedge clk);
+  u_scoreboard.retire_bypass();
 endtask
 
 task automatic flush_and_drain(input longint limit = 100_000);
@@ -197,6 +198,7 @@ task automatic finish(input string name);
   u_scoreboard.final_check();
   check_idle();
   check_counters();
+  hit_finish_checks();
   $display("PASS %s", name);
   $finish;
 endtask

@@ -83,12 +83,12 @@ task automatic check_cleared_counter(input string name, input logic [APB_ADDR_W-
 endtask
 
 // DISABLE of an active context with sorted and bypass rays inside and the output stalled.
-// Rays that dispatch takes after the DISABLE are dropped and their slots freed, with no
-// interrupt other than RAY_DROPPED for rays still arriving.
+// Rays that dispatch takes after the DISABLE are dropped, counted and flagged with
+// RAY_DROPPED, and their slots freed.
 task automatic test_disable_inside();
   longint disable_cycle;
-  int early, late, window, seen, first, context1;
-  logic [31:0] dropped;
+  int early, late, seen, first, context0;
+  logic [31:0] dropped, dropped_at_clear;
   start_test(200_000);
   configure_context(0, 1, -300, -300, -300);
   configure_context(1, 2, 0, 0, 0);
@@ -108,6 +108,7 @@ task automatic test_disable_inside();
   repeat (100) @(posedge clk);
   u_apb.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED, 32'h3FFF);
   reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED);
+  reg_read(REG_CNT_RAYS_DROPPED, dropped_at_clear);
   u_sink.set_always();
   drain(20_000);
   seen = 0;
@@ -117,31 +118,40 @@ task automatic test_disable_inside();
     $fatal(1, "disable_inside: CNT_RAYS_DROPPED reads %0d with 10 rays discarded at the input and %0d of 20 bypass rays output",
            dropped, seen);
   if (seen == 20) $fatal(1, "disable_inside: every bypass ray of the disabled context left");
-  u_apb.read_check(REG_IRQ_STATUS, 0, 32'h3FFF);
+
+  // Drops at dispatch after the clear set RAY_DROPPED again. Dispatch may have dropped every
+  // one while the output was still stalled, and a drop close to the clear may have set the
+  // bit without reaching the counter read after it, so only a rise is decisive.
+  if (dropped > dropped_at_clear)
+    u_apb.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED, 32'h3FFF);
+  reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED);
   $display("MEASURE disable_inside bypass_output=%0d of 20", seen);
 
-  // Every bypass ray was admitted long before the DISABLE. The scoreboard counts the ones
-  // dropped at dispatch as discarded at the input, and only once later rays settle them, so
-  // the counters are checked here and the two restart at the end of the test.
+  // Every bypass ray was admitted long before the DISABLE, so the model counts the ones that
+  // did not leave as dropped at dispatch and the later ten as discarded at the input
   u_apb.read_check(REG_CNT_RAYS_IN, 20);
+  if (u_scoreboard.count_dispatch_dropped != 20 - seen || u_scoreboard.count_discarded != 10)
+    $fatal(1, "disable_inside: the model counts %0d dropped at dispatch and %0d discarded, the ports show %0d and 10",
+           u_scoreboard.count_dispatch_dropped, u_scoreboard.count_discarded, 20 - seen);
   reg_write(REG_CTRL, 1);
 
   // One full batch of contexts 0 and 1 stalls in pass 2 and a few hundred more wait in the
-  // open batch
+  // open batch. Context 0 sorts first in every batch, so the rays that dispatch holds at the
+  // DISABLE are its own.
   u_sink.set_never();
   disable_takes.delete();
-  disable_watch = 1;
+  disable_watch = 0;
   first = u_source.accepted.size();
   send_random(1300, 4'b0011);
   u_source.wait_idle(20_000);
   repeat (400) @(posedge clk);
-  if (u_dut.occupancy[1] < 300)
-    $fatal(1, "disable_inside: context 1 holds only %0d slots before the DISABLE",
-           u_dut.occupancy[1]);
+  if (u_dut.occupancy[0] < 300)
+    $fatal(1, "disable_inside: context 0 holds only %0d slots before the DISABLE",
+           u_dut.occupancy[0]);
 
-  command(OP_DISABLE, 1);
+  command(OP_DISABLE, 0);
   disable_cycle = u_apb.first_access_cycle;
-  u_apb.read_check(REG_STATUS, 32'(CTX_ACTIVE), 32'h3F, 0, 1);
+  u_apb.read_check(REG_STATUS, 32'(CTX_ACTIVE) << 2, 32'h3F, 0, 1);
 
   // Rays of the disabled context still arriving are discarded at the input
   for (int i = 0; i < 30; i++) u_source.push(make_ray(i % 2));
@@ -152,42 +162,41 @@ task automatic test_disable_inside();
 
   u_sink.set_always();
   flush_and_drain(60_000);
-  u_apb.read_check(REG_IRQ_STATUS, 0, 32'h3FFF);
+  u_apb.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED, 32'h3FFF);
+  reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED);
 
-  // Context 1 rays on the output: every one taken well before the DISABLE, none taken after it
+  // Context 0 rays on the output: exactly those dispatch took up to the cycle after the
+  // DISABLE's decode cycle, at most ten, since dispatch holds no more
   early = 0;
   late = 0;
-  window = 0;
   foreach (disable_takes[i])
-    if (disable_takes[i] < disable_cycle - 1) early++;
-    else if (disable_takes[i] > disable_cycle + 2) late++;
-    else window++;
+    if (disable_takes[i] <= disable_cycle + 1) early++;
+    else late++;
   seen = 0;
-  foreach (u_sink.received[i]) if (u_sink.received[i].user.ctx == 1) seen++;
-  if (late == 0)
-    $fatal(1, "disable_inside: dispatch took no ray of context 1 after the DISABLE, so nothing was dropped");
-  if (seen < early || seen > early + window)
-    $fatal(1, "disable_inside: %0d rays of context 1 left, dispatch took %0d before the DISABLE, %0d around it and %0d after it",
-           seen, early, window, late);
+  foreach (u_sink.received[i]) if (u_sink.received[i].user.ctx == 0) seen++;
+  if (early == 0 || late == 0)
+    $fatal(1, "disable_inside: dispatch took %0d rays of context 0 before the DISABLE and %0d after it, expected some of each",
+           early, late);
+  if (seen != early || seen > 10)
+    $fatal(1, "disable_inside: %0d rays of context 0 left, dispatch took %0d up to the cycle after the DISABLE and %0d later, at most 10 may leave",
+           seen, early, late);
   disable_watch = -1;
-  $display("MEASURE disable_inside taken_before=%0d around=%0d after=%0d output=%0d", early, window,
-           late, seen);
+  $display("MEASURE disable_inside taken_before=%0d after=%0d output=%0d", early, late, seen);
 
-  // Every ray of context 1 that did not leave was dropped, and 15 more were discarded
-  context1 = 0;
-  for (int i = first; i < first + 1300; i++) if (u_source.accepted[i].user.ctx == 1) context1++;
+  // Every ray of context 0 that did not leave was dropped, and 15 more were discarded
+  context0 = 0;
+  for (int i = first; i < first + 1300; i++) if (u_source.accepted[i].user.ctx == 0) context0++;
   u_apb.read_check(REG_CNT_RAYS_IN, 1315);
-  u_apb.read_check(REG_CNT_RAYS_DROPPED, 32'(context1 - seen + 15));
+  u_apb.read_check(REG_CNT_RAYS_DROPPED, 32'(context0 - seen + 15));
 
   // Both contexts work again. Sorted rays go first, because the scoreboard settles the
   // dropped rays at the end of the last batch only when the next sorted ray leaves.
-  enable(1);
+  enable(0);
   enable(2);
-  send_random(300, 4'b0010);
+  send_random(300, 4'b0001);
   flush_and_drain(30_000);
   send_random(100, 4'b0100);
   flush_and_drain(30_000);
-  reg_write(REG_CTRL, 1);
 endtask
 
 // Quota writes while a context holds slots: a minimum given up frees the slots it reserved,
@@ -343,7 +352,7 @@ typedef struct {
 task automatic check_reset_values(input string name, input logic [31:0] timeout_value);
   reset_value_t table_values[$];
   table_values = '{
-      '{12'h000, 32'h4154_0100},
+      '{12'h000, ID_VALUE},
       '{12'h004, 32'h0},
       '{12'h008, 32'd1024},
       '{12'h00C, timeout_value},
@@ -450,7 +459,7 @@ task automatic test_reset_edge();
     $fatal(1, "reset_edge: the ray on the input at the reset edge %0d was not transferred", edge_cycle);
   if (u_sink.beats != beats_before + 1 || u_sink.last_beat_cycle != edge_cycle)
     $fatal(1, "reset_edge: the packet beat at the reset edge %0d was not transferred", edge_cycle);
-  if (u_apb.last_access_cycle != edge_cycle || edge_read_value !== 32'h4154_0100)
+  if (u_apb.last_access_cycle != edge_cycle || edge_read_value !== ID_VALUE)
     $fatal(1, "reset_edge: the APB read due at the reset edge %0d ended at %0d and read 0x%08h",
            edge_cycle, u_apb.last_access_cycle, edge_read_value);
 
@@ -561,10 +570,6 @@ task automatic test_counter_clear_traffic();
                           clear_cycle);
   end
   drain(80_000);
-
-  // The scoreboard applies a write in its PREADY cycle, one after the block, so the two
-  // restart again before the final counter check
-  reg_write(REG_CTRL, 1);
   port_log_on = 0;
 endtask
 

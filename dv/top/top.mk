@@ -15,10 +15,18 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 	round_trip save_after_last save_ingest_stalled save_restore_serialized save_pass2_stalled \
 	save_records_resume save_dispatch_bound restore_rate \
 	disable_inside quota_lowered batch_close_rules reset_edge counter_clear_traffic irq_causes \
-	restore_burst_limit abort_restore_full
+	restore_burst_limit abort_restore_full stray_b stray_r drop_flags \
+	marker_cycle disable_boundary config_timing \
+	hit_stream hit_one_key hit_keys_32 hit_keys_33 hit_store_full hit_causes hit_flush_offsets \
+	hit_abort_save hit_disable hit_reset_mid hit_registers hit_ray_mixed hit_throughput \
+	throughput_hits
 
 # Make targets (top-test-NAME) whose failure is reported but does not fail the run
 KNOWN_FAIL_TESTS ?=
+
+# Verilator's gate optimization took about 100 of the 110 seconds that Verilator itself spends
+# on this testbench, in one thread, and the simulation does not need it
+TOP_SIM_FLAGS ?= -fno-gate
 
 .PHONY: top-build top-tests
 
@@ -30,7 +38,7 @@ top-build:
 
 $(TOP_BIN): $(TOP_SOURCES)
 	@mkdir -p $(TOP_DIR)
-	@$(VERILATOR) $(SIM_FLAGS) --timescale 1ps/1ps -Wno-TIMESCALEMOD --Mdir $(TOP_DIR) \
+	@$(VERILATOR) $(SIM_FLAGS) $(TOP_SIM_FLAGS) --timescale 1ps/1ps -Wno-TIMESCALEMOD --Mdir $(TOP_DIR) \
 		--top-module tb_top -f $(RTL_F) -f dv/top/tb.f -o Vtb_top \
 		> $(TOP_DIR)/build.log 2>&1 || { tail -40 $(TOP_DIR)/build.log; exit 1; }
 
