@@ -110,10 +110,11 @@ named test.
 | Random traffic batches that met output backpressure (no bound applies) | | 3,375 | `make test` (`top-test-random_traffic`) |
 | Save and restore rate, memory at full rate | one ray every three cycles | save 1.000 W beats per cycle, restore 3.00 cycles per record | `make test` (`top-test-restore_rate`) |
 | Pass 1 and pass 2 of a 1,024-pair batch, random keys | about 1,024 plus a small latency | 1,079 and 1,088 cycles | `make test-ath_runmem` |
-| Storage per slot | at most 360 bits | 357.6 bits: 714,240 macro bits and 18,089 flip-flops | `make synth` (its synthesis step, run on the release RTL by `make gate-reset`) |
+| Storage per slot | at most 360 bits | 383.7 bits, above the limit (see Known issues): 763,392 macro bits and 22,449 flip-flops, of which the ray path holds 357.8 bits per slot and the hit path 25.9 | `make synth` |
+| Hit path storage | at most 56,000 bits | 53,119 bits: six 128 x 64 register-file tiles (49,152 bits) and 3,967 flip-flops | `make synth` |
 | Input-to-output port paths | none | none | `make elab`, `make synth` |
-| Clock at the ASAP7 slow corner | 384 MHz | 590 MHz after floorplan (ideal clock, wire-load models only), on the RTL before this release's context-unit and TLAST fixes | `make synth` |
-| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all ten | 3 of 10 pass (ath_batch, ath_keygen, ath_regs); the other seven were not routed, see Known issues | `make pnr` |
+| Clock at the ASAP7 slow corner | 384 MHz | 549.5 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +784.1 ps | `make synth` |
+| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | 6 of 13 pass in this round (ath_ctx, ath_runmem, ath_merge, ath_rungen, ath_dispatch, ath_ingest), ath_hit_store misses hold by 5.3 ps at BC, ath_keygen and ath_batch passed in the previous round on the same RTL, and the store, regs, hit gather and hit drain were not routed (see Known issues) | `make pnr` |
 | Netlist passes a top-level test | the smoke test | passes, and so does `random_traffic` | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low | `make gate-reset` |
 | RTL line and branch coverage | 90% | 99.8% of lines, 99.3% of branches, no exclusions | `make coverage` |
@@ -123,50 +124,69 @@ named test.
 | Free-list conservation | | unbounded from reset at 16 slots; 2,048 slots bounded at depth 16 from a reachable state | `make formal` |
 | Hit gather entry conservation and ownership | | unbounded from reset at 8 entries and 2 bins | `make formal` |
 
-Flip-flops per unit from `make synth`: ath_ctx 4,683 (save writer and restore reader
-included), runmem 2,487, rungen 1,859, merge 1,771, dispatch 1,771, store 1,475, ingest
-1,308, regs 1,098, batch 726, keygen 538, and 373 that the flow flattened into the top.
+Flip-flops per unit from `make synth`: ath_ctx 4,694 (save writer and restore reader
+included), runmem 2,487, hit gather 2,366, rungen 1,859, merge 1,771, dispatch 1,771,
+regs 1,480, store 1,475, hit drain 1,413, ingest 1,308, batch 726, keygen 538, hit store
+188, and 373 that the flow flattened into the top.
 
 ## Layout
 
-The block is about 113,000 cells after synthesis, well past what the flow takes whole, so
-`make pnr` lays out each of the ten units on its own with the stock OpenROAD flow on
-ASAP7, from one configuration (`syn/config.mk`) and the block's SDC
-(`syn/constraint.sdc`). Every unit port gets the block's port budgets: a maximum delay
-of a third of the 2,604 ps period on inputs and outputs, a minimum of a tenth of the
-period on inputs and 20 ps on outputs. The store and the run memory, which are mostly
-SRAM macros, are placed at 25% core utilization and the other units at 40%. Each unit
-is routed and timed at the WC and BC corners with its own clock tree. `make pnr-sta`
-then times the assembled block from the routed units, and `make pnr-report` reads the
-flow's reports into this table.
+The block is about 140,000 cells after synthesis, well past what the flow takes whole, so
+`make pnr` lays out each of the thirteen units on its own with the stock OpenROAD flow
+on ASAP7, from one configuration (`syn/config.mk`) and the block's SDC
+(`syn/constraint.sdc`). Every unit port gets the block's port budgets, which the
+specification gives under "Port timing". Each unit is routed and timed at the WC and BC
+corners with its own clock tree. `make pnr-sta` then times the assembled block from the
+routed units, and `make pnr-report` reads the flow's reports into the table below.
+
+The store, the run memory and the hit store have a fixed core with their macros in two
+rows, one along the bottom and one along the top (`syn/macro_rows.tcl`). The signal pins
+of a macro are all on one edge, so neighbours face each other across a 14 um channel and
+stand back to back with the next pair. The standard cells sit in the channels and in the
+band between the rows. The run memory's 512 x 8 macros are 4.18 um wide, narrower than
+the 5.4 um pitch of the M5 power stripes that reach their M4 power pins, so each one is
+moved right until a VDD and VSS pair lies over it. The other units are placed at 40% core
+utilization by the flow, and so is the whole block's floorplan in `make synth`, where the
+512 x 8 macros get M5 stripes of their own instead (`syn/pdn.tcl`).
 
 <!-- pnr table start -->
 Each unit laid out on its own by `make pnr` (OpenROAD flow, ASAP7, 2,604 ps clock, corners WC and BC). Slack in ps.
 
 | Unit | Cells | Macros | Area (um^2) | Utilization | DRC | GR overflow | Setup WNS WC | Setup WNS BC | Setup TNS | Hold WNS WC | Hold WNS BC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ath_ctx | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_ctx | 26,562 | 0 | 3,699 | 42.0% | 0 | 0 | 387.2 | 647.8 | 0.0 | 89.5 | 45.7 | pass |
 | ath_store | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_runmem | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_merge | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_rungen | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_dispatch | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_ingest | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_regs | 8,175 | 0 | 1,072 | 43.2% | 0 | 0 | 573.5 | 813.0 | 0.0 | 100.2 | 50.2 | pass |
-| ath_keygen | 5,630 | 0 | 680 | 42.5% | 0 | 0 | 612.7 | 763.1 | 0.0 | 103.9 | 51.5 | pass |
-| ath_batch | 4,425 | 0 | 583 | 41.9% | 0 | 0 | 523.2 | 722.9 | 0.0 | 104.2 | 51.5 | pass |
+| ath_runmem | 19,586 | 16 | 6,402 | 33.5% | 0 | 0 | 423.5 | 669.9 | 0.0 | 69.3 | 2.1 | pass |
+| ath_merge | 13,217 | 0 | 1,741 | 41.0% | 0 | 0 | 554.8 | 723.7 | 0.0 | 103.3 | 51.5 | pass |
+| ath_rungen | 12,287 | 0 | 1,735 | 41.3% | 0 | 0 | 598.7 | 729.2 | 0.0 | 100.5 | 49.4 | pass |
+| ath_dispatch | 10,042 | 0 | 1,410 | 41.8% | 0 | 0 | 611.6 | 760.1 | 0.0 | 58.0 | 28.1 | pass |
+| ath_ingest | 9,814 | 3 | 2,433 | 41.9% | 0 | 0 | 529.4 | 715.7 | 0.0 | 64.2 | 1.1 | pass |
+| ath_regs | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_keygen | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_batch | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_hit_gather | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_hit_store | 3,189 | 6 | 1,928 | 35.9% | 0 | 0 | 1040.4 | 1349.0 | 0.0 | 48.6 | -5.3 | FAIL |
+| ath_hit_drain | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
 <!-- pnr table end -->
 
-The three routed units pass with no DRC violation and positive setup and hold slack at
-both corners. The other seven are missing from the table (ERROR) because their layouts
-did not finish, as the known issues say. For the same reason `make pnr-sta` could not
-time the assembled block from routed units. Run with the synthesized netlists of the
-seven in their place (`BLOCK_STA_SYNTH_FALLBACK=1`, which still fails by design), it
-found no setup violation (worst +567.5 ps at WC) and hold violations of up to -8.2 ps
-at BC on 89 endpoints. The worst of them run from a synthesized unit, whose clock is
-ideal (`u_ctx`, `u_ingest`), into a routed unit with its clock tree (`u_regs`,
-`u_keygen`). The worst setup path between units runs from `u_keygen` through `u_batch`,
-`u_keygen` and `u_ingest` into the event counters of `u_regs`, at +768 ps.
+Seven units were routed in this round and six of them pass with no DRC violation and
+positive setup and hold slack at both corners: ath_ctx, ath_runmem, ath_merge,
+ath_rungen, ath_dispatch and ath_ingest. The run memory now reaches detailed routing and
+finishes there, with every 512 x 8 macro on the power grid. The hit store is routed
+without DRC violations but misses hold by 5.3 ps at BC, on a path from its write register
+to the write data of a register-file tile, whose hold time is 50 ps. The other rows
+(ERROR) were not finished or not run, as the known issues say. ath_keygen and ath_batch
+passed in the previous round on the same RTL and were not run again.
+
+`make pnr-sta` could not time the block from routed units alone, because six have no
+routed netlist. With their synthesized netlists in place (`BLOCK_STA_SYNTH_FALLBACK=1`,
+which still fails by design) it finds no setup violation (worst +744.4 ps at WC and
++1264.3 ps at BC). The worst setup path between registers through a unit port runs
+from `u_runmem` into `u_merge`, at +1226.0 ps. It finds hold violations on 1,210
+endpoints at WC (worst -67.6 ps) and 1,985 at BC (worst -44.0 ps). The worst of them
+start in `u_regs`, a synthesized unit whose clock is ideal, and end in routed units with
+their clock trees (`u_ingest`, `u_ctx`), so they say little about the laid-out block.
+No unit budget was changed for them.
 
 The gate-level checks run on the synthesized netlist of the whole block.
 `make gate-reset` (Icarus, ASAP7 cell models, every flip-flop starting at X) passes:
@@ -181,22 +201,20 @@ version of `disable_inside`) failed the same way on the RTL.
 
 ## Known issues
 
-- Layout is incomplete (see "Layout"). The units below were attempted and
-  their best figures are given. ath_runmem: two attempts. At 40% utilization clock tree
-  synthesis found no legal place for two clock buffers between the SRAM macros
-  (DPL-0036), after detailed placement at +509.6 ps setup slack. At 25% the power grid
-  could not reach some of the 512x8 macros (PDN-0233). ath_store: two attempts, at 40%
-  and 25% utilization, were still in routability-driven global placement after 85 and
-  60 minutes on a machine shared with other jobs and were stopped; +735.8 ps setup
-  slack after floorplan. ath_ctx: the first attempt ran out of hold buffers in clock
-  tree synthesis (5,285 inserted) because of the 20 ps minimum input delay, since
-  raised (review row 20); the second reached global routing with +413.9 ps setup slack
-  and no hold violation after clock tree synthesis, and was stopped. ath_merge,
-  ath_rungen, ath_dispatch and ath_ingest reached detailed routing (dispatch and ingest
-  were once stopped by the machine running out of memory and restarted there) with
-  +522.7, +581.2, +594.6 and +515.8 ps setup slack and no hold violation after global
-  routing, and were stopped unfinished when the session ended. So `make pnr-sta` has
-  not timed the block from routed units.
+- Layout is incomplete (see "Layout"). ath_store: two attempts. Both now place their
+  macros in rows (`syn/macro_rows.tcl`) and finish global placement in under six
+  minutes, where the automatic macro placement had left it running for over an hour.
+  The first, on a 262 x 240 um die with 20 um channels, was killed in detailed routing
+  when it reached 12.8 GB on the shared machine (30% of the first pass). The second, on
+  a 234 x 214 um die with 14 um channels, had +366.4 ps setup slack and -0.4 ps hold
+  slack after global routing, finished the first detailed routing pass with 6,119
+  violations and was stopped in the second (4,221 left at 30%) to free the machine for
+  `make pnr-sta`. It needs about 13 GB for detailed routing. ath_hit_store: one attempt,
+  routed with -5.3 ps hold slack at BC. `syn/config.mk` now gives it a 20 ps hold margin,
+  which has not been run. ath_regs, ath_hit_gather, ath_hit_drain, ath_keygen and
+  ath_batch were only synthesized, for `make pnr-sta` (keygen and batch passed layout in
+  the previous round on the same RTL). So `make pnr-sta` has not timed the block from
+  routed units.
 - The scoreboard counts CNT_RAYS_IN, CNT_NAN_RAYS and CNT_RAYS_DROPPED when it settles a
   ray, not in the cycle of the specification's counter table, so it predicts a
   COUNTER_CLEAR exactly only for the port counters and the close counters. A bypass ray
@@ -214,8 +232,11 @@ version of `disable_inside`) failed the same way on the RTL.
   their D input gets at the same edge), so `make gate-sim` simulates the netlist as the
   Liberty functions of its cells, flattened by Yosys. `make gate-reset` runs the cell
   models themselves in Icarus.
-- Storage is 357.6 bits per slot against the 360-bit limit, a margin of about 4,900
-  bits.
+- Storage is 383.7 bits per slot, 23.7 above the specification's limit of 360, because
+  the hit path adds 25.9 bits per slot (53,119 bits, mostly the 256-record hit store) to
+  the ray path's 357.8. The ray path alone leaves about 4,500 bits of margin, so the limit
+  cannot be met with the hit path inside the block and the same ray path. `make synth`
+  reports the miss and fails on it.
 - With one bypass context whose rays have random octants, throughput is 0.417 rays per
   cycle, because bypass packets are then about one ray long and may start only once
   per 48 sorted rays. With coherent bypass rays it is 0.534.
