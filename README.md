@@ -102,13 +102,17 @@ named test.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Throughput, 16,384 rays from random contexts, full input rate, threshold 1024, no output backpressure | at least 0.45 rays per cycle | 0.466 | `make test` (`top-test-throughput`) |
-| The same with one bypass context, its rays coherent | | 0.534 | `make test` (`top-test-throughput_bypass`) |
+| Throughput, 16,384 rays from random contexts, full input rate, threshold 1024, no output backpressure | at least 0.45 rays per cycle | 0.467 | `make test` (`top-test-throughput`) |
+| The same with one bypass context, its rays coherent | | 0.535 | `make test` (`top-test-throughput_bypass`) |
 | The same with timeout 1,000 | | 0.467 | `make test` (`top-test-throughput_timeout`) |
-| Largest cycles from a batch's close to its last dispatch, no backpressure | at most 3,500 | 2,286 (throughput), 2,498 (bypass), 2,262 (random traffic) | `make test` |
-| The same with a save running, write channel always ready | at most 3,500 | 2,951, against 2,281 for the same traffic without the save | `make test` (`top-test-save_dispatch_bound`) |
-| Random traffic batches that met output backpressure (no bound applies) | | 3,375 | `make test` (`top-test-random_traffic`) |
+| The same with hit traffic at full rate on the hit ports | at least 0.45 rays per cycle | 0.468, with 0.969 hits per cycle beside it | `make test` (`top-test-throughput_hits`) |
+| Largest cycles from a batch's close to its last dispatch, no backpressure | at most 3,500 | 2,265 (throughput), 2,495 (bypass), 2,263 (random traffic), 2,266 (with hit traffic) | `make test` |
+| The same with a save running, write channel always ready | at most 3,500 | 2,982, against 2,272 for the same traffic without the save | `make test` (`top-test-save_dispatch_bound`) |
+| Random traffic batches that met output backpressure (no bound applies) | | 3,397 | `make test` (`top-test-random_traffic`) |
 | Save and restore rate, memory at full rate | one ray every three cycles | save 1.000 W beats per cycle, restore 3.00 cycles per record | `make test` (`top-test-restore_rate`) |
+| Hit throughput, 16,384 hits from random contexts, eight shader IDs per context, full input rate, HIT_THRESHOLD 96, no output backpressure | at least 0.9 hits per cycle | 0.969 | `make test` (`top-test-hit_throughput`) |
+| The same with 16 shader IDs per context | | 0.876 | `make test` (`top-test-hit_throughput`) |
+| Cycles from a hit batch's hand-over to its last hit out, no backpressure | at most the batch's hits plus 32 | at most the batch's hits plus 3 | `make test` (`top-test-hit_throughput`), `make test-ath_hit_drain` |
 | Pass 1 and pass 2 of a 1,024-pair batch, random keys | about 1,024 plus a small latency | 1,079 and 1,088 cycles | `make test-ath_runmem` |
 | Storage per slot | at most 360 bits | 383.7 bits, above the limit (see Known issues): 763,392 macro bits and 22,449 flip-flops, of which the ray path holds 357.8 bits per slot and the hit path 25.9 | `make synth` |
 | Hit path storage | at most 56,000 bits | 53,119 bits: six 128 x 64 register-file tiles (49,152 bits) and 3,967 flip-flops | `make synth` |
@@ -225,9 +229,6 @@ version of `disable_inside`) failed the same way on the RTL.
   pipeline's latency after a ray's handshake, may apply to that ray or not, and the
   model gives it the old value. The tests keep clear of these cases, which
   `doc/test_plan.rst` lists under "Open items".
-- The specification does not say in which cycle `ev_close` pulses against the close it
-  reports. The batch unit notes give the cycle after the close decision, and
-  `config_timing` expects that.
 - Verilator runs the ASAP7 flip-flop cell models wrongly (some flip-flops take the value
   their D input gets at the same edge), so `make gate-sim` simulates the netlist as the
   Liberty functions of its cells, flattened by Yosys. `make gate-reset` runs the cell
@@ -237,6 +238,19 @@ version of `disable_inside`) failed the same way on the RTL.
   the ray path's 357.8. The ray path alone leaves about 4,500 bits of margin, so the limit
   cannot be met with the hit path inside the block and the same ray path. `make synth`
   reports the miss and fails on it.
+- With 16 shader IDs per context the hit path takes 0.876 hits per cycle, against 0.969
+  with eight (the target's case). The 64 keys of four contexts need more than 32 bins, so
+  nearly every batch is handed over by BINS at 40 to 60 hits, and each hand-over costs up
+  to two input cycles in the gather and a batch switch of five cycles in the drain.
+- CNT_HIT_CLOSE_ENTRIES never counts. The drain is idle only once it has freed every
+  entry, so when no entry is free at a hand-over the batch holds 224 hits and FILL ranks
+  first. The gather's own testbench reaches the cause with a drain model that breaks that
+  rule, and the specification says so.
+- The scoreboard of the hit path lets a hit within four cycles of a context state change
+  take either fate, because it follows the state through the ray scoreboard's model.
+- `make gate-sim` has not been run on a netlist with the hit path. Its wrapper rebuilds
+  the hit observation points on the assumption that the netlist keeps `hits_held` laid
+  out like `occupancy`, which has not been checked.
 - With one bypass context whose rays have random octants, throughput is 0.417 rays per
   cycle, because bypass packets are then about one ray long and may start only once
   per 48 sorted rays. With coherent bypass rays it is 0.534.
@@ -253,6 +267,11 @@ version of `disable_inside`) failed the same way on the RTL.
   and its progress at depth 20, because abc pdr and k-induction did not converge on
   them in 14 to 29 minutes. The free list is unbounded only at 16 slots. See
   `doc/formal.rst`.
-- CI runs every test on seed 1. `make regress` runs them on more seeds. The top-level
-  tests passed on seeds 1 to 10 on the RTL of this release with the hit path units
-  stubbed, and the unit tests of the hit path units do not exist yet.
+- CI runs every test on seed 1. `make regress SEEDS="1 ... 20"` ran every unit and
+  top-level test on seeds 1 to 20 on the RTL that ships: 1,720 passed and 0 failed. An
+  earlier run on the same RTL found 42 failures, all in the testbenches: `hit_causes`
+  expected a hand-over by ENTRIES, which cannot happen, `hit_disable` bounded the hits
+  that leave after a DISABLE by the wrong figure, and the restore engine's testbench
+  required a stray beat in an AR handshake cycle that seeds 14 and 19 did not send. All
+  three were fixed, and `hit_disable`, changed once more after the 20-seed run, was run
+  again on seeds 1 to 20 and passed.
