@@ -57,7 +57,8 @@ endif
 # store would be flattened into the top).
 ifeq ($(DESIGN_NAME),ath_rsu)
 export PDN_TCL = $(PROJECT_ROOT)/syn/pdn.tcl
-export SYNTH_KEEP_MODULES = $(foreach unit,hit_gather hit_store hit_drain,ath_$(unit)$$ath_rsu.u_$(unit))
+HIT_UNITS = hit_gather hit_store hit_drain
+export SYNTH_KEEP_MODULES = $(foreach unit,$(HIT_UNITS),ath_$(unit)$$ath_rsu.u_$(unit))
 endif
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2

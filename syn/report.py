@@ -265,11 +265,13 @@ def main():
         print(f"synth report: the hit path holds {hit_bits:,} bits,"
               f" within its budget of {HIT_PATH_BUDGET:,}")
     else:
-        print(f"synth report: {args.rtl_list} lists no {HIT_PREFIX} module, so there is no hit path")
+        print(f"synth report: {args.rtl_list} lists no {HIT_PREFIX} module,"
+              " so there is no hit path")
     if bits_per_slot > BITS_PER_SLOT_LIMIT:
         print(f"synth report: FAIL, {bits_per_slot:.1f} bits per slot is"
-              f" {bits_per_slot - BITS_PER_SLOT_LIMIT:.1f} above the specification's limit of {BITS_PER_SLOT_LIMIT}"
-              f" (ray path {ray_bits / SLOTS:.1f}, hit path {hit_bits / SLOTS:.1f}).")
+              f" {bits_per_slot - BITS_PER_SLOT_LIMIT:.1f} above the specification's limit"
+              f" of {BITS_PER_SLOT_LIMIT} (ray path {ray_bits / SLOTS:.1f},"
+              f" hit path {hit_bits / SLOTS:.1f}).")
         print("synth report: this is a known miss of the block, listed in the README")
         status = 1
     return status
