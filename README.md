@@ -118,7 +118,7 @@ named test.
 | Hit path storage | at most 56,000 bits | 53,119 bits: six 128 x 64 register-file tiles (49,152 bits) and 3,967 flip-flops | `make synth` |
 | Input-to-output port paths | none | none | `make elab`, `make synth` |
 | Clock at the ASAP7 slow corner | 384 MHz | 549.5 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +784.1 ps | `make synth` |
-| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | 6 of 13 pass in this round (ath_ctx, ath_runmem, ath_merge, ath_rungen, ath_dispatch, ath_ingest), ath_hit_store misses hold by 5.3 ps at BC, ath_keygen and ath_batch passed in the previous round on the same RTL, and the store, regs, hit gather and hit drain were not routed (see Known issues) | `make pnr` |
+| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | 7 of 13 pass in this round (ath_ctx, ath_runmem, ath_merge, ath_rungen, ath_dispatch, ath_ingest, ath_hit_store), ath_keygen and ath_batch passed in the previous round on the same RTL, and the store, regs, hit gather and hit drain were not routed (see Known issues) | `make pnr` |
 | Netlist passes a top-level test | the smoke test | passes, and so does `random_traffic` | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low | `make gate-reset` |
 | RTL line and branch coverage | 90% | 99.8% of lines, 99.3% of branches, no exclusions | `make coverage` |
@@ -169,18 +169,19 @@ Each unit laid out on its own by `make pnr` (OpenROAD flow, ASAP7, 2,604 ps cloc
 | ath_keygen | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
 | ath_batch | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
 | ath_hit_gather | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_hit_store | 3,189 | 6 | 1,928 | 35.9% | 0 | 0 | 1040.4 | 1349.0 | 0.0 | 48.6 | -5.3 | FAIL |
+| ath_hit_store | 3,292 | 6 | 1,936 | 36.0% | 0 | 0 | 1040.5 | 1355.6 | 0.0 | 103.1 | 18.2 | pass |
 | ath_hit_drain | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
 <!-- pnr table end -->
 
-Seven units were routed in this round and six of them pass with no DRC violation and
+Seven units were routed in this round, and all seven pass with no DRC violation and
 positive setup and hold slack at both corners: ath_ctx, ath_runmem, ath_merge,
-ath_rungen, ath_dispatch and ath_ingest. The run memory now reaches detailed routing and
-finishes there, with every 512 x 8 macro on the power grid. The hit store is routed
-without DRC violations but misses hold by 5.3 ps at BC, on a path from its write register
-to the write data of a register-file tile, whose hold time is 50 ps. The other rows
-(ERROR) were not finished or not run, as the known issues say. ath_keygen and ath_batch
-passed in the previous round on the same RTL and were not run again.
+ath_rungen, ath_dispatch, ath_ingest and ath_hit_store. The run memory now finishes
+detailed routing with every 512 x 8 macro on the power grid. The hit store's first
+attempt missed hold by 5.3 ps at BC, on a path from its write register to the write data
+of a register-file tile, whose hold time is 50 ps. With a 20 ps hold margin in its
+repair it passes at +18.2 ps. The other rows (ERROR) were not finished or not run, as
+the known issues say. ath_keygen and ath_batch passed in the previous round on the same
+RTL and were not run again.
 
 `make pnr-sta` could not time the block from routed units alone, because six have no
 routed netlist. With their synthesized netlists in place (`BLOCK_STA_SYNTH_FALLBACK=1`,
@@ -213,12 +214,11 @@ version of `disable_inside`) failed the same way on the RTL.
   a 234 x 214 um die with 14 um channels, had +366.4 ps setup slack and -0.4 ps hold
   slack after global routing, finished the first detailed routing pass with 6,119
   violations and was stopped in the second (4,221 left at 30%) to free the machine for
-  `make pnr-sta`. It needs about 13 GB for detailed routing. ath_hit_store: one attempt,
-  routed with -5.3 ps hold slack at BC. `syn/config.mk` now gives it a 20 ps hold margin,
-  which has not been run. ath_regs, ath_hit_gather, ath_hit_drain, ath_keygen and
-  ath_batch were only synthesized, for `make pnr-sta` (keygen and batch passed layout in
-  the previous round on the same RTL). So `make pnr-sta` has not timed the block from
-  routed units.
+  `make pnr-sta`. It needs about 13 GB for detailed routing. ath_regs was started late
+  and was still in detailed routing at the end of the session. ath_hit_gather,
+  ath_hit_drain, ath_keygen and ath_batch were only synthesized, for `make pnr-sta`
+  (keygen and batch passed layout in the previous round on the same RTL). So
+  `make pnr-sta` has not timed the block from routed units.
 - The scoreboard counts CNT_RAYS_IN, CNT_NAN_RAYS and CNT_RAYS_DROPPED when it settles a
   ray, not in the cycle of the specification's counter table, so it predicts a
   COUNTER_CLEAR exactly only for the port counters and the close counters. A bypass ray
