@@ -215,7 +215,8 @@ version of `disable_inside`) failed the same way on the RTL.
   slack after global routing, finished the first detailed routing pass with 6,119
   violations and was stopped in the second (4,221 left at 30%) to free the machine for
   `make pnr-sta`. It needs about 13 GB for detailed routing. ath_regs was started late
-  and was still in detailed routing at the end of the session. ath_hit_gather,
+  and was still in detailed routing at the end of the session, with +530.7 ps setup and
+  +51.1 ps hold slack after global routing. ath_hit_gather,
   ath_hit_drain, ath_keygen and ath_batch were only synthesized, for `make pnr-sta`
   (keygen and batch passed layout in the previous round on the same RTL). So
   `make pnr-sta` has not timed the block from routed units.
