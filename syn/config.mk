@@ -23,11 +23,42 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# The SRAM units have a fixed core with their macros in two rows, one at the bottom and one
+# at the top, and the standard cells in the channels and the band between the rows
+ifeq ($(DESIGN_NAME),ath_store)
+# Each row is eight macros, 222 um with four 14 um channels for the 282-bit bank buses, and
+# a 36 um band between the rows. Detailed routing memory grows with the die, and a die of
+# 262 x 240 um took it past 12.8 GB.
+export DIE_AREA = 0 0 234 214
+export CORE_AREA = 5 5 229 209
+export MACRO_CHANNEL = 14
+export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/macro_rows.tcl
+else ifeq ($(DESIGN_NAME),ath_runmem)
+# Each row is one key bank, 112 um with four 14 um channels, and an 80 um band between
+export DIE_AREA = 0 0 126 175
+export CORE_AREA = 5 5 121 170
+export MACRO_CHANNEL = 14
+export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/macro_rows.tcl
+else ifeq ($(DESIGN_NAME),ath_hit_store)
+# Each row is three register-file tiles, 39 um with one 14 um channel and room for the third
+# tile's pins on its right
+export DIE_AREA = 0 0 70 100
+export CORE_AREA = 5 5 65 95
+export MACRO_CHANNEL = 14
+export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/macro_rows.tcl
+# The tiles need 50 ps of hold on their write data at BC, and a path repaired to just above
+# zero before routing came out at -5.3 ps after it
+export HOLD_SLACK_MARGIN = 20
+else
 export CORE_UTILIZATION = 40
-# The store and the run memory are mostly SRAM macros with wide buses between them, and
-# at 40% the run memory's clock buffers found no room between the macros
-ifneq ($(filter $(DESIGN_NAME),ath_store ath_runmem),)
-export CORE_UTILIZATION = 25
+endif
+# The whole block's floorplan leaves the macros to the flow's placer. The hit path units stay
+# modules of their own, so the storage report can give the hit path's share (the small hit
+# store would be flattened into the top).
+ifeq ($(DESIGN_NAME),ath_rsu)
+export PDN_TCL = $(PROJECT_ROOT)/syn/pdn.tcl
+HIT_UNITS = hit_gather hit_store hit_drain
+export SYNTH_KEEP_MODULES = $(foreach unit,$(HIT_UNITS),ath_$(unit)$$ath_rsu.u_$(unit))
 endif
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
