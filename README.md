@@ -83,7 +83,8 @@ table in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the p
 | `make gate-reset` | Icarus simulation of the netlist on the ASAP7 cell models from X through reset: every control output low from the first edge with `i_rst_n` low through the first cycle after reset and known after that, `o_pkt_tlast` low whenever `o_pkt_tvalid` is, and the ID register read (needs `FLOW_HOME`, outside CI) |
 
 The test command is `make test`. `.ci/run` installs what is missing and runs lint,
-elab, formal, mutants, coverage and test, which took 33 minutes on 8 cores.
+elab, formal, mutants, coverage and test. On the final RTL, lint, elab, formal and mutants
+took 37 minutes and coverage and test 12 minutes on 8 cores shared with two layout flows.
 The top-level testbench runs every test in a fork of its own, which Verilator compiles
 into a C++ function of its own, so the build splits into about 50 files that compile in
 parallel, and it is built without Verilator's gate optimization (`-fno-gate`), which took
@@ -121,8 +122,8 @@ named test.
 | Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | 7 of 13 pass in this round (ath_ctx, ath_runmem, ath_merge, ath_rungen, ath_dispatch, ath_ingest, ath_hit_store), ath_keygen and ath_batch passed in the previous round on the same RTL, and the store, regs, hit gather and hit drain were not routed (see Known issues) | `make pnr` |
 | Netlist passes a top-level test | the smoke test | passes, and so does `random_traffic` | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low | `make gate-reset` |
-| RTL line and branch coverage | 90% | 99.8% of lines, 99.3% of branches, no exclusions | `make coverage` |
-| Mutants | every row killed or proved equivalent | 36 of 38 killed, 2 proved equivalent by eqy (sat strategy, depth 10) | `make mutants` |
+| RTL line and branch coverage | 90% | 99.8% of lines (2,127 of 2,132), 99.2% of branches (885 of 892), no exclusions, every cover point hit | `make coverage` |
+| Mutants | every row killed or proved equivalent | 50 rows, 12 of them on the hit path units: 47 killed, 3 proved equivalent by eqy (sat strategy, depth 10) | `make mutants` |
 | Merge cell proofs at 4-bit keys | | sortedness, counted permutation and progress unbounded | `make formal` |
 | Merge tree proofs at 4-bit keys | | sortedness unbounded; counts, tokens and ties bounded at depth 10; progress within 6 cycles, bounded at depth 20 | `make formal` |
 | Free-list conservation | | unbounded from reset at 16 slots; 2,048 slots bounded at depth 16 from a reachable state | `make formal` |
@@ -193,7 +194,8 @@ start in `u_regs`, a synthesized unit whose clock is ideal, and end in routed un
 their clock trees (`u_ingest`, `u_ctx`), so they say little about the laid-out block.
 No unit budget was changed for them.
 
-The gate-level checks run on the synthesized netlist of the whole block.
+The gate-level checks ran on the synthesized netlist of release 1.0, before the hit
+path, and were not run again for this release.
 `make gate-reset` (Icarus, ASAP7 cell models, every flip-flop starting at X) passes:
 every control output is low from the first edge with `i_rst_n` low through the first
 cycle after reset and known from then on, and the ID register reads 0x4154_0100.
@@ -212,12 +214,11 @@ version of `disable_inside`) failed the same way on the RTL.
   The first, on a 262 x 240 um die with 20 um channels, was killed in detailed routing
   when it reached 12.8 GB on the shared machine (30% of the first pass). The second, on
   a 234 x 214 um die with 14 um channels, had +366.4 ps setup slack and -0.4 ps hold
-  slack after global routing, finished the first detailed routing pass with 6,119
-  violations and was stopped in the second (4,221 left at 30%) to free the machine for
-  `make pnr-sta`. It needs about 13 GB for detailed routing. ath_regs was started late
-  and was still in detailed routing at the end of the session, with +530.7 ps setup and
-  +51.1 ps hold slack after global routing. ath_hit_gather,
-  ath_hit_drain, ath_keygen and ath_batch were only synthesized, for `make pnr-sta`
+  slack after global routing. Its first detailed routing pass ended with 6,119
+  violations, and it was stopped at 4,221 to free the machine for `make pnr-sta`. It
+  needs about 13 GB for detailed routing. ath_regs was started late and was still in
+  detailed routing when it was stopped, with +530.7 ps setup and +51.1 ps hold slack
+  after global routing. ath_hit_gather, ath_hit_drain, ath_keygen and ath_batch were only synthesized, for `make pnr-sta`
   (keygen and batch passed layout in the previous round on the same RTL). So
   `make pnr-sta` has not timed the block from routed units.
 - The scoreboard counts CNT_RAYS_IN, CNT_NAN_RAYS and CNT_RAYS_DROPPED when it settles a
