@@ -84,7 +84,7 @@ table in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the p
 
 The test command is `make test`. `.ci/run` installs what is missing and runs lint,
 elab, formal, mutants, coverage and test. On the final RTL, lint, elab, formal and mutants
-took 37 minutes and coverage and test 12 minutes on 8 cores shared with two layout flows.
+took 37 minutes and coverage and test 9 minutes on 8 cores shared with two layout flows.
 The top-level testbench runs every test in a fork of its own, which Verilator compiles
 into a C++ function of its own, so the build splits into about 50 files that compile in
 parallel, and it is built without Verilator's gate optimization (`-fno-gate`), which took
