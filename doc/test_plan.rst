@@ -402,8 +402,9 @@ hit counter are read and compared with the model.
        FILL at the threshold and after HIT_THRESHOLD is written below the open count,
        FLUSH, TIMEOUT of a single hit (out no earlier than 60 and no later than 101
        cycles after its handshake with HIT_TIMEOUT 60), STANDING through a SAVE, BINS
-       through a 33rd key, and ENTRIES with a batch of 1, 2, 3, 4 or 60 hits held at
-       the output while the open batch fills the store
+       through a 33rd key. With a batch of 1, 2, 3, 4 or 60 hits held at the output while
+       the open batch fills the store, it checks that no hand-over counts by ENTRIES,
+       which the specification rules out
    * - With HIT_TIMEOUT 0, a HIT_FLUSH in any cycle after the last hit's handshake
        sends every hit out
      - ``hit_flush_offsets`` decodes the flush 1 to 13 cycles after the last handshake,
@@ -417,8 +418,8 @@ hit counter are read and compared with the model.
        DISABLED, then the context is enabled again and only its new hits leave), ``hit_causes`` (STANDING save)
    * - DISABLE does not wait for hits. Hits inside are dropped at the drain, or output
        if the context is enabled again before the drain takes them
-     - ``hit_disable``. The specification does not bound the hits that the drain has
-       taken before the DISABLE shows, so the test lets up to one packet of them leave
+     - ``hit_disable``, which lets at most the drain's reach of four hits of the
+       disabled context leave after the DISABLE
    * - Reset clears the hit path, its registers and counters, and the hit ports follow
        the reset rules
      - Hit scoreboard at every reset, ``hit_reset_mid`` (reset with hits in the open
@@ -457,11 +458,11 @@ The hit throughput runs gave these figures with seed 1.
      - 86 batches, all by FILL, up to 224 hits each, latency bound met with 29 cycles
        to spare
    * - ``hit_throughput``, 16 shader IDs per context
-     - 0.875
-     - 364 batches, 363 of them by BINS
+     - 0.876
+     - 369 batches, 368 of them by BINS
    * - ``throughput_hits``
      - 0.969
-     - 0.466 rays per cycle, 2,273 cycles from close to last dispatch
+     - 0.468 rays per cycle, 2,266 cycles from close to last dispatch
 
 Reset and port timing
 ~~~~~~~~~~~~~~~~~~~~~
