@@ -108,8 +108,6 @@ module tb_axi_memory
   logic [1:0] stray_r_queue[$];
   bit b_stray_now = 0;
   bit r_stray_now = 0;
-  longint stray_b_cycles[$];
-  longint stray_r_cycles[$];
   bit r_gap_drawn = 0;
   bit read_turn = 0;
 
@@ -144,8 +142,6 @@ module tb_axi_memory
     max_read_outstanding = read_outstanding;
     write_log.delete();
     read_log.delete();
-    stray_b_cycles.delete();
-    stray_r_cycles.delete();
   endfunction
 
   function void write_line(longint unsigned addr, logic [127:0] data);
@@ -357,7 +353,6 @@ module tb_axi_memory
 
       // Write response
       if (b_fire && b_stray_now) begin
-        stray_b_cycles.push_back(event_cycle);
         b_stray_now = 0;
         bvalid = 1'b0;
         log_line("B with no burst");
@@ -409,7 +404,6 @@ module tb_axi_memory
 
       // Read data
       if (r_fire && r_stray_now) begin
-        stray_r_cycles.push_back(event_cycle);
         r_stray_now = 0;
         rvalid = 1'b0;
         log_line("R with no burst");
