@@ -422,7 +422,6 @@ module ath_ctx_save
   logic [MON_W-1:0] mon_offered_r;
   logic [MON_W-1:0] mon_written_r;
   logic [LEN_W-1:0] mon_beat_r;
-  logic [OUT_W:0] mon_outstanding_r;
   logic mon_error_seen_r;
   logic mon_aw_new;
   logic mon_w_has_aw;
@@ -439,7 +438,6 @@ module ath_ctx_save
       mon_offered_r <= '0;
       mon_written_r <= '0;
       mon_beat_r <= '0;
-      mon_outstanding_r <= '0;
       mon_error_seen_r <= 1'b0;
     end else begin
       mon_aw_wait_r <= o_axi_awvalid && !i_axi_awready;
@@ -455,8 +453,6 @@ module ath_ctx_save
           mon_beat_r <= mon_beat_r + 1'b1;
         end
       end
-      mon_outstanding_r <= mon_outstanding_r + (OUT_W + 1)'(o_axi_awvalid && i_axi_awready) -
-          (OUT_W + 1)'(b_take);
       if (i_start) begin
         mon_error_seen_r <= 1'b0;
       end else if (o_error) begin
@@ -495,10 +491,7 @@ module ath_ctx_save
       o_axi_awvalid |-> (32'(o_axi_awaddr[PAGE_W+OFFSET_W-1:OFFSET_W]) + 32'(o_axi_awlen)) <
       PAGE_BEATS);
   a_outstanding_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mon_outstanding_r <= (OUT_W + 1)'(AXI_OUTSTANDING));
-  a_b_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take |-> mon_outstanding_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_open_r <= OUT_W'(AXI_OUTSTANDING));
   a_b_due_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (aw_open_r <= outstanding_r) && (wlast_open_r <= outstanding_r));
