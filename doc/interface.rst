@@ -268,7 +268,12 @@ beat of a packet carries the same octant and the first beat carries the packet's
 Keys
 ----
 
-Each ray gets a 35-bit key ``{context[1:0], octant[2:0], morton[29:0]}``.
+Each ray gets a 35-bit key ``{context[1:0], octant[2:0], low[29:0]}``. Each context
+sorts by one of two key modes, chosen in CTX_KEY.MODE. In origin mode, the reset mode,
+the low 30 bits are the Morton code of the origin's cell, so rays that start close
+together sort together. In direction mode they begin with a direction bin, so rays that
+point the same way sort together and, within a bin, by origin (see `Direction keys`_).
+The context and octant fields are the same in both modes.
 
 The octant is ``{sign of direction x, sign of direction y, sign of direction z}``, read
 from the sign bits. So -0.0 counts as negative and an infinity by its sign.
@@ -326,9 +331,100 @@ With cells x = 1, y = 2, z = 3 the Morton code is ``0b011_101`` = 29. A directio
 (-1.0, 2.0, -0.0) gives octant ``3'b101``, so the key is
 ``{2'b10, 3'b101, 30'd29}`` = 0x5_4000_001D.
 
-A ray takes CTX_EXP and CTX_BASE when it enters the key pipeline and keeps them, so a
-write while the context is active changes only later rays (see `Configuration
-changes`_).
+Direction keys
+~~~~~~~~~~~~~~
+
+In direction mode with DIR_BITS b (1 to 5) the key is
+
+    ``{context[1:0], octant[2:0], face[1:0], dir[2b-1:0], morton[29:2b+2]}``
+
+so the origin's Morton code keeps its top 28 - 2b bits, at least six per axis. The
+context, the octant and the Morton code are computed exactly as in origin mode.
+
+The face is the dominant axis of the direction by magnitude: 0 for x, 1 for y and 2 for
+z. On equal magnitudes the lower axis wins, so the all-zero direction has face 0. Face 3
+is never made by a ray that is not a NaN ray. The two other axes are the minor axes u
+and v, in x, y, z order: face x has u = y and v = z, face y has u = x and v = z, and face
+z has u = x and v = y.
+
+Each minor axis gets a b-bit bin
+
+    bin = min(floor(2^b × \|minor\| / \|major\|), 2^b - 1)
+
+computed exactly for every float, denormals included, with no rounding. Since the minor
+is never larger than the major, the clamp only acts when the two magnitudes are equal,
+which gives 2^b - 1. A zero major (every component ±0) gives bins 0. An infinite major
+gives 2^b - 1 for an infinite minor and 0 for every finite one, however large. The bins
+are interleaved with u in the upper bit of each pair: ``dir[2i+1] = u[i]`` and
+``dir[2i] = v[i]`` for i = 0 to b-1.
+
+A NaN ray gets the key ``{context, 3'b111, 30'h3FFF_FFFF}`` in either mode, above every
+direction key of its context, and sets flag [4] as in origin mode.
+
+Examples at b = 3 unless given:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Direction (x, y, z)
+     - Face
+     - Bins (u, v)
+     - dir
+   * - (2.0, 0.5, -1.5)
+     - 0
+     - 0.5 / 2 gives 2, 1.5 / 2 gives 6
+     - 0b011_100 = 28
+   * - (2.0, 0.5, -1.5) at b = 5
+     - 0
+     - 8, 24
+     - 0b01_1100_0000 = 448
+   * - (2.0, 0.5, -1.5) at b = 1
+     - 0
+     - 0, 1
+     - 0b01 = 1
+   * - (0.25, -4.0, 3.0)
+     - 1
+     - 0.25 / 4 gives 0, 3 / 4 gives 6
+     - 0b010_100 = 20
+   * - (1.0, 1.0, 1.5)
+     - 2
+     - 1 / 1.5 gives 5 for both
+     - 0b110_011 = 51
+   * - (1.0, -1.0, 0.5), a tie between x and y
+     - 0
+     - 7 (equal magnitudes), 4
+     - 0b111_010 = 58
+   * - (+inf, 2^125, 0.0), 2^125 = 2^(128-b)
+     - 0
+     - 0, 0
+     - 0
+   * - (+inf, -inf, 1.0)
+     - 0
+     - 7, 0
+     - 0b101_010 = 42
+   * - (2^-126, 0x0070_0000 (the denormal 7 × 2^-129), 0.0)
+     - 0
+     - 7, 0
+     - 42
+   * - (0.0, -0.0, 0.0)
+     - 0
+     - 0, 0
+     - 0
+
+A ray of context 1 with direction (2.0, 0.5, -1.5) at b = 3 and origin cells x = 512,
+y = 0, z = 0 (Morton code 0x2000_0000) has octant ``3'b001``, face 0 and dir 28, so its
+key is ``{2'b01, 3'b001, 2'b00, 6'd28, 22'h20_0000}`` = 0x2_4720_0000.
+
+Key timing
+~~~~~~~~~~
+
+The key pipeline takes one ray or close marker per cycle and holds it for KEY_LATENCY
+cycles in both modes, from the cycle in which ingest hands it over to the cycle in which
+the batch unit can take it. A ray takes CTX_EXP, CTX_BASE and CTX_KEY when it enters the
+key pipeline and keeps them, so a write while the context is active changes only later
+rays (see `Configuration changes`_). A CTX_KEY write is accepted only while its context
+holds no ray at all (see the register table), so one context never has rays of both key
+modes inside the block.
 
 Contexts
 --------
@@ -532,8 +628,10 @@ run of consecutive output rays from one source, ended by TLAST.
 A sorted packet ends before the next ray when that ray has another context, another
 octant, or a different Morton prefix, when the packet holds 16 rays, when the batch
 ends, or when the next ray of the sorted stream is not output (dropped or diverted).
-The Morton prefix is the top PREFIX bits of the 30-bit Morton code, compared with the
-packet's first ray. PREFIX 0 turns the prefix rule off.
+The Morton prefix is the top PREFIX bits of the 30 key bits below the octant (the
+Morton code in origin mode), compared with the packet's first ray. PREFIX 0 turns the
+prefix rule off. In direction mode a PREFIX of 2 + 2b keeps a packet inside one face and
+direction bin.
 
 A bypass packet ends before the next ray on a context or octant change, at 16 rays,
 when the bypass FIFO is empty at the moment the next ray is needed, or when the next
@@ -909,7 +1007,7 @@ ignored on writes.
      - ID
      - RO
      - [31:16] block code 0x4154 ("AT"), [15:8] major version, [7:0] minor version.
-       Release 1.1 reads 0x4154_0101
+       Release 1.2 reads 0x4154_0102
    * - 0x004
      - CTRL
      - WO
@@ -1014,6 +1112,13 @@ ignored on writes.
      - CTX_OCC
      - RO
      - [11:0] slots held by context c
+   * - 0x11C + 0x20 × c
+     - CTX_KEY
+     - RW
+     - [0] MODE, 0 origin keys, 1 direction keys, reset 0. [6:4] DIR_BITS b, reset 3,
+       legal 1 to 5. A write is refused with PSLVERR, and changes nothing, when DIR_BITS
+       is outside 1 to 5, when context c is not DISABLED, or when CTX_OCC of c is not 0
+       (see `Direction keys`_)
    * - 0x200
      - CNT_RAYS_IN
      - RO
@@ -1162,6 +1267,10 @@ first decisions that use it. A ray that has already used a value keeps it.
      - For rays that enter the key pipeline in cycle d+1 or later. This includes every
        ray accepted at the input in cycle d-1 or later. A ray accepted earlier that
        waited at the input head for a slot can still get the new value
+   * - CTX_KEY
+     - For rays that enter the key pipeline in cycle d+1 or later. A write is accepted
+       only while the context is disabled and holds no slot, so no ray of the context
+       is inside the block when it takes effect
    * - CTX_CFG.BYPASS
      - For rays that leave the key pipeline for the batch unit in cycle d+1 or later,
        which includes every ray accepted at the input after cycle d

@@ -293,11 +293,9 @@ module ath_ingest
     o_kg_data.ctx = s1_payload_r.user.ctx;
     o_kg_data.slot = s1_slot_r;
     o_kg_data.nan = s1_nan_r;
-    o_kg_data.dir_sign = {
-      lane(s1_payload_r.data, LANE_DIR_X) [FLOAT_SIGN],
-      lane(s1_payload_r.data, LANE_DIR_Y) [FLOAT_SIGN],
-      lane(s1_payload_r.data, LANE_DIR_Z) [FLOAT_SIGN]
-    };
+    o_kg_data.dir_x = lane(s1_payload_r.data, LANE_DIR_X);
+    o_kg_data.dir_y = lane(s1_payload_r.data, LANE_DIR_Y);
+    o_kg_data.dir_z = lane(s1_payload_r.data, LANE_DIR_Z);
     o_kg_data.origin_x = lane(s1_payload_r.data, LANE_ORIGIN_X);
     o_kg_data.origin_y = lane(s1_payload_r.data, LANE_ORIGIN_Y);
     o_kg_data.origin_z = lane(s1_payload_r.data, LANE_ORIGIN_Z);

@@ -12,6 +12,8 @@ module ath_keygen
     input kg_in_t i_data,
     input logic [EXP_W-1:0] i_ctx_exp[N_CTX],
     input logic [BASE_W-1:0] i_ctx_base[N_CTX][3],
+    input key_mode_e i_ctx_key_mode[N_CTX],
+    input logic [DIR_BITS_W-1:0] i_ctx_dir_bits[N_CTX],
     output logic o_valid,
     input logic i_ready,
     output kg_out_t o_data
@@ -116,7 +118,7 @@ module ath_keygen
           ctx: i_data.ctx,
           slot: i_data.slot,
           nan: i_data.nan,
-          octant: i_data.dir_sign
+          octant: {i_data.dir_x[FLOAT_W-1], i_data.dir_y[FLOAT_W-1], i_data.dir_z[FLOAT_W-1]}
       };
 
   always_comb begin

@@ -61,6 +61,17 @@ package ath_pkg;
   localparam int unsigned EXP_W = 8;
   localparam int unsigned BASE_W = 24;
 
+  // Direction-bin keys: {ctx, octant, face, dir[2b-1:0], morton[29:2b+2]}
+  localparam int unsigned FACE_W = 2;
+  localparam int unsigned DIR_BITS_W = 3;
+  localparam int unsigned DIR_BITS_MIN = 1;
+  localparam int unsigned DIR_BITS_MAX = 5;
+
+  typedef enum logic {
+    KEY_ORIGIN    = 1'b0,
+    KEY_DIRECTION = 1'b1
+  } key_mode_e;
+
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [CELL_W-1:0] cell_t;
 
@@ -117,7 +128,9 @@ package ath_pkg;
     logic [CTX_W-1:0] ctx;
     slot_t slot;
     logic nan;
-    logic [OCTANT_W-1:0] dir_sign;  // {x, y, z}
+    logic [FLOAT_W-1:0] dir_x;
+    logic [FLOAT_W-1:0] dir_y;
+    logic [FLOAT_W-1:0] dir_z;
     logic [FLOAT_W-1:0] origin_x;
     logic [FLOAT_W-1:0] origin_y;
     logic [FLOAT_W-1:0] origin_z;
@@ -273,6 +286,7 @@ package ath_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CTX_BASE_Z = 12'h10;
   localparam logic [APB_ADDR_W-1:0] REG_CTX_QUOTA = 12'h14;
   localparam logic [APB_ADDR_W-1:0] REG_CTX_OCC = 12'h18;
+  localparam logic [APB_ADDR_W-1:0] REG_CTX_KEY = 12'h1C;
 
   // Counters, read-only, cleared by CTRL.COUNTER_CLEAR
   localparam logic [APB_ADDR_W-1:0] REG_CNT_RAYS_IN = 12'h200;
@@ -306,7 +320,7 @@ package ath_pkg;
   // ID: "AT", then the release as major and minor version
   localparam logic [15:0] ID_CODE = 16'h4154;
   localparam logic [7:0] ID_MAJOR = 8'd1;
-  localparam logic [7:0] ID_MINOR = 8'd1;
+  localparam logic [7:0] ID_MINOR = 8'd2;
   localparam logic [31:0] ID_VALUE = {ID_CODE, ID_MAJOR, ID_MINOR};
 
   // Interrupt status bits
@@ -331,5 +345,6 @@ package ath_pkg;
   localparam logic [COUNT_W-1:0] QUOTA_MAX_RESET = 12'd2048;
   localparam logic [HIT_COUNT_W-1:0] HIT_THRESHOLD_RESET = 8'd128;
   localparam logic [HIT_TIMEOUT_W-1:0] HIT_TIMEOUT_RESET = 16'd0;
+  localparam logic [DIR_BITS_W-1:0] DIR_BITS_RESET = 3'd3;
 
 endpackage

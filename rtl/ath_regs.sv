@@ -24,6 +24,8 @@ module ath_regs
     output logic [N_CTX-1:0] o_bypass,
     output logic [EXP_W-1:0] o_ctx_exp[N_CTX],
     output logic [BASE_W-1:0] o_ctx_base[N_CTX][3],
+    output key_mode_e o_ctx_key_mode[N_CTX],
+    output logic [DIR_BITS_W-1:0] o_ctx_dir_bits[N_CTX],
     output logic [COUNT_W-1:0] o_quota_min[N_CTX],
     output logic [COUNT_W-1:0] o_quota_max[N_CTX],
     output logic [BATCH_LEN_W-1:0] o_threshold,
@@ -566,6 +568,10 @@ module ath_regs
   assign o_bypass = bypass_r;
   assign o_ctx_exp = exp_r;
   assign o_ctx_base = base_r;
+  for (genvar c = 0; c < N_CTX; c++) begin : g_ctx_key
+    assign o_ctx_key_mode[c] = KEY_ORIGIN;
+    assign o_ctx_dir_bits[c] = DIR_BITS_RESET;
+  end
   assign o_quota_min = quota_min_r;
   assign o_quota_max = quota_max_r;
   assign o_threshold = threshold_r;

@@ -225,11 +225,9 @@ module tb_ath_ingest;
     item.ctx = payload.user.ctx;
     item.slot = slot;
     item.nan = ray_has_nan(payload);
-    item.dir_sign = {
-      lane_of(payload, LANE_DIR_X) [FLOAT_W-1],
-      lane_of(payload, LANE_DIR_Y) [FLOAT_W-1],
-      lane_of(payload, LANE_DIR_Z) [FLOAT_W-1]
-    };
+    item.dir_x = lane_of(payload, LANE_DIR_X);
+    item.dir_y = lane_of(payload, LANE_DIR_Y);
+    item.dir_z = lane_of(payload, LANE_DIR_Z);
     item.origin_x = lane_of(payload, LANE_ORIGIN_X);
     item.origin_y = lane_of(payload, LANE_ORIGIN_Y);
     item.origin_z = lane_of(payload, LANE_ORIGIN_Z);
@@ -411,7 +409,8 @@ module tb_ath_ingest;
         end
         expected = expect_kg(payload, kg_data.slot);
         if (kg_data.ctx != expected.ctx || kg_data.slot != expected.slot
-            || kg_data.nan != expected.nan || kg_data.dir_sign != expected.dir_sign
+            || kg_data.nan != expected.nan || kg_data.dir_x != expected.dir_x
+            || kg_data.dir_y != expected.dir_y || kg_data.dir_z != expected.dir_z
             || kg_data.origin_x != expected.origin_x || kg_data.origin_y != expected.origin_y
             || kg_data.origin_z != expected.origin_z) begin
           fail($sformatf("keygen fields %p, expected %p", kg_data, expected));
@@ -431,7 +430,7 @@ module tb_ath_ingest;
             nan_lane_seen[last_lane]++;
           end
         end
-        octant_seen[expected.dir_sign] = 1'b1;
+        octant_seen[{expected.dir_x[FLOAT_W-1], expected.dir_y[FLOAT_W-1], expected.dir_z[FLOAT_W-1]}] = 1'b1;
         taken_rays[payload.user.ctx]++;
         held_q.push_back('{slot: kg_data.slot, ctx: payload.user.ctx,
                          due: cycle + longint'($urandom_range(free_delay_min, free_delay_max))});
