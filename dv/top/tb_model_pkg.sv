@@ -5,6 +5,8 @@ package tb_model_pkg;
   typedef struct {
     logic signed [EXP_W-1:0] exponent;
     logic signed [BASE_W-1:0] base[3];
+    key_mode_e mode;
+    int unsigned dir_bits;
   } grid_t;
 
   function automatic bit is_nan(input logic [31:0] f);

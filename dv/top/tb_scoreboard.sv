@@ -323,6 +323,8 @@ module tb_scoreboard
       grid[c].base[0] = 0;
       grid[c].base[1] = 0;
       grid[c].base[2] = 0;
+      grid[c].mode = KEY_ORIGIN;
+      grid[c].dir_bits = 3;
       bypass[c] = 0;
       quota_min[c] = QUOTA_MIN_RESET;
       quota_max[c] = QUOTA_MAX_RESET;

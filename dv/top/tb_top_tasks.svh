@@ -28,6 +28,8 @@ function automatic void model_selftest();
   grid.base[0] = -4;
   grid.base[1] = 0;
   grid.base[2] = 0;
+  grid.mode = KEY_ORIGIN;
+  grid.dir_bits = 3;
   key = key_of(ray, grid);
   if (key != 35'h5_4000_001D) $fatal(1, "model: key example gives 0x%09h", key);
 endfunction
