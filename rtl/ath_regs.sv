@@ -1,8 +1,8 @@
 // APB4 register file: configuration, context commands, status, interrupts and counters.
 // We decode in the first access cycle, apply a write at its end and answer from flip-flops in
 // the second, so every access has one wait state. A write is merged under PSTRB and checked
-// before anything changes. A registered sum of the quota minimums keeps that check short, and
-// the counters sit in their own bank.
+// before anything changes. The per-context registers and the counters sit in banks of their
+// own, which give us their read word and their verdict on a write.
 module ath_regs
   import ath_pkg::*;
 (
@@ -91,16 +91,12 @@ module ath_regs
     input logic i_ev_hit_out_stall
 );
 
-  localparam int unsigned N_AXES = 3;
   localparam int unsigned ADDR_LSB_W = 4;
   localparam int unsigned SAVE_ADDR_W = AXI_ADDR_W - ADDR_LSB_W;
   localparam int unsigned TIMEOUT_W = 16;
   localparam int unsigned PREFIX_W = 5;
   localparam int unsigned OPCODE_W = 4;
-  localparam int unsigned QUOTA_SUM_W = 13;
-  localparam int unsigned QUOTA_MAX_LSB = 16;
   localparam int unsigned CMD_CTX_LSB = 8;
-  localparam int unsigned CTX_STATE_LSB = 4;
   localparam logic [OPCODE_W-1:0] OPCODE_HIT_FLUSH = 4'd7;
 
   // Legal ranges
@@ -108,8 +104,6 @@ module ath_regs
   localparam int unsigned THRESHOLD_MAX = BATCH_MAX;
   localparam int unsigned WATERMARK_MAX = N_SLOTS;
   localparam int unsigned PREFIX_MAX = MORTON_W;
-  localparam int unsigned QUOTA_LIMIT = N_SLOTS;
-  localparam int unsigned QUOTA_MIN_TOTAL = BATCH_MAX;
 
   // Byte lane merge under PSTRB
   function automatic logic [APB_DATA_W-1:0] merge_lanes(input logic [APB_DATA_W-1:0] old_value,
@@ -136,12 +130,6 @@ module ath_regs
   logic [IRQ_W-1:0] irq_status_nxt;
   logic [IRQ_W-1:0] irq_enable_r;
   logic irq_r;
-  logic [N_CTX-1:0] bypass_r;
-  logic [EXP_W-1:0] exp_r[N_CTX];
-  logic [BASE_W-1:0] base_r[N_CTX][N_AXES];
-  logic [COUNT_W-1:0] quota_min_r[N_CTX];
-  logic [COUNT_W-1:0] quota_max_r[N_CTX];
-  logic [QUOTA_SUM_W-1:0] quota_sum_r;
   logic cmd_valid_r;
   logic hit_flush_r;
   cmd_e cmd_r;
@@ -178,14 +166,10 @@ module ath_regs
   logic sel_free_count;
   logic sel_hit_status;
   logic sel_hit_held;
-  logic in_ctx_block;
-  logic [CTX_W-1:0] ctx_sel;
-  logic [APB_ADDR_W-1:0] ctx_offset;
-  logic sel_ctx_cfg;
-  logic sel_ctx_exp;
-  logic [N_AXES-1:0] sel_ctx_base;
-  logic sel_ctx_quota;
-  logic sel_ctx_occ;
+  logic ctx_mapped;
+  logic ctx_read_only;
+  logic ctx_refused;
+  logic [APB_DATA_W-1:0] ctx_data;
   logic in_cnt_block;
   logic cnt_mapped;
   logic [APB_DATA_W-1:0] cnt_data;
@@ -214,18 +198,6 @@ module ath_regs
   assign sel_hit_status = (i_paddr == REG_HIT_STATUS);
   assign sel_hit_held = (i_paddr == REG_HIT_HELD);
 
-  // Context blocks sit at 0x100, 0x120, 0x140 and 0x160
-  assign in_ctx_block = (i_paddr[APB_ADDR_W-1:7] == REG_CTX_BASE[APB_ADDR_W-1:7]);
-  assign ctx_sel = i_paddr[6:5];
-  assign ctx_offset = {7'd0, i_paddr[4:0]};
-  assign sel_ctx_cfg = in_ctx_block && (ctx_offset == REG_CTX_CFG);
-  assign sel_ctx_exp = in_ctx_block && (ctx_offset == REG_CTX_EXP);
-  assign sel_ctx_base[0] = in_ctx_block && (ctx_offset == REG_CTX_BASE_X);
-  assign sel_ctx_base[1] = in_ctx_block && (ctx_offset == REG_CTX_BASE_Y);
-  assign sel_ctx_base[2] = in_ctx_block && (ctx_offset == REG_CTX_BASE_Z);
-  assign sel_ctx_quota = in_ctx_block && (ctx_offset == REG_CTX_QUOTA);
-  assign sel_ctx_occ = in_ctx_block && (ctx_offset == REG_CTX_OCC);
-
   // Counters at 0x200 to 0x238 and 0x240 to 0x268
   localparam int unsigned CNT_LSB = REG_CNT_INDEX_W + 2;
 
@@ -234,11 +206,10 @@ module ath_regs
 
   // Every other decode compares the whole address, so an unaligned address maps nowhere
   assign read_only = sel_id || sel_save_records || sel_restore_records || sel_status ||
-      sel_free_count || sel_hit_status || sel_hit_held || sel_ctx_occ || sel_cnt;
+      sel_free_count || sel_hit_status || sel_hit_held || ctx_read_only || sel_cnt;
   assign mapped = read_only || sel_ctrl || sel_threshold || sel_timeout || sel_watermark ||
       sel_prefix || sel_hit_threshold || sel_hit_timeout || sel_cmd || sel_save_addr ||
-      sel_restore_addr || sel_restore_count || sel_irq_status || sel_irq_enable || sel_ctx_cfg ||
-      sel_ctx_exp || (|sel_ctx_base) || sel_ctx_quota;
+      sel_restore_addr || sel_restore_count || sel_irq_status || sel_irq_enable || ctx_mapped;
 
   // Merged write values
   // The merged words carry bus bits that a register does not hold
@@ -254,10 +225,6 @@ module ath_regs
   logic [APB_DATA_W-1:0] wr_restore_addr;
   logic [APB_DATA_W-1:0] wr_restore_count;
   logic [APB_DATA_W-1:0] wr_irq_enable;
-  logic [APB_DATA_W-1:0] wr_ctx_cfg;
-  logic [APB_DATA_W-1:0] wr_ctx_exp;
-  logic [APB_DATA_W-1:0] wr_ctx_base[N_AXES];
-  logic [APB_DATA_W-1:0] wr_ctx_quota;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign wr_threshold = merge_lanes(APB_DATA_W'(threshold_r), i_pwdata, i_pstrb);
@@ -270,14 +237,6 @@ module ath_regs
   assign wr_restore_addr = merge_lanes({restore_addr_r, 4'd0}, i_pwdata, i_pstrb);
   assign wr_restore_count = merge_lanes(APB_DATA_W'(restore_count_r), i_pwdata, i_pstrb);
   assign wr_irq_enable = merge_lanes(APB_DATA_W'(irq_enable_r), i_pwdata, i_pstrb);
-  assign wr_ctx_cfg = merge_lanes(APB_DATA_W'(bypass_r[ctx_sel]), i_pwdata, i_pstrb);
-  assign wr_ctx_exp = merge_lanes(APB_DATA_W'(exp_r[ctx_sel]), i_pwdata, i_pstrb);
-  for (genvar axis = 0; axis < N_AXES; axis++) begin : g_wr_base
-    assign wr_ctx_base[axis] = merge_lanes(APB_DATA_W'(base_r[ctx_sel][axis]), i_pwdata, i_pstrb);
-  end
-  assign wr_ctx_quota = merge_lanes(
-      {4'd0, quota_max_r[ctx_sel], 4'd0, quota_min_r[ctx_sel]}, i_pwdata, i_pstrb
-  );
 
   // CTRL, CMD and the W1C mask have an old value of zero
   assign wr_plain = merge_lanes('0, i_pwdata, i_pstrb);
@@ -288,15 +247,11 @@ module ath_regs
   logic [PREFIX_W-1:0] new_prefix;
   logic [HIT_COUNT_W-1:0] new_hit_threshold;
   logic [OPCODE_W-1:0] new_opcode;
-  logic [COUNT_W-1:0] new_min;
-  logic [COUNT_W-1:0] new_max;
-  logic [QUOTA_SUM_W-1:0] new_quota_sum;
   logic bad_threshold;
   logic bad_watermark;
   logic bad_prefix;
   logic bad_hit_threshold;
   logic bad_opcode;
-  logic bad_quota;
   logic write_error;
   logic write_ok;
 
@@ -305,9 +260,6 @@ module ath_regs
   assign new_prefix = wr_prefix[PREFIX_W-1:0];
   assign new_hit_threshold = wr_hit_threshold[HIT_COUNT_W-1:0];
   assign new_opcode = wr_plain[OPCODE_W-1:0];
-  assign new_min = wr_ctx_quota[COUNT_W-1:0];
-  assign new_max = wr_ctx_quota[QUOTA_MAX_LSB+:COUNT_W];
-  assign new_quota_sum = quota_sum_r - QUOTA_SUM_W'(quota_min_r[ctx_sel]) + QUOTA_SUM_W'(new_min);
 
   assign bad_threshold = (new_threshold < BATCH_LEN_W'(THRESHOLD_MIN)) ||
       (new_threshold > BATCH_LEN_W'(THRESHOLD_MAX));
@@ -316,13 +268,10 @@ module ath_regs
   assign bad_hit_threshold = (new_hit_threshold < HIT_COUNT_W'(HIT_THRESHOLD_MIN)) ||
       (new_hit_threshold > HIT_COUNT_W'(HIT_THRESHOLD_MAX));
   assign bad_opcode = (new_opcode == '0) || (new_opcode > OPCODE_HIT_FLUSH);
-  assign bad_quota = (new_min > new_max) || (new_max == '0) || (new_max > COUNT_W'(QUOTA_LIMIT)) ||
-      (new_quota_sum > QUOTA_SUM_W'(QUOTA_MIN_TOTAL));
 
   assign write_error = !mapped || read_only || (sel_threshold && bad_threshold) ||
       (sel_watermark && bad_watermark) || (sel_prefix && bad_prefix) ||
-      (sel_hit_threshold && bad_hit_threshold) || (sel_cmd && bad_opcode) ||
-      (sel_ctx_quota && bad_quota);
+      (sel_hit_threshold && bad_hit_threshold) || (sel_cmd && bad_opcode) || ctx_refused;
   assign write_ok = write_access && !write_error;
 
   // Read mux
@@ -374,19 +323,7 @@ module ath_regs
     if (sel_free_count) read_data = APB_DATA_W'(i_free_count);
     if (sel_hit_status) read_data = hit_status_word;
     if (sel_hit_held) read_data = hit_held_word;
-    if (sel_ctx_cfg) begin
-      read_data[0] = bypass_r[ctx_sel];
-      read_data[CTX_STATE_LSB+:2] = i_ctx_state[ctx_sel];
-    end
-    if (sel_ctx_exp) read_data = APB_DATA_W'(exp_r[ctx_sel]);
-    for (int axis = 0; axis < N_AXES; axis++) begin
-      if (sel_ctx_base[axis]) read_data = APB_DATA_W'(base_r[ctx_sel][axis]);
-    end
-    if (sel_ctx_quota) begin
-      read_data[COUNT_W-1:0] = quota_min_r[ctx_sel];
-      read_data[QUOTA_MAX_LSB+:COUNT_W] = quota_max_r[ctx_sel];
-    end
-    if (sel_ctx_occ) read_data = APB_DATA_W'(i_occupancy[ctx_sel]);
+    if (ctx_mapped) read_data = ctx_data;
     if (sel_cnt) read_data = cnt_data;
   end
 
@@ -438,28 +375,28 @@ module ath_regs
     end
   end
 
-  // Per-context configuration
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bypass_r <= '0;
-      exp_r <= '{default: '0};
-      base_r <= '{default: '{default: '0}};
-      quota_min_r <= '{default: QUOTA_MIN_RESET};
-      quota_max_r <= '{default: QUOTA_MAX_RESET};
-      quota_sum_r <= QUOTA_SUM_W'(N_CTX * QUOTA_MIN_RESET);
-    end else if (write_ok) begin
-      if (sel_ctx_cfg) bypass_r[ctx_sel] <= wr_ctx_cfg[0];
-      if (sel_ctx_exp) exp_r[ctx_sel] <= wr_ctx_exp[EXP_W-1:0];
-      for (int axis = 0; axis < N_AXES; axis++) begin
-        if (sel_ctx_base[axis]) base_r[ctx_sel][axis] <= wr_ctx_base[axis][BASE_W-1:0];
-      end
-      if (sel_ctx_quota) begin
-        quota_min_r[ctx_sel] <= new_min;
-        quota_max_r[ctx_sel] <= new_max;
-        quota_sum_r <= new_quota_sum;
-      end
-    end
-  end
+  // Per-context registers
+  ath_regs_ctx u_ctx (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_addr        (i_paddr),
+      .i_wdata       (i_pwdata),
+      .i_strb        (i_pstrb),
+      .i_write       (write_ok),
+      .o_mapped      (ctx_mapped),
+      .o_read_only   (ctx_read_only),
+      .o_refused     (ctx_refused),
+      .o_rd_data     (ctx_data),
+      .i_ctx_state   (i_ctx_state),
+      .i_occupancy   (i_occupancy),
+      .o_bypass      (o_bypass),
+      .o_ctx_exp     (o_ctx_exp),
+      .o_ctx_base    (o_ctx_base),
+      .o_ctx_key_mode(o_ctx_key_mode),
+      .o_ctx_dir_bits(o_ctx_dir_bits),
+      .o_quota_min   (o_quota_min),
+      .o_quota_max   (o_quota_max)
+  );
 
   // Commands. HIT_FLUSH goes to the hit gather and not to the context unit.
   cmd_e cmd_decoded;
@@ -565,15 +502,6 @@ module ath_regs
 
   // Outputs
   assign o_irq = irq_r;
-  assign o_bypass = bypass_r;
-  assign o_ctx_exp = exp_r;
-  assign o_ctx_base = base_r;
-  for (genvar c = 0; c < N_CTX; c++) begin : g_ctx_key
-    assign o_ctx_key_mode[c] = KEY_ORIGIN;
-    assign o_ctx_dir_bits[c] = DIR_BITS_RESET;
-  end
-  assign o_quota_min = quota_min_r;
-  assign o_quota_max = quota_max_r;
   assign o_threshold = threshold_r;
   assign o_timeout = timeout_r;
   assign o_watermark = watermark_r;
@@ -620,15 +548,6 @@ module ath_regs
   a_hit_flush_not_cmd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_hit_flush && o_cmd_valid));
 
-  a_quota_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      quota_sum_r == QUOTA_SUM_W'(quota_min_r[0]) + QUOTA_SUM_W'(quota_min_r[1]) +
-      QUOTA_SUM_W'(quota_min_r[2]) + QUOTA_SUM_W'(quota_min_r[3]));
-
-  a_quota_sum_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      quota_sum_r <= QUOTA_SUM_W'(QUOTA_MIN_TOTAL));
-
   a_refused_write_no_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_access && write_error |=> $stable(
       threshold_r
@@ -638,8 +557,6 @@ module ath_regs
       prefix_r
   ) && $stable(
       hit_threshold_r
-  ) && $stable(
-      quota_sum_r
   ) && !o_cmd_valid && !o_hit_flush);
 `endif
 
