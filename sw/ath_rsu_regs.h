@@ -35,6 +35,7 @@
 #define ATH_RSU_CTX_BASE_Z_OFS      0x10u
 #define ATH_RSU_CTX_QUOTA_OFS       0x14u
 #define ATH_RSU_CTX_OCC_OFS         0x18u
+#define ATH_RSU_CTX_KEY_OFS         0x1Cu
 #define ATH_RSU_CTX_REG(ctx, ofs)   (ATH_RSU_CTX_BASE + ATH_RSU_CTX_STRIDE * (ctx) + (ofs))
 #define ATH_RSU_CTX_CFG(ctx)        ATH_RSU_CTX_REG(ctx, ATH_RSU_CTX_CFG_OFS)
 #define ATH_RSU_CTX_EXP(ctx)        ATH_RSU_CTX_REG(ctx, ATH_RSU_CTX_EXP_OFS)
@@ -43,6 +44,7 @@
 #define ATH_RSU_CTX_BASE_Z(ctx)     ATH_RSU_CTX_REG(ctx, ATH_RSU_CTX_BASE_Z_OFS)
 #define ATH_RSU_CTX_QUOTA(ctx)      ATH_RSU_CTX_REG(ctx, ATH_RSU_CTX_QUOTA_OFS)
 #define ATH_RSU_CTX_OCC(ctx)        ATH_RSU_CTX_REG(ctx, ATH_RSU_CTX_OCC_OFS)
+#define ATH_RSU_CTX_KEY(ctx)        ATH_RSU_CTX_REG(ctx, ATH_RSU_CTX_KEY_OFS)
 
 /* Counters, 32 bits, wrapping, cleared by CTRL.COUNTER_CLEAR */
 #define ATH_RSU_CNT_RAYS_IN         0x200u
@@ -72,8 +74,8 @@
 #define ATH_RSU_CNT_HIT_CLOSE_TIMEOUT   0x264u
 #define ATH_RSU_CNT_HIT_OUT_STALL   0x268u
 
-/* ID: block code, major and minor version (release 1.1) */
-#define ATH_RSU_ID_VALUE            0x41540101u
+/* ID: block code, major and minor version (release 1.2) */
+#define ATH_RSU_ID_VALUE            0x41540102u
 #define ATH_RSU_ID_CODE_SHIFT       16u
 #define ATH_RSU_ID_CODE_MASK        0xFFFF0000u
 #define ATH_RSU_ID_CODE             0x4154u
@@ -225,5 +227,20 @@
 #define ATH_RSU_CTX_QUOTA_WORD(min, max) \
   ((((min) << ATH_RSU_CTX_QUOTA_MIN_SHIFT) & ATH_RSU_CTX_QUOTA_MIN_MASK) | \
    (((max) << ATH_RSU_CTX_QUOTA_MAX_SHIFT) & ATH_RSU_CTX_QUOTA_MAX_MASK))
+
+/* CTX_KEY, written only while the context is DISABLED and holds no slot */
+#define ATH_RSU_CTX_KEY_MODE_SHIFT      0u
+#define ATH_RSU_CTX_KEY_MODE_MASK       0x00000001u
+#define ATH_RSU_CTX_KEY_MODE_ORIGIN     0u
+#define ATH_RSU_CTX_KEY_MODE_DIRECTION  1u
+#define ATH_RSU_CTX_KEY_DIR_BITS_SHIFT  4u
+#define ATH_RSU_CTX_KEY_DIR_BITS_MASK   0x00000070u
+#define ATH_RSU_CTX_KEY_DIR_BITS_MIN    1u
+#define ATH_RSU_CTX_KEY_DIR_BITS_MAX    5u
+#define ATH_RSU_CTX_KEY_DIR_BITS_RESET  3u
+#define ATH_RSU_CTX_KEY_RESET           0x00000030u
+#define ATH_RSU_CTX_KEY_WORD(mode, dir_bits) \
+  ((((mode) << ATH_RSU_CTX_KEY_MODE_SHIFT) & ATH_RSU_CTX_KEY_MODE_MASK) | \
+   (((dir_bits) << ATH_RSU_CTX_KEY_DIR_BITS_SHIFT) & ATH_RSU_CTX_KEY_DIR_BITS_MASK))
 
 #endif /* ATH_RSU_REGS_H */
