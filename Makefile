@@ -83,7 +83,8 @@ synth:
 	$(SYNTH_FLOW) floorplan
 	@status=0; \
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/port_paths.tcl RUN_LOG_NAME_STEM=port_paths || status=1; \
-	python3 syn/report.py $(BUILD)/syn/reports/asap7/ath_rsu/full || status=1; \
+	python3 syn/report.py $(BUILD)/syn/reports/asap7/ath_rsu/full \
+		--netlist $(BUILD)/syn/results/asap7/ath_rsu/full/1_2_yosys.v || status=1; \
 	exit $$status
 
 # Layout of each unit on its own with the stock OpenROAD flow (outside CI). The block is too

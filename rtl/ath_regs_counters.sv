@@ -51,7 +51,8 @@ module ath_regs_counters
   localparam int unsigned RAY_WORDS = 15;
   localparam int unsigned HIT_FIRST = index_of(REG_CNT_HITS_IN);
   localparam int unsigned HIT_LAST = index_of(REG_CNT_HIT_OUT_STALL);
-  localparam int unsigned N_CNT = RAY_WORDS + HIT_LAST - HIT_FIRST + 1;
+  localparam int unsigned HIT_WORDS = HIT_LAST - HIT_FIRST + 1;
+  localparam int unsigned N_CNT = RAY_WORDS + HIT_WORDS;
 
   // Storage positions
   localparam int unsigned CNT_RAYS_IN = index_of(REG_CNT_RAYS_IN);
@@ -116,8 +117,10 @@ module ath_regs_counters
     inc_late[CNT_RAYS_SAVED] = INC_W'(i_ev_saved);
   end
 
-  // Counters, and their values with the late event of this cycle
-  logic [CNT_W-1:0] cnt_r[N_CNT];
+  // Counters, and their values with the late event of this cycle. The hit path's counters are
+  // stored apart, so their flip-flops carry a name of their own in the netlist.
+  logic [CNT_W-1:0] ray_cnt_r[RAY_WORDS];
+  logic [CNT_W-1:0] hit_cnt_r[HIT_WORDS];
   logic [CNT_W-1:0] view[N_CNT];
   logic clear_r;
 
@@ -130,17 +133,24 @@ module ath_regs_counters
   end
 
   always_comb begin
-    for (int i = 0; i < N_CNT; i++) begin
-      view[i] = cnt_r[i] + (clear_r ? '0 : CNT_W'(inc_late[i]));
+    for (int i = 0; i < RAY_WORDS; i++) begin
+      view[i] = ray_cnt_r[i] + (clear_r ? '0 : CNT_W'(inc_late[i]));
+    end
+    for (int i = 0; i < HIT_WORDS; i++) begin
+      view[RAY_WORDS+i] = hit_cnt_r[i] + (clear_r ? '0 : CNT_W'(inc_late[RAY_WORDS+i]));
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      cnt_r <= '{default: '0};
+      ray_cnt_r <= '{default: '0};
+      hit_cnt_r <= '{default: '0};
     end else begin
-      for (int i = 0; i < N_CNT; i++) begin
-        cnt_r[i] <= view[i] + CNT_W'(inc_now[i]);
+      for (int i = 0; i < RAY_WORDS; i++) begin
+        ray_cnt_r[i] <= view[i] + CNT_W'(inc_now[i]);
+      end
+      for (int i = 0; i < HIT_WORDS; i++) begin
+        hit_cnt_r[i] <= view[RAY_WORDS+i] + CNT_W'(inc_now[RAY_WORDS+i]);
       end
     end
   end
@@ -160,8 +170,15 @@ module ath_regs_counters
         (inc_now[i] == '0) || (inc_late[i] == '0));
   end
 
-  // An explicit previous value, because $past of an unpacked array element misbehaves in
-  // Verilator
+  // Every counter in one array, and an explicit previous value, because $past of an unpacked
+  // array element misbehaves in Verilator
+  logic [CNT_W-1:0] cnt_r[N_CNT];
+
+  always_comb begin
+    for (int i = 0; i < RAY_WORDS; i++) cnt_r[i] = ray_cnt_r[i];
+    for (int i = 0; i < HIT_WORDS; i++) cnt_r[RAY_WORDS+i] = hit_cnt_r[i];
+  end
+
   for (genvar i = 0; i < N_CNT; i++) begin : g_cnt_step
     logic [CNT_W-1:0] count_prev_r;
     always_ff @(posedge i_clk) begin

@@ -22,6 +22,27 @@ MACRO_PATTERN = re.compile(r"^fake(?:ram\d*|regfile)_(\d+)x(\d+)$")
 # "count area name" rows of yosys stat, where area is "-" when unknown
 STAT_ROW = re.compile(r"^\s+(\d+)\s+(?:-|[0-9.eE+-]+) (\s*)(\S+)$")
 
+# Registers of the register file that serve the hit path, found by name in the netlist. The flow
+# names each flip-flop after the net it drives, with the bit index and the cell type after it
+# (u_regs.hit_flush_r$_SDFF_PN0_), and a register that drives an output port of its module takes
+# the port's name. Each entry gives the names below the register file's instance and the width.
+REGS_INSTANCE = "u_regs"
+REGS_HIT_REGISTERS = (
+    ("HIT_THRESHOLD", ("hit_threshold_r", "o_hit_threshold"), 8),
+    ("HIT_TIMEOUT", ("hit_timeout_r", "o_hit_timeout"), 16),
+    ("hit-flush state", ("hit_flush_r",), 1),
+    ("hit counters", ("u_counters.hit_cnt_r",), 11 * 32),
+)
+
+# Module and instance statements of a netlist written by yosys. A cell with parameters names its
+# instance on the line that closes the parameter list.
+NETLIST_NAME = r"(\\\S+|[A-Za-z_][\w$]*)"
+NETLIST_MODULE = re.compile(rf"^module\s+{NETLIST_NAME}\s*\(")
+NETLIST_INSTANCE = re.compile(rf"^\s*{NETLIST_NAME}\s+{NETLIST_NAME}\s*\($")
+NETLIST_PARAMETERS = re.compile(rf"^\s*{NETLIST_NAME}\s+#\($")
+NETLIST_PARAMETERS_END = re.compile(rf"^\s*\)\s+{NETLIST_NAME}\s*\($")
+NETLIST_KEYWORDS = {"input", "output", "inout", "wire", "reg", "assign", "supply0", "supply1"}
+
 
 class ReportError(Exception):
     pass
@@ -29,7 +50,7 @@ class ReportError(Exception):
 
 def read_text(path):
     if not path.is_file():
-        raise ReportError(f"missing report {path}")
+        raise ReportError(f"missing file {path}")
     return path.read_text()
 
 
@@ -128,6 +149,96 @@ def storage(cells):
     return macro_bits + count_matching(cells, FLOP_PATTERN) + count_matching(cells, LATCH_PATTERN)
 
 
+def parse_netlist(path):
+    """Cell and submodule instances of every module, as (type, instance name) pairs."""
+    modules = {}
+    cells = None
+    parameterized = None
+    for line in read_text(path).splitlines():
+        found = NETLIST_MODULE.match(line)
+        if found:
+            cells = modules.setdefault(found.group(1).lstrip("\\"), [])
+            continue
+        if line.startswith("endmodule"):
+            cells = None
+            continue
+        if cells is None:
+            continue
+        found = NETLIST_PARAMETERS.match(line)
+        if found and found.group(1) not in NETLIST_KEYWORDS:
+            parameterized = found.group(1)
+            continue
+        found = NETLIST_PARAMETERS_END.match(line)
+        if found and parameterized is not None:
+            cells.append((parameterized.lstrip("\\"), found.group(1).lstrip("\\")))
+            parameterized = None
+            continue
+        found = NETLIST_INSTANCE.match(line)
+        if found and found.group(1) not in NETLIST_KEYWORDS:
+            cells.append((found.group(1).lstrip("\\"), found.group(2).lstrip("\\")))
+    return modules
+
+
+def netlist_flops(path, top):
+    """Hierarchical name and unit of every flip-flop of the netlist.
+
+    The unit is the first part of the instance under the top that holds the flip-flop, as in
+    parse_synth_stat, or the top level for a flip-flop of the top module itself.
+    """
+    modules = parse_netlist(path)
+    if top not in modules:
+        raise ReportError(f"{path.name}: no module {top}")
+    flops = []
+
+    def walk(module, prefix, unit):
+        for cell, name in modules[module]:
+            if cell in modules:
+                walk(cell, f"{prefix}{name}.", unit or name.split(".")[0])
+            elif FLOP_PATTERN.match(cell):
+                flops.append((f"{prefix}{name}", unit or f"{top} top level"))
+
+    walk(top, "", None)
+    if not flops:
+        raise ReportError(f"{path.name}: no flip-flops under {top}")
+    return flops
+
+
+def register_name(flop):
+    """Register of a flip-flop name, without the cell type and the bit index."""
+    return re.sub(r"\[\d+\]$", "", flop.split("$", 1)[0])
+
+
+def regs_hit_flops(flops, units):
+    """Flip-flops of the register file's hit registers, per unit, with a check of each width.
+
+    Every unit's flip-flops in the netlist must match synth_stat.txt, so the two come from the
+    same run and the walk saw the whole block.
+    """
+    in_netlist = {}
+    for _, unit in flops:
+        in_netlist[unit] = in_netlist.get(unit, 0) + 1
+    for name, unit in units.items():
+        listed = count_matching(unit["cells"], FLOP_PATTERN)
+        if in_netlist.get(name, 0) != listed:
+            raise ReportError(f"netlist has {in_netlist.get(name, 0):,} flip-flops in {name},"
+                              f" synth_stat.txt {listed:,}")
+    stray = sorted(set(in_netlist) - set(units))
+    if stray:
+        raise ReportError(f"netlist has flip-flops in units synth_stat.txt does not list:"
+                          f" {', '.join(stray)}")
+
+    per_unit = {}
+    for label, names, width in REGS_HIT_REGISTERS:
+        wanted = {f"{REGS_INSTANCE}.{name}" for name in names}
+        found = [unit for flop, unit in flops if register_name(flop) in wanted]
+        if len(found) != width:
+            raise ReportError(f"netlist has {len(found)} flip-flops named"
+                              f" {' or '.join(sorted(wanted))} for {label}, expected {width}")
+        for unit in found:
+            per_unit[unit] = per_unit.get(unit, 0) + 1
+    return per_unit
+
+
 def hit_modules(file_list):
     """Modules of the hit path, one per ath_hit_ file of the RTL file list."""
     names = [Path(line.strip()).stem for line in read_text(file_list).splitlines()]
@@ -179,6 +290,8 @@ def parse_floorplan(path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("reports", type=Path, help="flow reports folder of the run")
+    parser.add_argument("--netlist", type=Path, required=True,
+                        help="synthesized netlist of the same run (1_2_yosys.v)")
     parser.add_argument("--top", default="ath_rsu")
     parser.add_argument("--rtl-list", type=Path, default=Path("rtl/ath_rsu.f"),
                         help="RTL file list, which names the hit path's modules")
@@ -188,6 +301,7 @@ def main():
         totals, units = parse_synth_stat(args.reports / "synth_stat.txt", args.top)
         slack, fmax = parse_floorplan(args.reports / "2_floorplan_final.rpt")
         expected_hit = hit_modules(args.rtl_list)
+        regs_hit = regs_hit_flops(netlist_flops(args.netlist, args.top), units)
     except (ReportError, OSError) as error:
         print(f"synth report: {error}")
         return 1
@@ -239,14 +353,20 @@ def main():
         print(f"synth report: hit path modules not kept as units: {', '.join(missing)}")
         return 1
 
+    # The register file's hit registers move from their unit's row to a row of their own
     print(f"{'Unit':<28}{'Flip-flops':>10}{'Storage bits':>14}  Path")
     for name, unit in units.items():
         path = "hit" if name in hit_units else "ray"
-        print(f"{name:<28}{count_matching(unit['cells'], FLOP_PATTERN):>10,}"
-              f"{storage(unit['cells']):>14,}  {path}")
+        moved = 0 if name in hit_units else regs_hit.get(name, 0)
+        print(f"{name:<28}{count_matching(unit['cells'], FLOP_PATTERN) - moved:>10,}"
+              f"{storage(unit['cells']) - moved:>14,}  {path}")
+        if moved:
+            label = f"  {REGS_INSTANCE} hit registers"
+            print(f"{label:<28}{moved:>10,}{moved:>14,}  hit")
     print()
 
     hit_bits = sum(storage(unit["cells"]) for unit in hit_units.values())
+    hit_bits += sum(count for name, count in regs_hit.items() if name not in hit_units)
     ray_bits = storage_bits - hit_bits
     print(f"{'Storage bits':<28}{storage_bits:>10,}")
     print(f"{'Bits per slot':<28}{bits_per_slot:>10.1f}  (limit {BITS_PER_SLOT_LIMIT}, {SLOTS} slots)")
