@@ -172,11 +172,11 @@ module ath_regs_counters
 
   // Every counter in one array, and an explicit previous value, because $past of an unpacked
   // array element misbehaves in Verilator
-  logic [CNT_W-1:0] cnt_r[N_CNT];
+  logic [CNT_W-1:0] count[N_CNT];
 
   always_comb begin
-    for (int i = 0; i < RAY_WORDS; i++) cnt_r[i] = ray_cnt_r[i];
-    for (int i = 0; i < HIT_WORDS; i++) cnt_r[RAY_WORDS+i] = hit_cnt_r[i];
+    for (int i = 0; i < RAY_WORDS; i++) count[i] = ray_cnt_r[i];
+    for (int i = 0; i < HIT_WORDS; i++) count[RAY_WORDS+i] = hit_cnt_r[i];
   end
 
   for (genvar i = 0; i < N_CNT; i++) begin : g_cnt_step
@@ -185,13 +185,13 @@ module ath_regs_counters
       if (!i_rst_n) begin
         count_prev_r <= '0;
       end else begin
-        count_prev_r <= cnt_r[i];
+        count_prev_r <= count[i];
       end
     end
 
     a_cnt_step :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (cnt_r[i] == '0) || ((cnt_r[i] - count_prev_r) <= CNT_W'(2)));
+        (count[i] == '0) || ((count[i] - count_prev_r) <= CNT_W'(2)));
   end
 `endif
 
