@@ -418,9 +418,10 @@ key is ``{2'b01, 3'b001, 2'b00, 6'd28, 22'h20_0000}`` = 0x2_4720_0000.
 Key timing
 ~~~~~~~~~~
 
-The key pipeline takes one ray or close marker per cycle and holds it for KEY_LATENCY
-cycles in both modes, from the cycle in which ingest hands it over to the cycle in which
-the batch unit can take it. A ray takes CTX_EXP, CTX_BASE and CTX_KEY when it enters the
+The key pipeline takes one ray or close marker per cycle and holds it for five cycles in
+both modes, from the cycle in which ingest hands it over to the cycle in which the batch
+unit can take it. So with no backpressure, an item handed over in cycle t is offered to
+the batch unit in cycle t+5. A ray takes CTX_EXP, CTX_BASE and CTX_KEY when it enters the
 key pipeline and keeps them, so a write while the context is active changes only later
 rays (see `Configuration changes`_). A CTX_KEY write is accepted only while its context
 holds no ray at all (see the register table), so one context never has rays of both key
