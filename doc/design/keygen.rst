@@ -1,47 +1,64 @@
 Key generator (ath_keygen)
 ==========================
 
-``ath_keygen`` turns the three origin floats of a ray into three 10-bit cells, interleaves
-them into a 30-bit Morton code and puts the context and octant in front. It takes one item
-per cycle from ingest and hands one per cycle to the batch unit, both with valid/ready.
-There is no multiplier. Scaling by 2^-e is a shift of the float's mantissa, so the whole
-job is exponent arithmetic, one shifter, one adder per axis and a clamp.
+``ath_keygen`` turns a ray into its 35-bit sort key. The origin path turns the three origin
+floats into 10-bit cells and interleaves them into a 30-bit Morton code. Beside it the
+direction path finds the dominant axis of the direction and bins the two other axes. Every
+ray goes through both paths, and the context's key mode picks one key at the end, so
+both modes take the same five cycles. The unit takes one item per cycle from ingest and
+hands one per cycle to the batch unit, both with valid/ready. There is no multiplier and
+no divider. Scaling by 2^-e is a shift of the float's mantissa, and the direction bins
+come from five steps of restoring division.
 
 Pipeline
 --------
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 40 50
+   :widths: 8 36 36 20
 
    * - Stage
-     - Work
-     - Registered per axis
+     - Origin path
+     - Direction path
+     - Registered
    * - 1
      - Unpack and classify the float, select the context's e and bases, negate the base
-     - sign, exponent, 24-bit mantissa, special flag, negated base (25 bits)
+     - Compare the three 31-bit magnitudes and pick the face
+     - Per axis sign, exponent, mantissa, special flag and negated base. Face and the
+       three magnitudes
    * - 2
      - Exponent difference, saturation test, right shift and sticky bit
-     - sign, 25-bit floor magnitude, sticky, negated base
+     - Select the major and minor axes, exponent difference, bin rule, first remainder
+     - Per axis floor magnitude, sign, sticky and negated base. Face, the 24-bit divisor
+       and per minor axis the rule and the 29-bit remainder
    * - 3
      - Floor correction for negative values and base subtraction in one adder
-     - 27-bit signed offset
+     - Division steps 1 and 2
+     - 27-bit offset per axis. Division state with two quotient bits
    * - 4
-     - Clamp to 0..1023, Morton interleave, NaN key, key assembly
+     - Clamp to 0..1023 and Morton interleave
+     - Division steps 3 and 4
+     - Morton code. Division state with four quotient bits
+   * - 5
+     - Key assembly, mode select and NaN key
+     - Division step 5, bins and the dir field
      - ``kg_out_t``
 
-The context, slot, octant, NaN flag and marker fields travel beside the axis data. The
-exponent and bases are sampled when a ray is accepted into stage 1, so a configuration
-write applies to rays that enter after it and never to a ray already inside.
+The context, slot, octant, NaN flag, marker fields, key mode and DIR_BITS travel beside
+the data. The exponent, bases, key mode and DIR_BITS are sampled when a ray is accepted
+into stage 1, so a configuration write applies to rays that enter after it and never to
+a ray already inside. A ray handed over in cycle t is offered to the batch unit in cycle
+t+5 when nothing stalls.
 
 Every stage loads when the stage after it is empty or moving. The ready seen by ingest is
-that chain of four gates from ``i_ready``. ``o_valid`` comes straight from a register, so
+that chain of five gates from ``i_ready``. ``o_valid`` comes straight from a register, so
 there is no path from ``i_ready`` to ``o_valid``. While ``i_rst_n`` is low both outputs are
 low, and the first cycle after reset accepts an item.
 
 Markers go through the same stages in order. Their marker, cause and context come out
 unchanged and the rest of the output is zero. A ray with ``nan`` set gets the key
-``{ctx, 3'b111, 30'h3FFF_FFFF}`` and ``nan`` on the output, whatever its origin holds.
+``{ctx, 3'b111, 30'h3FFF_FFFF}`` and ``nan`` on the output in either mode, whatever its
+origin and direction hold.
 
 Float to cell
 -------------
@@ -90,6 +107,58 @@ of a 28-bit add to keep it a single adder. -0.0 has magnitude 0 and sticky 0, so
 Stage 4 clamps the offset: a negative offset gives 0, an offset with any of bits 25 to 10
 set gives 1023, and anything else is the cell.
 
+Direction bins
+--------------
+
+The magnitude of an IEEE float orders exactly like its 31-bit encoding without the sign,
+so the dominant axis needs no unpacking. Stage 1 makes three unsigned compares,
+``|x| >= |y|``, ``|x| >= |z|`` and ``|y| >= |z|``, and the ``>=`` lets the lower axis win a
+tie. Face x has minors u = y and v = z, face y has u = x and v = z, and face z has u = x and
+v = y.
+
+Stage 2 unpacks the major and the two minors the same way as the origin floats, into a
+24-bit significand s (hidden bit included, none for a denormal) and an exponent E (1 for
+a denormal). Because the minor is never larger than the major, delta = E_major - E_minor is
+never negative. Each minor then gets one of three rules, tested in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Condition
+     - Bin
+     - Why
+   * - Major infinite (E = 255)
+     - 2^b - 1 for an infinite minor, else 0
+     - The division would treat the infinity as 2^128 and give 1 for a minor of
+       2^(128-b)
+   * - Major zero
+     - 0
+     - Every component is ±0
+   * - Minor equal to the major
+     - 2^b - 1
+     - The clamp of the specification
+   * - delta > b
+     - 0
+     - The ratio is below 2^(1-delta) <= 2^-b
+   * - Otherwise
+     - Division
+     - delta is at most b, so at most 5
+
+The bin is floor(2^b × s_minor / (s_major × 2^delta)). We divide s_minor × 2^(5-delta)
+by s_major × 2^5 instead, which has the same quotient. The divisor then has five zero
+low bits, so a step compares and subtracts only the upper 25 bits of the doubled
+remainder, and the divisor is shared by both minors. The first remainder is
+``{s_minor, 5'b0} >> delta``, at most 29 bits. Each restoring step doubles the
+remainder, subtracts the divisor if it fits and shifts the result bit into the quotient.
+
+We always run five steps, whatever b is. The b-bit bin is then the top b bits of the
+five-bit quotient, because floor(2^5 × r) >> (5 - b) = floor(2^b × r). A rule that fixes
+the bin forces the quotient to all zeros or all ones in stage 5, which gives 0 or 2^b - 1
+for any b. Stage 5 interleaves the two quotients with u in the upper bit of each pair,
+keeps the top 2b bits and fills the 28 bits below the face with the Morton code shifted
+right by 2b. The last step needs only its compare, not the new remainder.
+
 Worked examples
 ---------------
 
@@ -110,15 +179,60 @@ r = 151 - 128 - 1 = 22 and 2M = 2^23 shifted by 22 is 2 with sticky 0. Indeed
 The origin 1.0e30 with e = 0 has E = 226, so r = -75. The magnitude saturates at
 2^25 - 1, and even the largest base leaves an offset far above 1023, so the cell is 1023.
 
+The direction (2.0, 0.5, -1.5) at b = 3 has face x, with u = 0.5 and v = 1.5. The major
+2.0 and u both have s = 0x80_0000, with E = 128 and 126, and v has E = 127 and
+s = 0xC0_0000. The divisor is 2^23 × 2^5 = 2^28. For u, delta = 2 and the first remainder is 2^23 × 2^3 = 2^26. The
+steps give 0, 1, 0, 0, 0, so the quotient is 8 and the top three bits are 010, a bin of
+2. For v, delta = 1 and the remainder starts at 0xC0_0000 × 2^4 = 3 × 2^26, which gives
+1, 1, 0, 0, 0, a quotient of 24 and a bin of 6. Interleaved, dir is ``0b011_100`` = 28.
+At b = 5 the bins are the quotients themselves, 8 and 24.
+
 Timing and size
 ---------------
 
-No stage holds more than one adder or one shifter. Stage 2 has the 10-bit exponent
-difference in front of a five-level, 25-bit shifter, and stage 3 has the 28-bit add.
-A Yosys and ABC mapping of the unit onto the ASAP7 RVT slow-corner libraries, timed with
-OpenSTA at 2.604 ns without placement or buffering, gave a worst register-to-register path
-of 1.47 ns. Most of that delay is the unbuffered fanout of a stage enable, which the
-layout flow buffers. The same mapping has 538 flip-flops.
+No stage of the origin path holds more than one adder or one shifter. Stage 2 has the
+10-bit exponent difference in front of a five-level, 25-bit shifter, and stage 3 has the
+28-bit add. On the direction path, stage 1 has three 31-bit compares, stage 2 a 3:1 select,
+an 8-bit subtraction and a three-level shifter, and stages 3 and 4 two division steps
+each.
+
+Before fixing the split we timed one stage of two division steps on its own. A wrapper
+with flip-flops around two steps for both minors went through the OpenROAD flow to
+floorplan with the settings of ``syn/config.mk`` (ASAP7, the slang front end,
+``SYNTH_ARGS = -noabc``, the WC corner) and the 2,604 ps clock of ``syn/constraint.sdc``,
+by ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=<wrapper config.mk> floorplan``. The two
+steps arrive at 1,097 ps, which leaves 1,484 ps of setup slack after synthesis, so we put
+two steps in each stage.
+
+We then took the whole unit to floorplan on its own, the way ``make pnr`` starts it
+(``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=build/pnr
+DESIGN_NAME=ath_keygen FLOW_VARIANT=ath_keygen floorplan``), and read the worst setup slack
+into each group of registers from the floorplan database with OpenSTA:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slack (ps)
+   * - ``i_ready`` to ``o_ready`` (the ready chain, between the port budgets)
+     - 580
+   * - Origin stage 3, the base adder
+     - 930
+   * - Division steps 1 and 2 (stage 3)
+     - 1,144
+   * - Division steps 3 and 4 (stage 4)
+     - 1,112
+   * - Division step 5 and key assembly (stage 5)
+     - 1,452
+   * - Select and bin rules (stage 2)
+     - 1,688
+
+The unit has 964 flip-flops, against 538 before the direction path, so the feature adds
+426. Both numbers are the DFF cells in ``synth_stat.txt`` of the same single-unit run,
+once for each version of the RTL. Counted by register name in the netlist, the direction
+path holds 93 in stage 1 and 264 in the division state of stages 2 to 4, and the extra
+origin stage holds 30 for the Morton code and 16 for the tag. Most of the remaining 23
+are the key mode and DIR_BITS in the tags.
 
 Verification
 ------------
