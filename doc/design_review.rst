@@ -261,3 +261,57 @@ reading the context unit against the hit gather while the two were integrated.
      - The gather tells the context unit which context admits a hit in the current
        cycle, and an abort or save does not complete in that cycle.
      - ``test-ath_ctx`` (a hit admitted with no hit held holds the abort)
+
+Direction-bin keys
+------------------
+
+The plan of the direction-bin keys was reviewed the same way before its design began,
+by a reviewer who had no part in it and who also checked the bin rules against exact
+fraction arithmetic on random float pairs. No case was found that loses, duplicates or
+misorders a ray. Rows D1 to D4 are its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - Direction (+inf, 2^126, 0) at b = 3. The division treats the infinity as 2^128,
+       gives delta 2 and bin floor(8 × 2^23 / 2^25) = 2, where the key format says 0.
+       Every finite minor of 2^(128-b) or more comes out wrong, FLT_MAX included.
+     - Low
+     - An infinite major is decided before the delta test: 2^b - 1 for an infinite
+       minor and 0 for every finite one.
+     - ``test-ath_keygen``, ``cells_dir_corners``, ``cells_dir_spec_examples``,
+       ``dirkey_corners``
+   * - D2
+     - Context 0 in origin mode holds 600 rays in the open batch when MODE is set to 1
+       and 424 more rays join. An origin key at cell (512, 0, 0) and a direction key on
+       face z with bins (0, 0) have the same low bits 0x2000_0000, so unrelated rays
+       sort together and share a packet.
+     - Low
+     - A CTX_KEY write is refused with PSLVERR unless the context is disabled and holds
+       no slot.
+     - ``test-ath_regs``, ``registers``, ``dirkey_write_rules``
+   * - D3
+     - The first glossy workload (64 unrelated points) has more bins than rays, and
+       with PREFIX 2 + 2b the figure of distinct bins per packet is 1 by construction
+       while packets shrink to two rays.
+     - Medium
+     - The workload is one glossy patch with correlated reflection directions, and rays
+       per packet and distinct surface points per packet are printed beside distinct
+       bins, for origin mode and for direction mode with PREFIX 0 and 2 + 2b.
+     - ``glossy``
+   * - D4
+     - Two 30-bit compare-and-subtract steps in one stage were estimated at about
+       2.4 ns of the 2.604 ns period at the slow corner.
+     - Low
+     - One stage of two steps was timed on its own before the split was fixed (1,097 ps
+       after synthesis at WC, see ``doc/design/keygen.rst``), so the unit keeps two
+       steps per stage in five stages. The steps compare 25 bits, because the dividend
+       is shifted instead of the divisor.
+     - ``make synth`` timing of ``ath_keygen`` and ``make pnr`` of the unit (outside CI)
