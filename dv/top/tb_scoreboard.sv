@@ -618,7 +618,7 @@ module tb_scoreboard
     end
     if (a >= REG_CTX_BASE && a < REG_CTX_BASE + N_CTX * REG_CTX_STRIDE) begin
       case (a[4:0])
-        5'h00, 5'h04, 5'h08, 5'h0C, 5'h10, 5'h14: return 1;
+        5'h00, 5'h04, 5'h08, 5'h0C, 5'h10, 5'h14, 5'h1C: return 1;
         5'h18: begin
           read_only = 1;
           return 1;
@@ -659,6 +659,7 @@ module tb_scoreboard
       5'h0C: return 32'(unsigned'(grid[c].base[1]));
       5'h10: return 32'(unsigned'(grid[c].base[2]));
       5'h14: return {4'd0, quota_max[c], 4'd0, quota_min[c]};
+      5'h1C: return {25'd0, 3'(grid[c].dir_bits), 3'd0, 1'(grid[c].mode)};
       default: return 0;
     endcase
   endfunction
@@ -775,6 +776,19 @@ module tb_scoreboard
     endcase
 
     c = (a - REG_CTX_BASE) / REG_CTX_STRIDE;
+
+    // CTX_KEY takes a legal DIR_BITS only while its context is DISABLED and holds no slot. An
+    // abort or save that ends on its own is known here only once software has read its
+    // interrupt bit, and until then the write is expected to be refused.
+    if (a[4:0] == 5'h1C) begin
+      bit open;
+      if (value[6:4] < DIR_BITS_MIN || value[6:4] > DIR_BITS_MAX ||
+          state_at(c, when, open) != CTX_DISABLED || occupancy_now[c] != 0)
+        return 1;
+      grid[c].mode = key_mode_e'(value[0]);
+      grid[c].dir_bits = value[6:4];
+    end
+
     case (a[4:0])
       5'h00: bypass[c] = value[0];
       5'h04: grid[c].exponent = value[7:0];
@@ -784,8 +798,8 @@ module tb_scoreboard
       default: ;
     endcase
     // Rays accepted in the cycle before the decode cycle or later enter the key pipeline
-    // after it and take the new exponent and base
-    if (a[4:0] inside {5'h04, 5'h08, 5'h0C, 5'h10})
+    // after it and take the new exponent, base and CTX_KEY
+    if (a[4:0] inside {5'h04, 5'h08, 5'h0C, 5'h10, 5'h1C})
       for (int i = rays.size() - 1; i >= 0 && rays[i].accept_cycle >= when - 1; i--)
         if (!rays[i].restored && int'(rays[i].payload.user.ctx) == c)
           rays[i].key = key_of(rays[i].payload, grid[c]);
