@@ -60,6 +60,8 @@ module tb_ath_regs;
   logic [N_CTX-1:0] bypass;
   logic [EXP_W-1:0] ctx_exp[N_CTX];
   logic [BASE_W-1:0] ctx_base[N_CTX][3];
+  key_mode_e ctx_key_mode[N_CTX];
+  logic [DIR_BITS_W-1:0] ctx_dir_bits[N_CTX];
   logic [COUNT_W-1:0] quota_min[N_CTX];
   logic [COUNT_W-1:0] quota_max[N_CTX];
   logic [BATCH_LEN_W-1:0] threshold;
@@ -116,6 +118,8 @@ module tb_ath_regs;
       .o_bypass          (bypass),
       .o_ctx_exp         (ctx_exp),
       .o_ctx_base        (ctx_base),
+      .o_ctx_key_mode    (ctx_key_mode),
+      .o_ctx_dir_bits    (ctx_dir_bits),
       .o_quota_min       (quota_min),
       .o_quota_max       (quota_max),
       .o_threshold       (threshold),
@@ -223,6 +227,7 @@ module tb_ath_regs;
   logic [31:0] m_ctx_exp[N_CTX];
   logic [31:0] m_ctx_base[N_CTX][3];
   logic [31:0] m_ctx_quota[N_CTX];
+  logic [31:0] m_ctx_key[N_CTX];
   logic [31:0] m_cnt[N_COUNTERS];
   logic m_cmd_valid;
   logic m_hit_flush;
@@ -254,6 +259,7 @@ module tb_ath_regs;
       m_ctx_exp[c] = 0;
       for (int a = 0; a < 3; a++) m_ctx_base[c][a] = 0;
       m_ctx_quota[c] = 32'h0800_0000;
+      m_ctx_key[c] = 32'h30;
     end
     for (int i = 0; i < N_COUNTERS; i++) m_cnt[i] = 0;
     m_cmd_valid = 0;
@@ -352,6 +358,11 @@ module tb_ath_regs;
           value = 32'(occupancy[c]);
           return K_RO;
         end
+        'h1C: begin
+          value = m_ctx_key[c];
+          mask  = 32'h71;
+          return K_RW;
+        end
         default: return K_UNMAPPED;
       endcase
     end
@@ -365,7 +376,7 @@ module tb_ath_regs;
     end
     case (a)
       'h000: begin
-        value = 32'h4154_0101;
+        value = 32'h4154_0102;
         return K_RO;
       end
       'h004: begin
@@ -492,6 +503,14 @@ module tb_ath_regs;
       end
       return new_min > new_max || new_max == 0 || new_max > 2048 || total > 1024;
     end
+
+    // CTX_KEY: DIR_BITS 1 to 5, and only for a DISABLED context that holds no slot, whatever
+    // the strobes
+    if (a >= 'h100 && a < 'h180 && a % 'h20 == 'h1C) begin
+      int c = (a - 'h100) / 'h20;
+      return stored[6:4] < 1 || stored[6:4] > 5 || ctx_state[c] != CTX_DISABLED ||
+          occupancy[c] != 0;
+    end
     return 0;
   endfunction
 
@@ -505,6 +524,7 @@ module tb_ath_regs;
         'h04: m_ctx_exp[c] = stored;
         'h08, 'h0C, 'h10: m_ctx_base[c][(a%'h20-'h08)/4] = stored;
         'h14: m_ctx_quota[c] = stored;
+        'h1C: m_ctx_key[c] = stored;
         default: ;
       endcase
       return;
@@ -578,6 +598,10 @@ module tb_ath_regs;
       end
       model_check(quota_min[c] === m_ctx_quota[c][11:0], $sformatf("o_quota_min[%0d]", c));
       model_check(quota_max[c] === m_ctx_quota[c][27:16], $sformatf("o_quota_max[%0d]", c));
+      model_check(ctx_key_mode[c] === key_mode_e'(m_ctx_key[c][0]), $sformatf(
+                  "o_ctx_key_mode[%0d] %0d, model %0d", c, ctx_key_mode[c], m_ctx_key[c][0]));
+      model_check(ctx_dir_bits[c] === m_ctx_key[c][6:4], $sformatf(
+                  "o_ctx_dir_bits[%0d] %0d, model %0d", c, ctx_dir_bits[c], m_ctx_key[c][6:4]));
     end
     model_check(irq === m_irq, "o_irq");
     model_check(cmd_valid === m_cmd_valid, "o_cmd_valid");
@@ -864,7 +888,7 @@ module tb_ath_regs;
   endtask
 
   task automatic test_reset_values();
-    apb_read(REG_ID, 32'h4154_0101);
+    apb_read(REG_ID, 32'h4154_0102);
     apb_read(REG_CTRL, 32'h0);
     apb_read(REG_THRESHOLD, 32'd1024);
     apb_read(REG_TIMEOUT, 32'd0);
@@ -892,6 +916,7 @@ module tb_ath_regs;
       apb_read(CTX_BLOCK[c] + REG_CTX_BASE_Z, 32'd0);
       apb_read(CTX_BLOCK[c] + REG_CTX_QUOTA, 32'h0800_0000);
       apb_read(CTX_BLOCK[c] + REG_CTX_OCC, 32'd0);
+      apb_read(CTX_BLOCK[c] + REG_CTX_KEY, 32'h30);
     end
     for (int i = 0; i < N_COUNTERS; i++) apb_read(counter_addr(i), 32'd0);
     check(threshold == 11'd1024 && timeout == 0 && watermark == 12'd64 && prefix_len == 0,
@@ -904,6 +929,8 @@ module tb_ath_regs;
       check(ctx_exp[c] == 0 && ctx_base[c][0] == 0 && ctx_base[c][1] == 0 && ctx_base[c][2] == 0,
             "context configuration outputs at reset");
       check(quota_min[c] == 0 && quota_max[c] == 12'd2048, "quota outputs at reset");
+      check(ctx_key_mode[c] == KEY_ORIGIN && ctx_dir_bits[c] == 3'd3, $sformatf(
+            "context %0d key outputs at reset", c));
     end
     check(irq == 1'b0 && cmd_valid == 1'b0, "irq and command low at reset");
   endtask
@@ -1094,6 +1121,156 @@ module tb_ath_regs;
     for (int c = 0; c < N_CTX; c++) apb_write(CTX_BLOCK[c] + REG_CTX_QUOTA, 32'h0800_0000);
   endtask
 
+  // CTX_KEY
+  function automatic logic [11:0] key_addr(input int c);
+    return CTX_BLOCK[c] + REG_CTX_KEY;
+  endfunction
+
+  // A CTX_KEY write with the context's state and occupancy set for its setup cycle, changed in
+  // its decode cycle and again in its PREADY cycle. The outputs must hold their value through the
+  // decode cycle and show an accepted write from the PREADY cycle on.
+  task automatic key_write_around_decode(input int c, input logic [31:0] data,
+                                         input ctx_state_e setup_state,
+                                         input logic [COUNT_W-1:0] setup_slots,
+                                         input ctx_state_e decode_state,
+                                         input logic [COUNT_W-1:0] decode_slots,
+                                         input ctx_state_e ready_state,
+                                         input logic [COUNT_W-1:0] ready_slots,
+                                         input bit expect_error);
+    key_mode_e mode_before;
+    logic [DIR_BITS_W-1:0] bits_before;
+    ctx_state[c] <= setup_state;
+    occupancy[c] <= setup_slots;
+    @(posedge clk);
+    mode_before = ctx_key_mode[c];
+    bits_before = ctx_dir_bits[c];
+    fork
+      apb_write(key_addr(c), data, 4'hF, expect_error);
+      begin
+        @(posedge clk iff (psel === 1'b1 && penable === 1'b0));
+        #1;
+        ctx_state[c] = decode_state;
+        occupancy[c] = decode_slots;
+        check(ctx_key_mode[c] == mode_before && ctx_dir_bits[c] == bits_before, $sformatf(
+              "context %0d key outputs unchanged in the decode cycle", c));
+        @(posedge clk);
+        #1;
+        ctx_state[c] = ready_state;
+        occupancy[c] = ready_slots;
+        if (expect_error) begin
+          check(ctx_key_mode[c] == mode_before && ctx_dir_bits[c] == bits_before, $sformatf(
+                "context %0d key outputs unchanged by a refused write", c));
+        end else begin
+          check(ctx_key_mode[c] == key_mode_e'(data[0]) && ctx_dir_bits[c] == data[6:4],
+                $sformatf("context %0d key outputs %0d, %0d in the cycle after decode, expected %0d, %0d",
+                          c, ctx_key_mode[c], ctx_dir_bits[c], data[0], data[6:4]));
+        end
+      end
+    join
+    drive_status_defaults();
+    @(posedge clk);
+  endtask
+
+  task automatic test_ctx_key();
+    logic [31:0] written[N_CTX] = '{32'h11, 32'h20, 32'h41, 32'h50};
+    logic [31:0] expect_value;
+    ctx_state_e busy[3] = '{CTX_ACTIVE, CTX_ABORTING, CTX_SAVING};
+    logic [COUNT_W-1:0] held[3] = '{12'd1, 12'd2048, 12'($urandom_range(2, 2047))};
+
+    // Both fields of every context, each on its own
+    for (int c = 0; c < N_CTX; c++) apb_write(key_addr(c), written[c]);
+    for (int c = 0; c < N_CTX; c++) begin
+      apb_read(key_addr(c), written[c]);
+      check(ctx_key_mode[c] == key_mode_e'(written[c][0]) && ctx_dir_bits[c] == written[c][6:4],
+            $sformatf("context %0d key outputs after its write", c));
+    end
+
+    // Reserved bits read 0 and are ignored
+    apb_write(key_addr(0), 32'hFFFF_FFD1);
+    apb_read(key_addr(0), 32'h51);
+    apb_write(key_addr(0), 32'hFFFF_FF3E);
+    apb_read(key_addr(0), 32'h30);
+
+    // Every DIR_BITS value in both modes, refused outside 1 to 5
+    expect_value = 32'h20;
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int bits = 0; bits < 8; bits++) begin
+        bit legal = bits >= 1 && bits <= 5;
+        apb_write(key_addr(1), 32'(bits << 4) | 32'(mode), 4'hF, !legal);
+        if (legal) expect_value = 32'(bits << 4) | 32'(mode);
+        apb_read(key_addr(1), expect_value);
+      end
+    end
+
+    // MODE and DIR_BITS share byte lane 0. Writes without it keep both and pass the check on
+    // the merged value, writes with it are checked on the new DIR_BITS.
+    apb_write(key_addr(2), 32'h0000_0000, 4'b1110);
+    apb_read(key_addr(2), 32'h41);
+    apb_write(key_addr(2), 32'hFFFF_FF00, 4'b1110);
+    apb_write(key_addr(2), 32'h0000_0000, 4'b0000);
+    apb_read(key_addr(2), 32'h41);
+    apb_write(key_addr(2), 32'h1234_5661, 4'b0001, 1'b1);
+    apb_write(key_addr(2), 32'hFFFF_FF0F, 4'b0001, 1'b1);
+    apb_write(key_addr(2), 32'h0000_0070, 4'b0011, 1'b1);
+    apb_read(key_addr(2), 32'h41);
+    apb_write(key_addr(2), 32'h1234_5651, 4'b0001);
+    apb_read(key_addr(2), 32'h51);
+
+    // Refused unless the context is DISABLED and holds no slot, whatever the other contexts do
+    for (int c = 0; c < N_CTX; c++) key_refusals(c, busy, held);
+
+    // The state and occupancy of the decode cycle decide, not those of the cycles around it
+    key_write_around_decode(3, 32'h21, CTX_ACTIVE, 0, CTX_DISABLED, 0, CTX_ACTIVE, 0, 1'b0);
+    key_write_around_decode(3, 32'h40, CTX_DISABLED, 0, CTX_ACTIVE, 0, CTX_DISABLED, 0, 1'b1);
+    key_write_around_decode(3, 32'h40, CTX_DISABLED, 0, CTX_SAVING, 0, CTX_DISABLED, 0, 1'b1);
+    key_write_around_decode(3, 32'h40, CTX_DISABLED, 0, CTX_DISABLED, 1, CTX_DISABLED, 0, 1'b1);
+    key_write_around_decode(3, 32'h51, CTX_DISABLED, 5, CTX_DISABLED, 0, CTX_ABORTING, 9, 1'b0);
+    key_write_around_decode(3, 32'h60, CTX_DISABLED, 0, CTX_DISABLED, 0, CTX_DISABLED, 0, 1'b1);
+    key_write_around_decode(3, 32'h10, CTX_DISABLED, 0, CTX_DISABLED, 0, CTX_DISABLED, 0, 1'b0);
+    apb_read(key_addr(3), 32'h10);
+
+    // Back to reset values
+    for (int c = 0; c < N_CTX; c++) apb_write(key_addr(c), 32'h30);
+  endtask
+
+  // Refusals of context c's CTX_KEY in every busy state with no slot held, and while DISABLED
+  // with slots held, then a write taken with every other context busy and holding slots
+  task automatic key_refusals(input int c, input ctx_state_e busy[3],
+                              input logic [COUNT_W-1:0] held[3]);
+    logic [31:0] kept;
+    logic [31:0] taken;
+    kept = m_ctx_key[c];
+    taken = (kept == 32'h51) ? 32'h10 : 32'h51;
+    foreach (busy[s]) begin
+      ctx_state[c] <= busy[s];
+      occupancy[c] <= 12'd0;
+      @(posedge clk);
+      apb_write(key_addr(c), taken, 4'hF, 1'b1);
+      apb_write(key_addr(c), 32'h0000_0000, 4'b0000, 1'b1);
+      apb_write(key_addr(c), 32'h0000_0070, 4'hF, 1'b1);
+      apb_read(key_addr(c), kept);
+    end
+    foreach (held[i]) begin
+      ctx_state[c] <= CTX_DISABLED;
+      occupancy[c] <= held[i];
+      @(posedge clk);
+      apb_write(key_addr(c), taken, 4'hF, 1'b1);
+      apb_read(key_addr(c), kept);
+      apb_read(CTX_BLOCK[c] + REG_CTX_OCC, 32'(held[i]));
+    end
+    for (int other = 0; other < N_CTX; other++) begin
+      ctx_state[other] <= (other == c) ? CTX_DISABLED : busy[other%3];
+      occupancy[other] <= (other == c) ? 12'd0 : 12'(100 + other);
+    end
+    @(posedge clk);
+    apb_write(key_addr(c), taken);
+    apb_read(key_addr(c), taken);
+    check(ctx_key_mode[c] == key_mode_e'(taken[0]) && ctx_dir_bits[c] == taken[6:4], $sformatf(
+          "context %0d key outputs after a write beside busy contexts", c));
+    drive_status_defaults();
+    @(posedge clk);
+  endtask
+
   task automatic test_unmapped_and_read_only();
     logic [11:0] unmapped[$] = '{
         12'h038,
@@ -1101,9 +1278,6 @@ module tb_ath_regs;
         12'h058,
         12'h05C,
         12'h0FC,
-        12'h11C,
-        12'h13C,
-        12'h17C,
         12'h180,
         12'h1FC,
         12'h23C,
@@ -1139,7 +1313,7 @@ module tb_ath_regs;
       apb_write(read_only[i], 32'h0000_0000, 4'hF, 1'b1);
       apb_write(read_only[i], 32'hFFFF_FFFF, 4'b0000, 1'b1);
     end
-    apb_read(REG_ID, 32'h4154_0101);
+    apb_read(REG_ID, 32'h4154_0102);
     for (int i = 0; i < N_COUNTERS; i++) begin
       apb_write(counter_addr(i), 32'h1234_5678, 4'hF, 1'b1);
       apb_read(counter_addr(i), 32'd0);
@@ -1173,7 +1347,9 @@ module tb_ath_regs;
         12'h148,
         12'h16C,
         12'h170,
-        12'h174
+        12'h174,
+        12'h11C,
+        12'h15C
     };
     logic [11:0] readable[$] = '{
         REG_ID,
@@ -1182,6 +1358,7 @@ module tb_ath_regs;
         REG_HIT_STATUS,
         REG_HIT_HELD,
         12'h118,
+        12'h13C,
         REG_CNT_RAYS_IN,
         REG_CNT_RAYS_RESTORED,
         REG_CNT_HITS_IN,
@@ -1207,6 +1384,7 @@ module tb_ath_regs;
           REG_HIT_THRESHOLD: data = 32'h0000_0040;
           REG_WATERMARK: data = 32'h0000_0100;
           REG_PREFIX: data = 32'h0000_0003;
+          12'h11C, 12'h15C: data = 32'h0000_0051;
           default: data = 32'hFFFF_FFFF;
         endcase
         apb_write(writable[i] + 12'(offset), data, 4'hF, 1'b1);
@@ -1226,6 +1404,8 @@ module tb_ath_regs;
     apb_read(REG_IRQ_ENABLE, 32'h0000_0800);
     apb_read(REG_THRESHOLD, 32'd1024);
     apb_read(REG_HIT_THRESHOLD, 32'd128);
+    apb_read(12'h11C, 32'h30);
+    apb_read(12'h15C, 32'h30);
     check(irq == 1'b1, "o_irq kept by unaligned writes");
     apb_write(REG_IRQ_ENABLE, 32'h0);
     apb_write(REG_IRQ_STATUS, 32'hFFFF);
@@ -1801,6 +1981,9 @@ module tb_ath_regs;
     if (addr >= 12'h100 && addr < 12'h180 && addr[4:0] == 5'h14) begin
       return {4'd0, 12'($urandom_range(0, 2100)), 4'd0, 12'($urandom_range(0, 420))};
     end
+    if (addr >= 12'h100 && addr < 12'h180 && addr[4:0] == 5'h1C) begin
+      return ($urandom & ~32'h70) | (32'($urandom_range(0, 7)) << 4);
+    end
     return $urandom;
   endfunction
 
@@ -1852,9 +2035,10 @@ module tb_ath_regs;
           end
           repeat ($urandom_range(0, 2)) @(posedge clk);
           if ($urandom_range(0, 99) == 0) begin
+            // Half the contexts hold no slot, so CTX_KEY writes are accepted too
             for (int c = 0; c < N_CTX; c++) begin
               ctx_state[c] <= ctx_state_e'($urandom_range(0, 3));
-              occupancy[c] <= 12'($urandom);
+              occupancy[c] <= ($urandom_range(0, 1) == 0) ? 12'd0 : 12'($urandom);
             end
             free_count <= 12'($urandom);
             {save_busy, restore_busy, batch_busy, pass1_busy, pass2_busy} <= 5'($urandom);
@@ -1884,8 +2068,12 @@ module tb_ath_regs;
   // Reset in mid-traffic, then an access in the first cycle after it
   task automatic test_reset_mid_traffic();
     events_t e;
+    drive_status_defaults();
+    @(posedge clk);
     apb_write(REG_THRESHOLD, 32'd500);
     apb_write(REG_IRQ_ENABLE, 32'hFFFF);
+    apb_write(CTX_BLOCK[1] + REG_CTX_KEY, 32'h41);
+    apb_read(CTX_BLOCK[1] + REG_CTX_KEY, 32'h41);
     e = '0;
     e.ray_in = 1;
     e.nan = 1;
@@ -1910,6 +2098,8 @@ module tb_ath_regs;
     apb_read(REG_IRQ_STATUS, 32'd0);
     apb_read(REG_IRQ_ENABLE, 32'd0);
     apb_read(REG_CNT_RAYS_IN, 32'd0);
+    apb_read(CTX_BLOCK[1] + REG_CTX_KEY, 32'h30);
+    check(ctx_key_mode[1] == KEY_ORIGIN && ctx_dir_bits[1] == 3'd3, "key outputs after reset");
     check(irq == 1'b0, "o_irq low after reset");
     // Write in the first cycle after reset
     reset_dut(2);
@@ -1960,6 +2150,7 @@ module tb_ath_regs;
     test_reset_values();
     test_read_write_strobes();
     test_refused_writes();
+    test_ctx_key();
     test_unmapped_and_read_only();
     test_unaligned();
     test_live_status();
