@@ -476,7 +476,7 @@ task automatic test_reset_mid();
   // The access phase starts in the first cycle after reset, is decoded in the second and ends
   // with PREADY in the third
   if (u_apb.first_access_cycle != release_cycle + 1 || u_apb.last_waits != 2 ||
-      u_apb.last_access_cycle != release_cycle + 3 || id_value !== ID_VALUE)
+      u_apb.last_access_cycle != release_cycle + 3 || id_value !== ID_RELEASE)
     $fatal(1, "reset_mid: APB access from cycle %0d to %0d with %0d wait states (reset released at %0d) read 0x%08h",
            u_apb.first_access_cycle, u_apb.last_access_cycle, u_apb.last_waits, release_cycle,
            id_value);
@@ -534,13 +534,13 @@ endtask
 
 // Register map: reset values, access rules, strobes, refused commands and the interrupt
 task automatic test_registers();
-  logic [APB_ADDR_W-1:0] unmapped[6] = '{12'h058, 12'h03C, 12'h26C, 12'h11C, 12'h180, 12'h23C};
+  logic [APB_ADDR_W-1:0] unmapped[6] = '{12'h058, 12'h03C, 12'h26C, 12'h0FC, 12'h180, 12'h23C};
   logic [APB_ADDR_W-1:0] read_only[7] = '{REG_ID, REG_SAVE_RECORDS, REG_RESTORE_RECORDS,
                                           REG_STATUS, REG_FREE_COUNT, REG_CNT_RAYS_IN,
                                           REG_CNT_RAYS_RESTORED};
   logic [31:0] value;
   start_test(20_000);
-  u_apb.read_check(REG_ID, ID_VALUE);
+  u_apb.read_check(REG_ID, ID_RELEASE);
   u_apb.read_check(REG_THRESHOLD, 1024);
   u_apb.read_check(REG_TIMEOUT, 0);
   u_apb.read_check(REG_WATERMARK, 64);
@@ -548,6 +548,7 @@ task automatic test_registers();
   u_apb.read_check(REG_CTRL, 0);
   u_apb.read_check(REG_CMD, 0);
   u_apb.read_check(ctx_reg(2, REG_CTX_QUOTA), 32'h0800_0000);
+  for (int c = 0; c < N_CTX; c++) u_apb.read_check(ctx_reg(c, REG_CTX_KEY), 32'h30);
   foreach (unmapped[i]) begin
     u_apb.read_check(unmapped[i], 0, 0, 1);
     reg_write(unmapped[i], 32'h1, 1);
@@ -598,6 +599,37 @@ task automatic test_registers();
   reg_write(ctx_reg(1, REG_CTX_EXP), 32'hFFFF_FF80);
   reg_write(ctx_reg(1, REG_CTX_BASE_Y), 32'hFF80_0000);
   reg_write(ctx_reg(1, REG_CTX_CFG), 32'hFFFF_FFFF);
+
+  // CTX_KEY of each context, reserved bits, DIR_BITS outside 1 to 5 and the strobe merge
+  // into lane 0, which holds both fields
+  reg_write(ctx_reg(0, REG_CTX_KEY), 32'hFFFF_FF91);
+  reg_write(ctx_reg(1, REG_CTX_KEY), 32'h0000_0020);
+  reg_write(ctx_reg(2, REG_CTX_KEY), 32'h0000_0041);
+  reg_write(ctx_reg(3, REG_CTX_KEY), 32'h0000_0051);
+  u_apb.read_check(ctx_reg(0, REG_CTX_KEY), 32'h11);
+  u_apb.read_check(ctx_reg(1, REG_CTX_KEY), 32'h20);
+  u_apb.read_check(ctx_reg(2, REG_CTX_KEY), 32'h41);
+  u_apb.read_check(ctx_reg(3, REG_CTX_KEY), 32'h51);
+  reg_write(ctx_reg(1, REG_CTX_KEY), 32'h0000_0001, 1);
+  reg_write(ctx_reg(1, REG_CTX_KEY), 32'h0000_0061, 1);
+  reg_write(ctx_reg(1, REG_CTX_KEY), 32'h0000_0070, 1);
+  reg_write(ctx_reg(1, REG_CTX_KEY), 32'hFFFF_FF0F, 1, 4'b0001);
+  reg_write(ctx_reg(1, REG_CTX_KEY), 32'h0000_0000, 0, 4'b1110);
+  u_apb.read_check(ctx_reg(1, REG_CTX_KEY), 32'h20);
+  reg_write(ctx_reg(1, REG_CTX_KEY), 32'h1234_5651, 0, 4'b0001);
+  u_apb.read_check(ctx_reg(1, REG_CTX_KEY), 32'h51);
+
+  // Refused while the context is ACTIVE, from the access right after the ENABLE, and taken
+  // in the access right after the DISABLE, since the context holds no slot
+  command(OP_ENABLE, 3);
+  u_apb.write(ctx_reg(3, REG_CTX_KEY), 32'h0000_0030, 1, 4'hF, 1);
+  u_apb.read_check(ctx_reg(3, REG_CTX_KEY), 32'h51);
+  reg_write(ctx_reg(3, REG_CTX_KEY), 32'h0000_0030, 1);
+  reg_write(ctx_reg(2, REG_CTX_KEY), 32'h0000_0050);
+  u_apb.read_check(ctx_reg(2, REG_CTX_KEY), 32'h50);
+  command(OP_DISABLE, 3);
+  u_apb.write(ctx_reg(3, REG_CTX_KEY), 32'h0000_0021, 0, 4'hF, 1);
+  u_apb.read_check(ctx_reg(3, REG_CTX_KEY), 32'h21);
   for (int a = 'h000; a < 'h240; a += 4) begin
     bit read_only_flag, write_only_flag;
     if (u_scoreboard.mapped(12'(a), read_only_flag, write_only_flag)) u_apb.read(12'(a), value);
@@ -631,6 +663,7 @@ task automatic test_registers();
     $fatal(1, "registers: model counts %0d refused commands", u_scoreboard.cmd_errors);
   reg_write(REG_IRQ_STATUS, 32'h3FFF);
   reg_write(REG_IRQ_ENABLE, 0);
+  for (int c = 0; c < N_CTX; c++) reg_write(ctx_reg(c, REG_CTX_KEY), 32'h30);
 endtask
 
 // Directed vector file against the keys and order written by the independent script

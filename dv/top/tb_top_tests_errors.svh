@@ -967,7 +967,7 @@ task automatic test_reset_mid_engine(input bit restore);
   if (u_source.accept_cycle[$] > release_cycle + 2)
     $fatal(1, "%s: probe ray accepted at cycle %0d, reset released at cycle %0d", name,
            u_source.accept_cycle[$], release_cycle);
-  if (id_value !== ID_VALUE || u_apb.last_access_cycle > release_cycle + 3)
+  if (id_value !== ID_RELEASE || u_apb.last_access_cycle > release_cycle + 3)
     $fatal(1, "%s: ID read offered in the first cycle after reset gave 0x%08h at cycle %0d, released at %0d",
            name, id_value, u_apb.last_access_cycle, release_cycle);
 

@@ -352,7 +352,7 @@ typedef struct {
 task automatic check_reset_values(input string name, input logic [31:0] timeout_value);
   reset_value_t table_values[$];
   table_values = '{
-      '{12'h000, ID_VALUE},
+      '{12'h000, ID_RELEASE},
       '{12'h004, 32'h0},
       '{12'h008, 32'd1024},
       '{12'h00C, timeout_value},
@@ -377,6 +377,7 @@ task automatic check_reset_values(input string name, input logic [31:0] timeout_
     table_values.push_back('{12'h110 + 12'(32 * c), 32'h0});
     table_values.push_back('{12'h114 + 12'(32 * c), 32'h0800_0000});
     table_values.push_back('{12'h118 + 12'(32 * c), 32'h0});
+    table_values.push_back('{12'h11C + 12'(32 * c), 32'h30});
   end
   for (int a = 'h200; a <= 'h238; a += 4)
     table_values.push_back('{12'(a), (a == 'h210) ? 32'd1 : 32'd0});
@@ -412,6 +413,7 @@ task automatic test_reset_edge();
   for (int c = 0; c < N_CTX; c++) begin
     configure_context(c, c + 1, -10 * c - 5, 20 * c + 3, -7, c == 3);
     reg_write(ctx_reg(c, REG_CTX_QUOTA), quota(100, 1500));
+    reg_write(ctx_reg(c, REG_CTX_KEY), 32'h50);
     enable(c);
   end
   reg_write(REG_IRQ_ENABLE, 32'h3FFF);
@@ -459,7 +461,7 @@ task automatic test_reset_edge();
     $fatal(1, "reset_edge: the ray on the input at the reset edge %0d was not transferred", edge_cycle);
   if (u_sink.beats != beats_before + 1 || u_sink.last_beat_cycle != edge_cycle)
     $fatal(1, "reset_edge: the packet beat at the reset edge %0d was not transferred", edge_cycle);
-  if (u_apb.last_access_cycle != edge_cycle || edge_read_value !== ID_VALUE)
+  if (u_apb.last_access_cycle != edge_cycle || edge_read_value !== ID_RELEASE)
     $fatal(1, "reset_edge: the APB read due at the reset edge %0d ended at %0d and read 0x%08h",
            edge_cycle, u_apb.last_access_cycle, edge_read_value);
 
