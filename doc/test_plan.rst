@@ -171,6 +171,21 @@ Contexts, quotas and registers
        addresses at offsets 1 to 3 next to ID, THRESHOLD, PREFIX, CMD, CTRL, IRQ_STATUS
        and CTX_QUOTA and finds the registers and counters unchanged, and the scoreboard
        treats every unaligned access as unmapped
+   * - CTX_KEY reads 0x30 after reset in every context, MODE and DIR_BITS read back and
+       reserved bits read 0. A write is refused, and changes nothing, for DIR_BITS outside
+       1 to 5 (also when a strobe merge into byte lane 0 makes it so), and for a context
+       that is ACTIVE, ABORTING or SAVING or holds a slot in the write's decode cycle. The
+       key outputs change only with an accepted write, in the cycle after its decode cycle
+     - ``test-ath_regs`` (ctx_key: each context, DIR_BITS 0 to 7 in both modes, writes with
+       and without lane 0, each busy state with no slot held, occupancies of 1, 2,048 and
+       one drawn at random, state and occupancy changed in the setup, decode and PREADY
+       cycles. The model compares ``o_ctx_key_mode`` and ``o_ctx_dir_bits`` in every cycle,
+       and the random accesses include CTX_KEY with half the contexts empty), ``registers``
+       (reset values, read-back, DIR_BITS refusals, refused in the access right after an
+       ENABLE and taken in the access right after a DISABLE), ``reset_edge`` (0x30 again
+       after reset). The scoreboard decides every CTX_KEY write from the context's state
+       and occupancy in the decode cycle. It learns that an abort or a save has ended only
+       when software reads the interrupt bit, so until then it expects the write refused
    * - A DISABLE decoded in cycle d: rays that dispatch takes up to d + 1 are output,
        every later one is dropped, counted and flags RAY_DROPPED, and at most ten leave
        after d + 1
