@@ -259,7 +259,7 @@ module tb_ath_regs;
       m_ctx_exp[c] = 0;
       for (int a = 0; a < 3; a++) m_ctx_base[c][a] = 0;
       m_ctx_quota[c] = 32'h0800_0000;
-      m_ctx_key[c] = 32'h30;
+      m_ctx_key[c]   = 32'h30;
     end
     for (int i = 0; i < N_COUNTERS; i++) m_cnt[i] = 0;
     m_cmd_valid = 0;
@@ -1129,14 +1129,11 @@ module tb_ath_regs;
   // A CTX_KEY write with the context's state and occupancy set for its setup cycle, changed in
   // its decode cycle and again in its PREADY cycle. The outputs must hold their value through the
   // decode cycle and show an accepted write from the PREADY cycle on.
-  task automatic key_write_around_decode(input int c, input logic [31:0] data,
-                                         input ctx_state_e setup_state,
-                                         input logic [COUNT_W-1:0] setup_slots,
-                                         input ctx_state_e decode_state,
-                                         input logic [COUNT_W-1:0] decode_slots,
-                                         input ctx_state_e ready_state,
-                                         input logic [COUNT_W-1:0] ready_slots,
-                                         input bit expect_error);
+  task automatic key_write_around_decode(
+      input int c, input logic [31:0] data, input ctx_state_e setup_state,
+      input logic [COUNT_W-1:0] setup_slots, input ctx_state_e decode_state,
+      input logic [COUNT_W-1:0] decode_slots, input ctx_state_e ready_state,
+      input logic [COUNT_W-1:0] ready_slots, input bit expect_error);
     key_mode_e mode_before;
     logic [DIR_BITS_W-1:0] bits_before;
     ctx_state[c] <= setup_state;
@@ -1161,9 +1158,9 @@ module tb_ath_regs;
           check(ctx_key_mode[c] == mode_before && ctx_dir_bits[c] == bits_before, $sformatf(
                 "context %0d key outputs unchanged by a refused write", c));
         end else begin
-          check(ctx_key_mode[c] == key_mode_e'(data[0]) && ctx_dir_bits[c] == data[6:4],
-                $sformatf("context %0d key outputs %0d, %0d in the cycle after decode, expected %0d, %0d",
-                          c, ctx_key_mode[c], ctx_dir_bits[c], data[0], data[6:4]));
+          check(ctx_key_mode[c] == key_mode_e'(data[0]) && ctx_dir_bits[c] == data[6:4], $sformatf(
+                "context %0d key outputs %0d, %0d after decode, expected %0d, %0d", c,
+                ctx_key_mode[c], ctx_dir_bits[c], data[0], data[6:4]));
         end
       end
     join
@@ -1239,7 +1236,7 @@ module tb_ath_regs;
                               input logic [COUNT_W-1:0] held[3]);
     logic [31:0] kept;
     logic [31:0] taken;
-    kept = m_ctx_key[c];
+    kept  = m_ctx_key[c];
     taken = (kept == 32'h51) ? 32'h10 : 32'h51;
     foreach (busy[s]) begin
       ctx_state[c] <= busy[s];
