@@ -633,10 +633,26 @@ task automatic test_registers();
   reg_write(REG_IRQ_ENABLE, 0);
 endtask
 
+// Words of a line, split at spaces, tabs and the line end
+function automatic void split_words(input string line, ref string words[$]);
+  string word;
+  words.delete();
+  word = "";
+  for (int i = 0; i < line.len(); i++) begin
+    if (line[i] inside {" ", "\t", "\n", "\r"}) begin
+      if (word.len() != 0) words.push_back(word);
+      word = "";
+    end else word = {word, string'(line[i])};
+  end
+  if (word.len() != 0) words.push_back(word);
+endfunction
+
 // Directed vector file against the keys and order written by the independent script
 task automatic test_cells();
   string name, directory, path, expected_path, line, keyword;
-  int file, status, count, c, exponent, bx, by, bz, index, nan_flag;
+  int file, status, count, c, exponent, bx, by, bz, index, nan_flag, dir_bits;
+  string words[$];
+  key_mode_e mode;
   logic [31:0] lanes[8];
   logic [63:0] key_value;
   payload_t vectors[$];
@@ -656,13 +672,32 @@ task automatic test_cells();
     if (status == 0 || line.len() < 2 || line[0] == "#") continue;
     if ($sscanf(line, "%s", keyword) != 1) continue;
     if (keyword == "context") begin
-      if ($sscanf(line, "context %d exp %d base %d %d %d", c, exponent, bx, by, bz) != 5)
+      // Optional key clause: key origin [B] or key direction B
+      split_words(line, words);
+      if ($sscanf(line, "context %d exp %d base %d %d %d", c, exponent, bx, by, bz) != 5 ||
+          !(words.size() inside {8, 10, 11}) || c < 0 || c >= N_CTX)
         $fatal(1, "cells: bad line: %s", line);
+      mode = KEY_ORIGIN;
+      dir_bits = int'(DIR_BITS_RESET);
+      if (words.size() > 8) begin
+        if (words[8] != "key" || (words[9] != "origin" && words[9] != "direction") ||
+            (words[9] == "direction" && words.size() != 11))
+          $fatal(1, "cells: bad key clause: %s", line);
+        if (words.size() == 11 && $sscanf(words[10], "%d", dir_bits) != 1)
+          $fatal(1, "cells: bad DIR_BITS: %s", line);
+        if (dir_bits < int'(DIR_BITS_MIN) || dir_bits > int'(DIR_BITS_MAX))
+          $fatal(1, "cells: DIR_BITS outside 1 to 5: %s", line);
+        if (words[9] == "direction") mode = KEY_DIRECTION;
+      end
       grids[c].exponent = exponent;
       grids[c].base[0] = bx;
       grids[c].base[1] = by;
       grids[c].base[2] = bz;
+      grids[c].mode = mode;
+      grids[c].dir_bits = dir_bits;
       configure_context(c, exponent, bx, by, bz);
+      if (words.size() > 8)
+        reg_write(ctx_reg(c, REG_CTX_KEY), (32'(dir_bits) << 4) | 32'(mode));
       enable(c);
     end else if (keyword == "ray") begin
       payload_t ray;

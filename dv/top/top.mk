@@ -4,7 +4,7 @@ TOP_DIR := $(BUILD)/top
 TOP_BIN := $(TOP_DIR)/Vtb_top
 TOP_SOURCES := $(shell cat $(RTL_F)) $(RTL_F) $(wildcard dv/top/*.sv dv/top/*.svh dv/top/tb.f)
 
-TOP_CASES := spec_examples corner_octant corner_far random_mix
+TOP_CASES := spec_examples corner_octant corner_far random_mix dir_spec_examples dir_corners dir_corners_fine dir_random
 
 TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1024 timeout_one \
 	flush_after_last abort_after_last abort_output_held abort_pass2_stalled quota_max pressure_stall reset_mid \
