@@ -82,10 +82,81 @@ package tb_model_pkg;
     return 0;
   endfunction
 
+  // Magnitude as mantissa times 2^scale, denormals included
+  function automatic void split_float(input logic [31:0] f, output longint unsigned mantissa,
+                                      output int scale);
+    /*verilator no_inline_task*/
+    if (f[30:23] == 0) begin
+      mantissa = f[22:0];
+      scale = -149;
+    end else begin
+      mantissa = {1'b1, f[22:0]};
+      scale = int'(f[30:23]) - 150;
+    end
+  endfunction
+
+  // Face: the axis of largest magnitude, the lower axis on ties. Bits [30:0] of a float that
+  // is not a NaN order as its magnitude does.
+  function automatic int unsigned face_of(input logic [31:0] x, input logic [31:0] y,
+                                          input logic [31:0] z);
+    /*verilator no_inline_task*/
+    if (x[30:0] >= y[30:0] && x[30:0] >= z[30:0]) return 0;
+    if (y[30:0] >= z[30:0]) return 1;
+    return 2;
+  endfunction
+
+  // Exact min(floor(2^bits * |minor| / |major|), 2^bits - 1) for a minor no larger than
+  // the major
+  function automatic int unsigned bin_of(input logic [31:0] minor, input logic [31:0] major,
+                                         input int unsigned bits);
+    /*verilator no_inline_task*/
+    longint unsigned minor_mantissa, major_mantissa, quotient;
+    int minor_scale, major_scale, shift;
+    int unsigned top;
+    top = (1 << bits) - 1;
+
+    // Zero and infinite majors
+    if (major[30:0] == 0) return 0;
+    if (major[30:23] == 8'hFF) return minor[30:23] == 8'hFF ? top : 0;
+    if (minor[30:0] == 0) return 0;
+
+    // Both finite and non-zero: (mm * 2^ms) * 2^bits / (MM * 2^MS). With the minor no larger
+    // than the major, mm << shift stays below 2^bits * MM < 2^29.
+    split_float(minor, minor_mantissa, minor_scale);
+    split_float(major, major_mantissa, major_scale);
+    shift = int'(bits) + minor_scale - major_scale;
+    if (shift >= 0) quotient = (minor_mantissa << shift) / major_mantissa;
+    else if (-shift >= 40) quotient = 0;
+    else quotient = minor_mantissa / (major_mantissa << (-shift));
+    return quotient > top ? top : int'(quotient);
+  endfunction
+
+  // Direction field {face, dir[2b-1:0]} with u in the upper bit of each pair
+  function automatic int unsigned direction_of(input logic [TDATA_W-1:0] data,
+                                               input int unsigned bits);
+    /*verilator no_inline_task*/
+    logic [31:0] axes[3];
+    int unsigned face, u_bin, v_bin, dir;
+    int u_axis, v_axis;
+    for (int axis = 0; axis < 3; axis++) axes[axis] = lane(data, LANE_DIR_X + axis);
+    face = face_of(axes[0], axes[1], axes[2]);
+    u_axis = face == 0 ? 1 : 0;
+    v_axis = face == 2 ? 1 : 2;
+    u_bin = bin_of(axes[u_axis], axes[face], bits);
+    v_bin = bin_of(axes[v_axis], axes[face], bits);
+    dir = 0;
+    for (int i = 0; i < int'(bits); i++) begin
+      dir[2*i+1] = u_bin[i];
+      dir[2*i] = v_bin[i];
+    end
+    return (face << (2 * bits)) | dir;
+  endfunction
+
   function automatic key_t key_of(input payload_t ray, input grid_t grid);
     /*verilator no_inline_task*/
     key_t key;
     int unsigned cells[3];
+    int unsigned bits;
     key.ctx = ray.user.ctx;
     if (ray_has_nan(ray.data)) begin
       key.octant = '1;
@@ -99,6 +170,14 @@ package tb_model_pkg;
       cells[axis] = cell_of(lane(ray.data, LANE_ORIGIN_X + axis), int'(grid.exponent),
                            int'(grid.base[axis]));
     key.morton = interleave(cells[0], cells[1], cells[2]);
+    if (grid.mode == KEY_ORIGIN) return key;
+
+    // Direction mode: {face, dir, top 28 - 2b bits of the Morton code}
+    bits = grid.dir_bits;
+    if (bits < DIR_BITS_MIN || bits > DIR_BITS_MAX)
+      $fatal(1, "model: DIR_BITS %0d in direction mode", bits);
+    key.morton = MORTON_W'(direction_of(ray.data, bits)) << (28 - 2 * bits) |
+        key.morton >> (2 * bits + 2);
     return key;
   endfunction
 

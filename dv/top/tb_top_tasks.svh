@@ -2,6 +2,20 @@
 
 int unsigned next_id = 0;
 
+// Direction key examples of the specification: x, y, z, b, face, u bin, v bin, dir
+localparam logic [31:0] DIRECTION_EXAMPLES[10][8] = '{
+    '{32'h4000_0000, 32'h3F00_0000, 32'hBFC0_0000, 3, 0, 2, 6, 28},
+    '{32'h4000_0000, 32'h3F00_0000, 32'hBFC0_0000, 5, 0, 8, 24, 448},
+    '{32'h4000_0000, 32'h3F00_0000, 32'hBFC0_0000, 1, 0, 0, 1, 1},
+    '{32'h3E80_0000, 32'hC080_0000, 32'h4040_0000, 3, 1, 0, 6, 20},
+    '{32'h3F80_0000, 32'h3F80_0000, 32'h3FC0_0000, 3, 2, 5, 5, 51},
+    '{32'h3F80_0000, 32'hBF80_0000, 32'h3F00_0000, 3, 0, 7, 4, 58},
+    '{32'h7F80_0000, 32'h7E00_0000, 32'h0000_0000, 3, 0, 0, 0, 0},
+    '{32'h7F80_0000, 32'hFF80_0000, 32'h3F80_0000, 3, 0, 7, 0, 42},
+    '{32'h0080_0000, 32'h0070_0000, 32'h0000_0000, 3, 0, 7, 0, 42},
+    '{32'h0000_0000, 32'h8000_0000, 32'h0000_0000, 3, 0, 0, 0, 0}
+};
+
 // Model arithmetic against the worked examples of the key definition
 function automatic void model_selftest();
   payload_t ray;
@@ -32,6 +46,41 @@ function automatic void model_selftest();
   grid.dir_bits = 3;
   key = key_of(ray, grid);
   if (key != 35'h5_4000_001D) $fatal(1, "model: key example gives 0x%09h", key);
+
+  // Direction key examples: direction, b, then face, bins u and v, and dir
+  foreach (DIRECTION_EXAMPLES[i]) begin
+    logic [31:0] axes[3];
+    int unsigned bits, face, u_bin, v_bin, field;
+    axes = '{DIRECTION_EXAMPLES[i][0], DIRECTION_EXAMPLES[i][1], DIRECTION_EXAMPLES[i][2]};
+    bits = DIRECTION_EXAMPLES[i][3];
+    face = face_of(axes[0], axes[1], axes[2]);
+    u_bin = bin_of(axes[face == 0 ? 1 : 0], axes[face], bits);
+    v_bin = bin_of(axes[face == 2 ? 1 : 2], axes[face], bits);
+    for (int axis = 0; axis < 3; axis++) ray.data[32*(LANE_DIR_X+axis)+:32] = axes[axis];
+    field = direction_of(ray.data, bits);
+    if (face != DIRECTION_EXAMPLES[i][4] || u_bin != DIRECTION_EXAMPLES[i][5] ||
+        v_bin != DIRECTION_EXAMPLES[i][6] || field != (face << (2 * bits) | DIRECTION_EXAMPLES[i][7]))
+      $fatal(1, "model: direction example %0d gives face %0d, bins %0d and %0d, field 0x%03h", i,
+             face, u_bin, v_bin, field);
+  end
+
+  // Full direction key: context 1, cells (512, 0, 0), b 3
+  ray = '0;
+  ray.user.ctx = 1;
+  ray.data[32*LANE_ORIGIN_X+:32] = 32'h4400_0000;
+  ray.data[32*LANE_DIR_X+:32] = 32'h4000_0000;
+  ray.data[32*LANE_DIR_Y+:32] = 32'h3F00_0000;
+  ray.data[32*LANE_DIR_Z+:32] = 32'hBFC0_0000;
+  grid.base[0] = 0;
+  grid.mode = KEY_DIRECTION;
+  grid.dir_bits = 3;
+  key = key_of(ray, grid);
+  if (key != 35'h2_4720_0000) $fatal(1, "model: direction key example gives 0x%09h", key);
+
+  // A NaN ray keeps its key in direction mode
+  ray.data[32*LANE_TMAX+:32] = 32'h7FC0_0000;
+  key = key_of(ray, grid);
+  if (key != {2'd1, 3'b111, 30'h3FFF_FFFF}) $fatal(1, "model: NaN direction key 0x%09h", key);
 endfunction
 
 // Reset for a number of cycles; the model resets with the block
