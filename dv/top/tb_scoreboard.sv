@@ -784,7 +784,7 @@ module tb_scoreboard
       default: ;
     endcase
     // Rays accepted in the cycle before the decode cycle or later enter the key pipeline
-    // after it and take the new exponent, base and key mode
+    // after it and take the new exponent, base and CTX_KEY
     if (a[4:0] inside {5'h04, 5'h08, 5'h0C, 5'h10, 5'h1C})
       for (int i = rays.size() - 1; i >= 0 && rays[i].accept_cycle >= when - 1; i--)
         if (!rays[i].restored && int'(rays[i].payload.user.ctx) == c)
