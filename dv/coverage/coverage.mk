@@ -13,7 +13,8 @@ COV_MAKEFILE := $(firstword $(MAKEFILE_LIST))
 
 COV_UNIT_FLAGS := --coverage-line
 COV_TOP_FLAGS := --coverage-line --coverage-user
-COV_TOP_EXTRA := dv/coverage/tb_cover_top.sv dv/coverage/tb_cover_batch.sv dv/coverage/tb_cover_hit.sv
+COV_TOP_EXTRA := dv/coverage/tb_cover_top.sv dv/coverage/tb_cover_batch.sv dv/coverage/tb_cover_hit.sv \
+	dv/coverage/tb_cover_keys.sv
 COV_EXTRA_ath_batch := dv/coverage/tb_cover_batch.sv
 
 # Same target names as make test, one data file per run

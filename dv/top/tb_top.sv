@@ -292,6 +292,7 @@ module tb_top;
   `include "tb_top_tests_limits.svh"
   `include "tb_top_tests_exact.svh"
   `include "tb_top_tests_hit.svh"
+  `include "tb_top_tests_dirkey.svh"
 
   initial begin
     u_memory.expect_idle = 1;
@@ -355,6 +356,11 @@ module tb_top;
       "marker_cycle": fork test_marker_cycle(); join
       "disable_boundary": fork test_disable_boundary(); join
       "config_timing": fork test_config_timing(); join
+      "dirkey_corners": fork test_dirkey_corners(); join
+      "dirkey_mixed_batch": fork test_dirkey_mixed_batch(); join
+      "dirkey_random": fork test_dirkey_random(); join
+      "dirkey_write_rules": fork test_dirkey_write_rules(); join
+      "dirkey_save_restore": fork test_dirkey_save_restore(); join
       default: run_hit_test(test_name);
     endcase
     finish(test_name);
