@@ -71,11 +71,23 @@ Sorting and packets
    * - Keys: octant from the sign bits, exact cells for every float (denormals, ±0,
        infinities, values far off the grid), Morton interleave, NaN key
      - ``test-ath_keygen`` (boundary sweep, specials, random floats), ``corner_octant``,
-       ``corner_far`` and the four ``cells_*`` runs, which compare the block with keys
-       from ``dv/scripts/cells.py``. ``cells_spec_examples`` holds the examples of the
-       specification
-   * - A configuration write applies to rays that enter keygen after it
-     - ``test-ath_keygen`` (configuration changes between items)
+       ``corner_far`` and the ``cells_*`` runs, which compare the reference model and
+       the block with keys from ``dv/scripts/cells.py``. ``cells_spec_examples`` holds
+       the examples of the specification
+   * - Direction keys: the face with ties going to the lower axis, exact bins for every
+       float (denormals, ±0, infinite majors, minors equal to the major, the all-zero
+       direction), the bin interleave and the Morton remainder at every DIR_BITS, both
+       modes side by side in different contexts, and the NaN key in either mode
+     - ``test-ath_keygen`` (direction corners, NaN lanes, random keys, random
+       directions), ``cells_dir_spec_examples`` with the examples of the specification,
+       ``cells_dir_corners``, ``cells_dir_corners_fine`` and ``cells_dir_random``
+   * - A configuration write, CTX_KEY included, applies to rays that enter keygen after it
+     - ``test-ath_keygen`` (configuration changes between items, key mode churn)
+   * - The key pipeline takes one item per cycle and offers it to the batch unit five
+       cycles after the handover, in both modes
+     - ``test-ath_keygen``. No item may leave earlier, and it must leave exactly then
+       when the sink was ready throughout and nothing waited ahead of it. The full rate
+       case runs both modes at one item per cycle
    * - A batch leaves in key order and equal keys keep their arrival order
      - Scoreboard on the sorted stream, ``identical_1024``, ``test-ath_rungen``,
        ``test-ath_merge``, ``test-ath_runmem``
@@ -115,6 +127,15 @@ Sorting and packets
    * - At most 360 bits of SRAM and flip-flops per slot
      - Not covered by simulation. It needs ``make synth``, which ``make test`` and
        ``make coverage`` do not run
+
+The keygen unit test computes its expected keys with integer arithmetic on the decoded
+floats, holding every magnitude as a multiple of 2^-149, so no expected value depends on
+rounding. It counts each class of case it checked (faces and ties, exponent gaps of b and
+b+1, exact bin boundaries, denormals, zeros, infinities, a NaN in each float, every
+DIR_BITS in every context, markers, input gaps, output stalls and exact latencies) and
+fails when a class was never met. The direction vector files are written by
+``dv/scripts/dir_cases.py``. Their ``.expected`` files come from ``dv/scripts/cells.py``,
+which ``make`` runs again before each ``cells_*`` run.
 
 Contexts, quotas and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
