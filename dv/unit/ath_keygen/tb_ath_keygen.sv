@@ -1063,7 +1063,7 @@ module tb_ath_keygen;
     if (latency > latency_seen_max) latency_seen_max = latency;
     if (latency < KEY_LATENCY) begin
       report_failure($sformatf(
-                     "item accepted at edge %0d offered after %0d edges, KEY_LATENCY is %0d",
+                     "item accepted at edge %0d offered after %0d edges, expected %0d",
                      entry.accept_cycle,
                      latency,
                      KEY_LATENCY
@@ -1072,7 +1072,7 @@ module tb_ath_keygen;
       hit("latency exact");
       if (latency != KEY_LATENCY)
         report_failure($sformatf(
-                       "item accepted at edge %0d offered after %0d edges with the sink ready, KEY_LATENCY is %0d",
+                       "item accepted at edge %0d offered after %0d edges with the sink ready, not %0d",
                        entry.accept_cycle,
                        latency,
                        KEY_LATENCY
@@ -1337,8 +1337,8 @@ module tb_ath_keygen;
 
     $display("rays %0d, markers %0d, NaN rays %0d, cells low %0d, high %0d, inside %0d", rays_out,
              markers_out, nan_out, cells_low, cells_high, cells_inside);
-    $display("latency from %0d to %0d edges, KEY_LATENCY %0d", latency_seen_min, latency_seen_max,
-             KEY_LATENCY);
+    $display("latency from %0d to %0d edges, expected %0d with the sink ready", latency_seen_min,
+             latency_seen_max, KEY_LATENCY);
     if (cells_inside < 10_000 || cells_low < 1_000 || cells_high < 1_000 || nan_out < 100 ||
         markers_out < 1_000) begin
       report_failure("stimulus missed a class of cells, NaN rays or markers");
