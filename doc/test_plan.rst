@@ -74,6 +74,25 @@ Sorting and packets
        ``corner_far`` and the four ``cells_*`` runs, which compare the block with keys
        from ``dv/scripts/cells.py``. ``cells_spec_examples`` holds the examples of the
        specification
+   * - Direction keys: the face by magnitude with the lower axis on ties, exact bins for
+       every float, the interleave of u and v, the top 28 - 2b bits of the Morton code
+       and the NaN key, at every DIR_BITS
+     - The reference model is checked at start-up against every example of the
+       specification, the full key 0x2_4720_0000 included. ``dirkey_corners`` sends edge
+       directions at DIR_BITS 1 to 5 through the block in two batches of all four
+       contexts: each face with both signs, ties of every pair of axes, bin edges at b
+       and at b + 1 (each exact and one ulp below), denormal majors and minors, ±0,
+       infinities, infinite majors with minors of 2^(128-b), FLT_MAX majors, the
+       all-zero direction, and NaN in a direction, an origin and tmax. Every key on the
+       sorted stream is compared with the model's, and the output with a stable sort of
+       the rays sent
+   * - Contexts of both key modes share a batch, and equal keys keep their arrival order
+       in both modes
+     - ``dirkey_mixed_batch`` (900 rays, two contexts in each mode, copies of earlier
+       rays for equal keys, PREFIX 8 with DIR_BITS 3, so every packet of a direction
+       context stays in one face and bin), ``dirkey_random`` (four rounds of 3,000 rays
+       with random modes and DIR_BITS, random backpressure and input gaps in one round,
+       PREFIX 2 + 2b or a random PREFIX in two others)
    * - A configuration write applies to rays that enter keygen after it
      - ``test-ath_keygen`` (configuration changes between items)
    * - A batch leaves in key order and equal keys keep their arrival order
@@ -196,6 +215,16 @@ Contexts, quotas and registers
        between reads decoded in d - 3 and d + 3), TIMEOUT and WATERMARK closing a batch in
        d + 1, TIMEOUT 0 stopping a running timeout, PREFIX rewritten while a batch streams
        (the scoreboard judges each TLAST by the PREFIX of the ray behind it)
+   * - CTX_KEY: reset value, DIR_BITS 1 to 5, unused bits and byte strobes. A write is
+       refused with PSLVERR and no effect while the context is ACTIVE, ABORTING or
+       SAVING, or DISABLED with slots still held. An empty, disabled context takes the
+       write while others hold slots, and its next rays get the new mode
+     - ``dirkey_write_rules``. The state is read before and after each refused write.
+       ABORTING and the DISABLED case are held by a stalled output in front of the
+       context's rays, SAVING by a memory that gives no AWREADY, and CTX_OCC must still
+       read non-zero after the refused write. The register reads back unchanged, and
+       the rays sent after a refusal must keep the old mode. The scoreboard predicts
+       PSLVERR for every CTX_KEY write in every test
    * - THRESHOLD written below the open count, a marker behind the threshold ray, a
        context field written with rays inside
      - ``batch_close_rules``
@@ -327,6 +356,12 @@ Save and restore
        after the ABORT, restore_abort_last_take), ``test-ath_ctx_restore`` (stops with
        and without a ray on offer, the offer withdrawn, with bursts outstanding and
        during an error drain)
+   * - The records of a save follow the saved context's key mode, and restored rays
+       take the key mode of the context they are restored into
+     - ``dirkey_save_restore``: a direction-mode context saved and restored into an
+       origin-mode context, then the reverse. The records must be in the saved context's
+       key order and the restored batch in the target's, with every key on the sorted
+       stream checked against the model
    * - A FLUSH in the cycle in which a waiting flush leaves a full marker queue
      - ``test-ath_ctx`` (flush_meets_full_queue)
    * - The restore reader never has more than four read bursts outstanding
@@ -706,6 +741,13 @@ has not been run since they were added.
      - Hit packet TVALID high and TREADY low (cycles)
    * - ``cp_hit_packet``
      - A hit packet ends
+
+``dv/coverage/tb_cover_keys.sv`` holds ``cp_batch_both_modes``, a batch on the sorted
+stream with rays of both key modes. It follows each context's mode from the CTX_KEY
+writes that the block accepted at the APB port, which is exact because a context takes
+the write only while it holds no ray. It has not been counted in a full ``make coverage``
+run. ``dirkey_corners``, ``dirkey_mixed_batch``, ``dirkey_random`` and
+``dirkey_write_rules`` hit it.
 
 Code coverage
 -------------
