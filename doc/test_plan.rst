@@ -71,11 +71,40 @@ Sorting and packets
    * - Keys: octant from the sign bits, exact cells for every float (denormals, ±0,
        infinities, values far off the grid), Morton interleave, NaN key
      - ``test-ath_keygen`` (boundary sweep, specials, random floats), ``corner_octant``,
-       ``corner_far`` and the four ``cells_*`` runs, which compare the block with keys
-       from ``dv/scripts/cells.py``. ``cells_spec_examples`` holds the examples of the
-       specification
-   * - A configuration write applies to rays that enter keygen after it
-     - ``test-ath_keygen`` (configuration changes between items)
+       ``corner_far`` and the ``cells_*`` runs, which compare the reference model and
+       the block with keys from ``dv/scripts/cells.py``. ``cells_spec_examples`` holds
+       the examples of the specification
+   * - Direction keys: the face by magnitude with the lower axis on ties, exact bins for
+       every float, the interleave of u and v, the top 28 - 2b bits of the Morton code
+       and the NaN key, at every DIR_BITS
+     - The reference model is checked at start-up against every example of the
+       specification, the full key 0x2_4720_0000 included. ``dirkey_corners`` sends edge
+       directions at DIR_BITS 1 to 5 through the block in two batches of all four
+       contexts: each face with both signs, ties of every pair of axes, bin edges at b
+       and at b + 1 (each exact and one ulp below), denormal majors and minors, ±0,
+       infinities, infinite majors with minors of 2^(128-b), FLT_MAX majors, the
+       all-zero direction, and NaN in a direction, an origin and tmax. Every key on the
+       sorted stream is compared with the model's, and the output with a stable sort of
+       the rays sent. ``test-ath_keygen`` (direction corners, NaN lanes, random keys,
+       random directions) covers the same classes in the unit with its own model, with
+       both modes side by side in different contexts. ``cells_dir_spec_examples`` holds
+       the examples of the specification, and ``cells_dir_corners``,
+       ``cells_dir_corners_fine`` and ``cells_dir_random`` compare the reference model
+       and the block with the keys of ``dv/scripts/cells.py``
+   * - Contexts of both key modes share a batch, and equal keys keep their arrival order
+       in both modes
+     - ``dirkey_mixed_batch`` (900 rays, two contexts in each mode, copies of earlier
+       rays for equal keys, PREFIX 8 with DIR_BITS 3, so every packet of a direction
+       context stays in one face and bin), ``dirkey_random`` (four rounds of 3,000 rays
+       with random modes and DIR_BITS, random backpressure and input gaps in one round,
+       PREFIX 2 + 2b or a random PREFIX in two others)
+   * - A configuration write, CTX_KEY included, applies to rays that enter keygen after it
+     - ``test-ath_keygen`` (configuration changes between items, key mode churn)
+   * - The key pipeline takes one item per cycle and offers it to the batch unit five
+       cycles after the handover, in both modes
+     - ``test-ath_keygen``. No item may leave earlier, and it must leave exactly then
+       when the sink was ready throughout and nothing waited ahead of it. The full rate
+       case runs both modes at one item per cycle
    * - A batch leaves in key order and equal keys keep their arrival order
      - Scoreboard on the sorted stream, ``identical_1024``, ``test-ath_rungen``,
        ``test-ath_merge``, ``test-ath_runmem``
@@ -115,6 +144,15 @@ Sorting and packets
    * - At most 360 bits of SRAM and flip-flops per slot
      - Not covered by simulation. It needs ``make synth``, which ``make test`` and
        ``make coverage`` do not run
+
+The keygen unit test computes its expected keys with integer arithmetic on the decoded
+floats, holding every magnitude as a multiple of 2^-149, so no expected value depends on
+rounding. It counts each class of case it checked (faces and ties, exponent gaps of b and
+b+1, exact bin boundaries, denormals, zeros, infinities, a NaN in each float, every
+DIR_BITS in every context, markers, input gaps, output stalls and exact latencies) and
+fails when a class was never met. The direction vector files are written by
+``dv/scripts/dir_cases.py``. Their ``.expected`` files come from ``dv/scripts/cells.py``,
+which ``make`` runs again before each ``cells_*`` run.
 
 Contexts, quotas and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -211,6 +249,16 @@ Contexts, quotas and registers
        between reads decoded in d - 3 and d + 3), TIMEOUT and WATERMARK closing a batch in
        d + 1, TIMEOUT 0 stopping a running timeout, PREFIX rewritten while a batch streams
        (the scoreboard judges each TLAST by the PREFIX of the ray behind it)
+   * - CTX_KEY: reset value, DIR_BITS 1 to 5, unused bits and byte strobes. A write is
+       refused with PSLVERR and no effect while the context is ACTIVE, ABORTING or
+       SAVING, or DISABLED with slots still held. An empty, disabled context takes the
+       write while others hold slots, and its next rays get the new mode
+     - ``dirkey_write_rules``. The state is read before and after each refused write.
+       ABORTING and the DISABLED case are held by a stalled output in front of the
+       context's rays, SAVING by a memory that gives no AWREADY, and CTX_OCC must still
+       read non-zero after the refused write. The register reads back unchanged, and
+       the rays sent after a refusal must keep the old mode. The scoreboard predicts
+       PSLVERR for every CTX_KEY write in every test
    * - THRESHOLD written below the open count, a marker behind the threshold ray, a
        context field written with rays inside
      - ``batch_close_rules``
@@ -342,6 +390,12 @@ Save and restore
        after the ABORT, restore_abort_last_take), ``test-ath_ctx_restore`` (stops with
        and without a ray on offer, the offer withdrawn, with bursts outstanding and
        during an error drain)
+   * - The records of a save follow the saved context's key mode, and restored rays
+       take the key mode of the context they are restored into
+     - ``dirkey_save_restore``: a direction-mode context saved and restored into an
+       origin-mode context, then the reverse. The records must be in the saved context's
+       key order and the restored batch in the target's, with every key on the sorted
+       stream checked against the model
    * - A FLUSH in the cycle in which a waiting flush leaves a full marker queue
      - ``test-ath_ctx`` (flush_meets_full_queue)
    * - The restore reader never has more than four read bursts outstanding
@@ -721,6 +775,13 @@ has not been run since they were added.
      - Hit packet TVALID high and TREADY low (cycles)
    * - ``cp_hit_packet``
      - A hit packet ends
+
+``dv/coverage/tb_cover_keys.sv`` holds ``cp_batch_both_modes``, a batch on the sorted
+stream with rays of both key modes. It follows each context's mode from the CTX_KEY
+writes that the block accepted at the APB port, which is exact because a context takes
+the write only while it holds no ray. It has not been counted in a full ``make coverage``
+run. ``dirkey_corners``, ``dirkey_mixed_batch``, ``dirkey_random`` and
+``dirkey_write_rules`` hit it.
 
 Code coverage
 -------------

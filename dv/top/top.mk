@@ -4,7 +4,7 @@ TOP_DIR := $(BUILD)/top
 TOP_BIN := $(TOP_DIR)/Vtb_top
 TOP_SOURCES := $(shell cat $(RTL_F)) $(RTL_F) $(wildcard dv/top/*.sv dv/top/*.svh dv/top/tb.f)
 
-TOP_CASES := spec_examples corner_octant corner_far random_mix
+TOP_CASES := spec_examples corner_octant corner_far random_mix dir_spec_examples dir_corners dir_corners_fine dir_random
 
 TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1024 timeout_one \
 	flush_after_last abort_after_last abort_output_held abort_pass2_stalled quota_max pressure_stall reset_mid \
@@ -19,7 +19,8 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 	marker_cycle disable_boundary config_timing \
 	hit_stream hit_one_key hit_keys_32 hit_keys_33 hit_store_full hit_causes hit_flush_offsets \
 	hit_abort_save hit_disable hit_reset_mid hit_registers hit_ray_mixed hit_throughput \
-	throughput_hits
+	throughput_hits \
+	dirkey_corners dirkey_mixed_batch dirkey_random dirkey_write_rules dirkey_save_restore
 
 # Make targets (top-test-NAME) whose failure is reported but does not fail the run
 KNOWN_FAIL_TESTS ?=
