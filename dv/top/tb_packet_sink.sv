@@ -28,6 +28,7 @@ module tb_packet_sink
   longint beats = 0;
   longint last_beat_cycle = 0;
   payload_t received[$];
+  bit received_last[$];
 
   // Stall for a number of cycles, then return to the current mode
   task automatic stall(input longint cycles);
@@ -82,6 +83,7 @@ module tb_packet_sink
       #(SKEW);
       if (fire) begin
         received.push_back({held_user, held_data});
+        received_last.push_back(held_last);
         beats++;
         last_beat_cycle = cycle;
       end

@@ -292,6 +292,7 @@ module tb_top;
   `include "tb_top_tests_limits.svh"
   `include "tb_top_tests_exact.svh"
   `include "tb_top_tests_hit.svh"
+  `include "tb_top_tests_workload.svh"
 
   initial begin
     u_memory.expect_idle = 1;
@@ -317,6 +318,8 @@ module tb_top;
       "throughput": fork test_throughput(0, 0); join
       "throughput_bypass": fork test_throughput(1, 0); join
       "throughput_timeout": fork test_throughput(0, 1000); join
+      "throughput_direction": fork test_throughput(0, 0, 5); join
+      "glossy": fork test_glossy(); join
       "registers": fork test_registers(); join
       "cells": fork test_cells(); join
       "save_basic": fork test_save_basic(); join

@@ -502,20 +502,25 @@ task automatic test_reset_mid();
   flush_and_drain();
 endtask
 
-task automatic test_throughput(input bit with_bypass, input int timeout_cycles);
+// With dir_bits above 0 every context sorts by direction keys of that many bits per bin
+task automatic test_throughput(input bit with_bypass, input int timeout_cycles,
+                               input int dir_bits = 0);
   real rate;
   longint span;
   string name;
   name = with_bypass ? "throughput_bypass" : (timeout_cycles != 0 ? "throughput_timeout" : "throughput");
+  if (dir_bits != 0) name = "throughput_direction";
   start_test(300_000);
   for (int c = 0; c < N_CTX; c++) begin
     random_configuration(c, with_bypass && c == 3);
+    if (dir_bits != 0) set_direction_keys(c, dir_bits);
     enable(c);
   end
   if (timeout_cycles != 0) reg_write(REG_TIMEOUT, timeout_cycles);
   u_scoreboard.bound_check = 0;
   u_scoreboard.clear_measurements();
-  send_random(16384, 4'hF, 10, with_bypass ? 4'b1000 : 4'b0000);
+  if (dir_bits != 0) send_sphere(16384, 10);
+  else send_random(16384, 4'hF, 10, with_bypass ? 4'b1000 : 4'b0000);
   flush_and_drain(100_000);
   span = u_scoreboard.last_output_cycle - u_scoreboard.first_accept_cycle + 1;
   rate = real'(u_scoreboard.total_beats) / real'(span);

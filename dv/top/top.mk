@@ -19,7 +19,7 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 	marker_cycle disable_boundary config_timing \
 	hit_stream hit_one_key hit_keys_32 hit_keys_33 hit_store_full hit_causes hit_flush_offsets \
 	hit_abort_save hit_disable hit_reset_mid hit_registers hit_ray_mixed hit_throughput \
-	throughput_hits
+	throughput_hits throughput_direction glossy
 
 # Make targets (top-test-NAME) whose failure is reported but does not fail the run
 KNOWN_FAIL_TESTS ?=
