@@ -109,12 +109,49 @@ Sorting and packets
        batch closing
      - ``throughput``, ``throughput_bypass``, ``throughput_timeout``. The bound is also
        checked in ``random_traffic`` without backpressure
+   * - The ray targets hold with direction keys
+     - ``throughput_direction`` runs the ``throughput`` traffic with every context in
+       direction mode at b = 5 and directions drawn uniformly over the sphere, so that
+       every face and bin occurs. It fails below 0.45 rays per cycle or above 3,500 cycles
+       from close to dispatch, and prints ``MEASURE throughput_direction`` in the same form
+   * - Packets of a coherent workload in origin and direction mode
+     - ``glossy`` (see `Glossy workload`_) checks every packet through the scoreboard and
+       prints the packet figures of each run. In direction mode it also checks that the
+       output follows octant, face and dir, and with PREFIX 2 + 2b that no packet spans
+       two direction bins
    * - The 3,500-cycle bound holds with a save running
      - ``save_dispatch_bound`` runs the throughput traffic twice, the second time with
        a save of context 3 halfway through, and checks the bound in both runs
    * - At most 360 bits of SRAM and flip-flops per slot
      - Not covered by simulation. It needs ``make synth``, which ``make test`` and
        ``make coverage`` do not run
+
+Glossy workload
+~~~~~~~~~~~~~~~
+
+``glossy`` sends the rays that one small glossy patch reflects, to show how well each key
+mode gathers rays of similar direction into packets. The patch is 2 by 2 units, centred on
+(40, 3, -25) and gently curved (y = 0.075 (s^2 + t^2) in patch coordinates s and t from -1
+to 1), so its normal tilts smoothly by up to 8.5 degrees at the corners. It holds 16 by 16
+surface points 0.125 apart. Each point sends four rays, drawn uniformly in a 20-degree cone
+(10 degrees around the axis) about the mirror direction of the one incoming direction
+(0.45, -0.75, 0.5), and the points send their rays one after the other in row order.
+Every ray lies in octant 0, about three quarters of them on face y and the rest on faces z
+and x.
+
+The context uses CTX_EXP -6 and CTX_BASE (2432, 128, -1728). A cell is then 1/64 unit, so
+neighbouring points lie eight cells apart and the points take cells 68 to 188 in x and z
+and 64 to 73 in y, well inside the grid. Origin mode therefore sorts the rays by surface
+point, and the Morton code that direction mode keeps at b = 3 (cells to 4 or 8) still
+tells every point apart.
+
+The test sends the same 1,024 rays three times, each run one batch closed by FILL: origin
+mode, direction mode at b = 3 with PREFIX 0, and direction mode at b = 3 with PREFIX 8
+(2 + 2b). For every run it prints the mean rays per packet, distinct direction bins per
+packet and distinct surface points per packet, and the distinct bins of the whole run. The direction bin is the face and both
+bins at b = 3, computed by the testbench from each ray's direction floats apart from the
+reference model, so it means the same in all three runs. The testbench's bin function
+is checked against the direction examples of the specification first.
 
 Contexts, quotas and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

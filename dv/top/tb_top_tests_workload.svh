@@ -226,6 +226,7 @@ task automatic glossy_run(input glossy_ray_t workload[GLOSSY_RAYS], input bit di
   int point_of[int];
   bit bins_seen[int];
   bit points_seen[int];
+  bit bins_run[int];
   string mode;
   mode = direction_keys ? "direction" : "origin";
   reg_write(REG_PREFIX, prefix);
@@ -256,6 +257,7 @@ task automatic glossy_run(input glossy_ray_t workload[GLOSSY_RAYS], input bit di
     int order;
     ray = u_sink.received[i];
     bins_seen[ray_bin(ray, GLOSSY_DIR_BITS)] = 1;
+    bins_run[ray_bin(ray, GLOSSY_DIR_BITS)] = 1;
     points_seen[point_of[int'(ray.user.ray_id)]] = 1;
     order = ray_direction_order(ray, GLOSSY_DIR_BITS);
     if (direction_keys && order < last_order)
@@ -273,9 +275,9 @@ task automatic glossy_run(input glossy_ray_t workload[GLOSSY_RAYS], input bit di
       points_seen.delete();
     end
   end
-  $display("MEASURE glossy keys=%s prefix=%0d packets=%0d rays_per_packet=%0.2f bins_per_packet=%0.2f points_per_packet=%0.2f",
+  $display("MEASURE glossy keys=%s prefix=%0d packets=%0d rays_per_packet=%0.2f bins_per_packet=%0.2f points_per_packet=%0.2f bins=%0d",
            mode, prefix, packets, real'(GLOSSY_RAYS) / packets, real'(bins_total) / packets,
-           real'(points_total) / packets);
+           real'(points_total) / packets, bins_run.size());
 endtask
 
 task automatic test_glossy();
