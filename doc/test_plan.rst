@@ -112,7 +112,7 @@ Sorting and packets
    * - The ray targets hold with direction keys
      - ``throughput_direction`` runs the ``throughput`` traffic with every context in
        direction mode at b = 5 and directions drawn uniformly over the sphere, so that
-       every face and bin occurs. It fails below 0.45 rays per cycle or above 3,500 cycles
+       the rays reach every face and spread over the whole bin range. It fails below 0.45 rays per cycle or above 3,500 cycles
        from close to dispatch, and prints ``MEASURE throughput_direction`` in the same form
    * - Packets of a coherent workload in origin and direction mode
      - ``glossy`` (see `Glossy workload`_) checks every packet through the scoreboard and
@@ -148,10 +148,42 @@ tells every point apart.
 The test sends the same 1,024 rays three times, each run one batch closed by FILL: origin
 mode, direction mode at b = 3 with PREFIX 0, and direction mode at b = 3 with PREFIX 8
 (2 + 2b). For every run it prints the mean rays per packet, distinct direction bins per
-packet and distinct surface points per packet, and the distinct bins of the whole run. The direction bin is the face and both
-bins at b = 3, computed by the testbench from each ray's direction floats apart from the
-reference model, so it means the same in all three runs. The testbench's bin function
-is checked against the direction examples of the specification first.
+packet and distinct surface points per packet, and the distinct bins of the whole run.
+The direction bin is the face and both bins at b = 3, computed by the testbench from each
+ray's direction floats apart from the reference model, so it means the same in all three
+runs. The testbench's bin function is checked against the direction examples of the
+specification first.
+
+The three runs gave these figures with seed 1. Each run holds the same 98 distinct bins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Rays per packet
+     - Bins per packet
+     - Points per packet
+   * - Origin mode
+     - 16.00
+     - 10.92
+     - 4.00
+   * - Direction mode, PREFIX 0
+     - 16.00
+     - 2.44
+     - 14.20
+   * - Direction mode, PREFIX 8
+     - 8.33
+     - 1.00
+     - 7.57
+
+In origin mode a packet holds the four rays of each of four neighbouring points, and their
+cones spread over about 11 bins. Direction mode brings that down to between two and three
+bins, and PREFIX 8 to exactly one at about half the packet length. The four rays of a
+point mostly fall in different bins, so a direction-mode packet gathers rays of many
+points.
+
+With the same seed ``throughput_direction`` gave 0.466 rays per cycle and at most 2,268
+cycles from close to last dispatch, against 0.467 and 2,264 for ``throughput``.
 
 Contexts, quotas and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -121,7 +121,7 @@ function automatic void direction_cell_selftest();
   end
 endfunction
 
-// Uniform over the sphere, so every face and bin is reached
+// Uniform over the sphere, so every face and the whole bin range are reached
 function automatic logic [95:0] sphere_direction();
   real z, phi, radius;
   z = 2.0 * random_unit() - 1.0;
