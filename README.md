@@ -8,17 +8,20 @@ packets of up to 16 that share a context, an octant and a neighbourhood, so the
 traversal unit's BVH fetches stay coherent. A context can be saved to memory and
 restored later, under the same or another context number, through a 128-bit AXI4
 master. On the way back, a hit return path regroups the traversal unit's hit results
-into packets of up to 16 that share a context and a shader ID.
+into packets of up to 16 that share a context and a shader ID. A context can also sort
+by direction first, for glossy reflection rays that leave one small patch in a spread of
+directions.
 
-This is release 1.1, which adds the hit return path. The ID register reads 0x4154_0101,
-the block code "AT" followed by major version 1 and minor version 1.
+This is release 1.2, which adds direction-bin keys to release 1.1 and its hit return
+path. The ID register reads 0x4154_0102, the block code "AT" followed by major version 1
+and minor version 2.
 
 ```
  rays (AXI4-Stream) ──► ath_ingest ──payload──► ath_store (4 banks) ◄──read── ath_dispatch ──► packets (AXI4-Stream)
                           │  slot, fields                                   ▲    │
                           ▼                                                 │    └─► slots freed
                        ath_keygen ──► ath_batch ──► ath_rungen ──► ath_runmem bank 0 (runs of 16)
-                       (4 stages)      │  bypass FIFO (32)            │ read scheduler, 8 leaf buffers
+                       (5 stages)      │  bypass FIFO (32)            │ read scheduler, 8 leaf buffers
                                        │                              ▼
                                        │                          ath_merge (7 cells, 8-way)
                                        │                              │ pass 1 ─► bank 1 (runs of 128)
@@ -39,6 +42,10 @@ the block code "AT" followed by major version 1 and minor version 1.
   26-bit TUSER.
 - Exact float-to-cell quantization with a per-context exponent and base, no
   multiplier, NaN and infinity handling, 35-bit keys.
+- Direction-bin keys per context (CTX_KEY): the dominant axis of the direction and two
+  bins of 1 to 5 bits from the other axes, exact for every float with no multiplier or
+  divider, above the top bits of the origin's Morton code. Both key modes take the same
+  five cycles, and contexts of both modes share a batch.
 - Two-pass merge sort of key and slot pairs: four streaming merge stages make runs
   of 16, one 8-way look-ahead merge tree makes runs of 128 and then the batch.
 - Batches close on a fill threshold, a close marker (flush, abort or save), a timeout,
