@@ -39,6 +39,24 @@ module tb_scoreboard
     input logic                  sorted_valid,
     input logic                  sorted_ready,
     input sort_elem_t            sorted_data,
+    input logic [           1:0] ctx_state_0,
+    input logic [           1:0] ctx_state_1,
+    input logic [           1:0] ctx_state_2,
+    input logic [           1:0] ctx_state_3,
+    input logic                  ev_ray_in,
+    input logic                  ev_restored,
+    input logic                  ev_drop_in,
+    input logic                  kg_in_valid,
+    input logic                  kg_in_ready,
+    input kg_in_t                kg_in_data,
+    input logic                  kg_out_valid,
+    input logic                  kg_out_ready,
+    input kg_out_t               kg_out_data,
+    input logic                  byp_valid,
+    input logic                  byp_ready,
+    input byp_elem_t             byp_data,
+    input logic                  free_valid,
+    input slot_t                 free_slot,
     // AXI4 master
     input logic                  awvalid,
     input logic                  awready,
@@ -65,26 +83,19 @@ module tb_scoreboard
   localparam int unsigned BYPASS_SHARE_GAP = 48;
   // Cycles from acceptance within which a bypass ray may still be on its way to the FIFO
   localparam longint BYPASS_SETTLE = 64;
-  // A state change this close to an event leaves the ray's fate open
-  localparam longint STATE_WINDOW = 32;
 
   typedef enum int {
+    WAITING,
     ADMIT,
-    DISCARD,
-    MAYBE
+    DISCARD
   } admission_e;
 
   typedef enum int {
     FATE_OUT,
     FATE_DROP,
     FATE_SAVE,
-    FATE_OPEN
+    FATE_NONE
   } fate_e;
-
-  // Possible fates at dispatch, as a mask
-  localparam int unsigned MAY_OUT = 1;
-  localparam int unsigned MAY_DROP = 2;
-  localparam int unsigned MAY_SAVE = 4;
 
   typedef struct {
     payload_t payload;
@@ -101,10 +112,14 @@ module tb_scoreboard
     // Restore run and record index of a restored ray, -1 for a stream ray
     int restore_run;
     int record;
-    // A bypass ray that may have been dropped or diverted
-    bit fate_open;
-    // Cycle dispatch took it from the sorted stream, and its save run and record number
+    // Slot, decision at the input head, hand-over to the key pipeline
+    int slot;
+    longint head_cycle;
+    longint key_cycle;
+    // Cycle dispatch took it, the fate of that cycle, and its save run and record number
+    longint arrival;
     longint take_cycle;
+    fate_e fate;
     int save_run;
     int save_record;
   } ray_t;
@@ -183,11 +198,22 @@ module tb_scoreboard
   bit apb_hit_register;
   logic [31:0] apb_data, apb_mask;
 
-  // Ray records and queues
+  // Ray records and queues, in the order of the block's own queues: stream rays and arrived
+  // records before the input head, admitted rays before and in the key pipeline, sorted rays
+  // before their batch closes, the bypass FIFO, and bypass rays taken by dispatch that the
+  // output has not yet passed
   ray_t rays[$];
   int id_map[int][$];
+  int waiting_stream[$];
+  int waiting_restore[$];
+  int to_keygen[$];
+  int in_keypipe[$];
   int in_sort[$];
   int in_bypass[$];
+  int bypass_taken[$];
+  int slot_owner[int];
+  longint marker_cycle[N_CTX];
+  longint command_cycle[N_CTX];
   expected_t expected_sorted[$];
   observed_t observed[$];
   batch_t batches[$];
@@ -204,19 +230,14 @@ module tb_scoreboard
   int packet_length;
   int packet_first;
   int sorted_since_bypass;
-  int open_tlast_seq;
-  int open_tlast_first;
-  int open_tlast_length;
   bit sorted_mid_batch;
 
-  // Counter mirror. A bypass ray of a failing save may have been diverted or dropped, since
-  // the ports do not show when dispatch took it, so CNT_RAYS_DROPPED is checked within
-  // drop_slack above count_dropped.
+  // Counter mirror, each event counted in its cycle of the counter table
   longint count_in, count_out, count_packets, count_full, count_dropped, count_nan;
   longint count_discarded, count_dispatch_dropped;
   longint count_in_stall, count_out_stall;
   longint count_close[5];
-  longint count_saved, count_restored, drop_slack;
+  longint count_saved, count_restored;
 
   // Save engine
   bit save_busy;
@@ -262,11 +283,7 @@ module tb_scoreboard
   bit restore_records_known;
   int restore_records_bound;
   int restore_run;
-  bit run_stopped[int];
-  int run_taken[int];
-  int restore_discards[$];
-  int in_restore[$];
-  int in_restore_bypass[$];
+  int restore_taken;
 
   // Stray AXI4 responses: the interrupt bit is predicted from STRAY_DELAY cycles after the
   // handshake, and left unchecked after a clear that came closer to an event than that
@@ -336,8 +353,16 @@ module tb_scoreboard
     end
     rays.delete();
     id_map.delete();
+    waiting_stream.delete();
+    waiting_restore.delete();
+    to_keygen.delete();
+    in_keypipe.delete();
     in_sort.delete();
     in_bypass.delete();
+    bypass_taken.delete();
+    slot_owner.delete();
+    foreach (marker_cycle[c]) marker_cycle[c] = -1;
+    foreach (command_cycle[c]) command_cycle[c] = -10;
     expected_sorted.delete();
     observed.delete();
     batches.delete();
@@ -350,7 +375,6 @@ module tb_scoreboard
     in_packet = 0;
     packet_length = 0;
     sorted_since_bypass = BYPASS_SHARE_GAP;
-    open_tlast_seq = -1;
     sorted_mid_batch = 0;
     cmd_errors = 0;
     cmd_error = 0;
@@ -371,12 +395,8 @@ module tb_scoreboard
     restore_records_known = 1;
     restore_stopped = 0;
     restore_run = 0;
-    run_stopped.delete();
-    run_taken.delete();
-    restore_discards.delete();
+    restore_taken = 0;
     restore_records.delete();
-    in_restore.delete();
-    in_restore_bypass.delete();
     for (int c = 0; c < N_CTX; c++) abort_from_save[c] = 0;
     aw_valid_prev = 0;
     ar_valid_prev = 0;
@@ -399,7 +419,30 @@ module tb_scoreboard
     for (int i = 0; i < 5; i++) count_close[i] = 0;
     count_saved = 0;
     count_restored = 0;
-    drop_slack = 0;
+  endfunction
+
+  function automatic bit ray_counter(input logic [APB_ADDR_W-1:0] a);
+    return a >= REG_CNT_RAYS_IN && a <= REG_CNT_RAYS_RESTORED && a[1:0] == 0;
+  endfunction
+
+  function automatic longint counter_count(input logic [APB_ADDR_W-1:0] a);
+    case (a)
+      REG_CNT_RAYS_IN: return count_in;
+      REG_CNT_RAYS_OUT: return count_out;
+      REG_CNT_PACKETS: return count_packets;
+      REG_CNT_FULL_PACKETS: return count_full;
+      REG_CNT_RAYS_DROPPED: return count_dropped;
+      REG_CNT_NAN_RAYS: return count_nan;
+      REG_CNT_CLOSE_FILL: return count_close[CLOSE_FILL];
+      REG_CNT_CLOSE_MARKER: return count_close[CLOSE_MARKER];
+      REG_CNT_CLOSE_TIMEOUT: return count_close[CLOSE_TIMEOUT];
+      REG_CNT_CLOSE_PRESSURE: return count_close[CLOSE_PRESSURE];
+      REG_CNT_CLOSE_STANDING: return count_close[CLOSE_STANDING];
+      REG_CNT_IN_STALL: return count_in_stall;
+      REG_CNT_OUT_STALL: return count_out_stall;
+      REG_CNT_RAYS_SAVED: return count_saved;
+      default: return count_restored;
+    endcase
   endfunction
 
   function automatic void clear_measurements();
@@ -433,160 +476,86 @@ module tb_scoreboard
     state[c] = next;
   endfunction
 
-  function automatic ctx_state_e state_at(input int c, input longint when, output bit open);
+  function automatic ctx_state_e state_at(input int c, input longint when);
     ctx_state_e result;
     result = CTX_DISABLED;
-    open = 0;
-    foreach (history[c][i]) begin
-      if (history[c][i].cycle <= when) result = history[c][i].state;
-      if (history[c][i].cycle > when - STATE_WINDOW && history[c][i].cycle < when + STATE_WINDOW)
-        open = 1;
-    end
+    foreach (history[c][i]) if (history[c][i].cycle <= when) result = history[c][i].state;
     return result;
   endfunction
 
-  // The state that decides a ray accepted in cycle when. It reaches the input head one cycle
-  // later at the earliest, so every change in effect by then applies, and a change that comes
-  // later unsettles the ray through mark_unsettled.
-  function automatic logic [3:0] admission_states(input int c, input longint when);
-    logic [3:0] states;
-    ctx_state_e latest;
-    latest = CTX_DISABLED;
-    foreach (history[c][i]) if (history[c][i].cycle <= when + 1) latest = history[c][i].state;
-    states = 0;
-    states[latest] = 1;
-    return states;
-  endfunction
-
-  // Every state the context may be in around a cycle, one bit per state
-  function automatic logic [3:0] states_near(input int c, input longint when);
-    logic [3:0] states;
-    ctx_state_e earlier;
-    earlier = CTX_DISABLED;
-    states = 0;
-    foreach (history[c][i]) begin
-      if (history[c][i].cycle <= when - STATE_WINDOW) earlier = history[c][i].state;
-      else if (history[c][i].cycle < when + STATE_WINDOW) states[history[c][i].state] = 1;
-    end
-    states[earlier] = 1;
-    return states;
-  endfunction
-
-  function automatic int unsigned fate_options(input int seq, input longint when);
-    logic [3:0] states;
-    int unsigned outcomes;
-    states = states_near(int'(rays[seq].payload.user.ctx), when);
-    outcomes = 0;
-    if (states[CTX_ACTIVE]) outcomes |= MAY_OUT;
-    if (states[CTX_SAVING]) outcomes |= MAY_SAVE;
-    if (states[CTX_DISABLED] || states[CTX_ABORTING]) outcomes |= MAY_DROP;
-    return outcomes;
-  endfunction
-
-  // Every fate the context's states allow between two cycles, for a bypass ray whose take the
-  // ports do not show
-  function automatic int unsigned fate_options_between(input int seq, input longint from,
-                                                       input longint to);
-    logic [3:0] states;
-    ctx_state_e earlier;
-    int c;
-    int unsigned outcomes;
-    c = int'(rays[seq].payload.user.ctx);
-    earlier = CTX_DISABLED;
-    states = 0;
-    foreach (history[c][i]) begin
-      if (history[c][i].cycle <= from) earlier = history[c][i].state;
-      else if (history[c][i].cycle <= to) states[history[c][i].state] = 1;
-    end
-    states[earlier] = 1;
-    outcomes = 0;
-    if (states[CTX_ACTIVE]) outcomes |= MAY_OUT;
-    if (states[CTX_SAVING]) outcomes |= MAY_SAVE;
-    if (states[CTX_DISABLED] || states[CTX_ABORTING]) outcomes |= MAY_DROP;
-    return outcomes;
-  endfunction
-
-  // The fate of a ray taken from the sorted stream in cycle when: its context's state in that
-  // cycle decides it
-  function automatic int unsigned take_fate_options(input int seq, input longint when);
-    bit open;
-    int unsigned outcomes;
-    case (state_at(int'(rays[seq].payload.user.ctx), when, open))
-      CTX_ACTIVE: outcomes = MAY_OUT;
-      CTX_SAVING: outcomes = MAY_SAVE;
-      default: outcomes = MAY_DROP;
-    endcase
-    return outcomes;
-  endfunction
-
+  // The fate of a ray that dispatch takes in cycle when
   function automatic fate_e take_fate_at(input int seq, input longint when);
-    case (take_fate_options(seq, when))
-      MAY_OUT: return FATE_OUT;
-      MAY_SAVE: return FATE_SAVE;
+    case (state_at(int'(rays[seq].payload.user.ctx), when))
+      CTX_ACTIVE: return FATE_OUT;
+      CTX_SAVING: return FATE_SAVE;
       default: return FATE_DROP;
     endcase
   endfunction
 
-  function automatic fate_e fate_at(input int seq, input longint when);
-    case (fate_options(seq, when))
-      MAY_OUT: return FATE_OUT;
-      MAY_DROP: return FATE_DROP;
-      MAY_SAVE: return FATE_SAVE;
-      default: return FATE_OPEN;
-    endcase
+  function automatic bit discards(input int seq, input longint when);
+    ctx_state_e now;
+    now = state_at(int'(rays[seq].payload.user.ctx), when);
+    return now == CTX_DISABLED || now == CTX_ABORTING;
   endfunction
 
-  // Abort and disable: rays of the context still waiting for a slot may be discarded. A ray
-  // accepted well before the change, with the input flowing ever since, already holds a slot.
-  function automatic void unsettle(input int seq, input longint when);
-    if (rays[seq].admission != ADMIT) return;
-    if (rays[seq].accept_cycle + STATE_WINDOW < when && last_in_stall_cycle < rays[seq].accept_cycle &&
-        last_starved_cycle < rays[seq].accept_cycle)
-      return;
-    rays[seq].admission = MAYBE;
-    count_in--;
-    if (rays[seq].nan) count_nan--;
-    if (rays[seq].restored) count_restored--;
+  // The state observation point: every change is one that a command or a save error gives
+  // at its cycle, or the completion of an abort or a save
+  function automatic void observe_state(input int c, input ctx_state_e seen, input longint when);
+    ctx_state_e expected;
+    expected = state_at(c, when);
+    if (seen === expected) return;
+    if (seen != CTX_DISABLED || !(expected inside {CTX_ABORTING, CTX_SAVING}) || state[c] != expected)
+      $fatal(1, "scoreboard: context %0d is %s at cycle %0d, the model expects %s", c, seen.name(),
+             when, expected.name());
+    complete(c, expected, when);
   endfunction
 
-  function automatic void mark_unsettled(input int c, input longint when);
-    foreach (in_sort[i]) if (rays[in_sort[i]].payload.user.ctx == c) unsettle(in_sort[i], when);
-    foreach (in_bypass[i])
-      if (rays[in_bypass[i]].payload.user.ctx == c) unsettle(in_bypass[i], when);
-    foreach (in_restore[i])
-      if (rays[in_restore[i]].payload.user.ctx == c) unsettle(in_restore[i], when);
-    foreach (in_restore_bypass[i])
-      if (rays[in_restore_bypass[i]].payload.user.ctx == c) unsettle(in_restore_bypass[i], when);
-  endfunction
+  // An abort or save completed, and STATUS shows the context DISABLED from cycle when
+  function automatic void complete(input int c, input ctx_state_e from, input longint when);
+    // A command decided in the cycle before the change would have seen the old state in the
+    // model, but the new one in the block
+    if (command_cycle[c] == when - 1)
+      $fatal(1, "model: a command to context %0d decoded at cycle %0d meets its completion at cycle %0d, which the model does not decide",
+             c, when - 1, when);
+    if (marker_cycle[c] < 0 || marker_cycle[c] >= when)
+      $fatal(1, "scoreboard: context %0d completed its %s at cycle %0d before its close marker entered the key pipeline",
+             c, from == CTX_SAVING ? "save" : "abort", when);
+    foreach (slot_owner[slot])
+      if (rays[slot_owner[slot]].payload.user.ctx == c)
+        $fatal(1, "scoreboard: context %0d completed at cycle %0d while %s holds slot %0d", c, when,
+               ray_text(slot_owner[slot]), slot);
+    foreach (to_keygen[i])
+      if (rays[to_keygen[i]].payload.user.ctx == c)
+        $fatal(1, "scoreboard: context %0d completed at cycle %0d while %s waits for the key pipeline",
+               c, when, ray_text(to_keygen[i]));
 
-  // Software saw ABORT_DONE for context c
-  function automatic void note_abort_done(input int c);
-    int left[$];
-    if (state[c] != CTX_ABORTING)
-      $fatal(1, "model: ABORT_DONE for context %0d, which is not aborting", c);
-    set_state(c, CTX_DISABLED, cycle);
+    // A stopped restore ends with the abort. Records it had not handed to the input were
+    // discarded in the reader's buffer, which is not a drop.
     if (restore_busy && restore_stopped && restore_ctx == c) begin
+      int left[$];
       restore_busy = 0;
       if (restore_r_beats != restore_ar_beats)
-        $fatal(1, "scoreboard: ABORT_DONE of context %0d with %0d restore beats still due", c,
-               restore_ar_beats - restore_r_beats);
+        $fatal(1, "scoreboard: abort of context %0d completed at cycle %0d with %0d restore beats still due",
+               c, when, restore_ar_beats - restore_r_beats);
+      left.delete();
+      foreach (waiting_restore[i])
+        if (rays[waiting_restore[i]].restore_run == restore_run) begin
+          rays[waiting_restore[i]].admission = DISCARD;
+          rays[waiting_restore[i]].done = 1;
+          forget_id(waiting_restore[i]);
+        end else left.push_back(waiting_restore[i]);
+      waiting_restore = left;
+      restore_records_value = restore_taken;
+      restore_records_known = 1;
     end
+    set_state(c, CTX_DISABLED, when);
+  endfunction
 
-    // The context holds no slot now, so an unsettled record of it that is not in the batch on
-    // the sorted stream was discarded at the input or in the reader's buffer. Left queued, it
-    // would fill the window that restore_split gives the next restore.
-    left.delete();
-    foreach (in_restore[i]) begin
-      int seq;
-      bit sorted;
-      seq = in_restore[i];
-      sorted = 0;
-      foreach (observed[j]) if (observed[j].key == rays[seq].key) sorted = 1;
-      if (rays[seq].payload.user.ctx == c && rays[seq].admission == MAYBE && !sorted)
-        settle(seq, 0);
-      else left.push_back(seq);
-    end
-    in_restore = left;
+  // Software saw ABORT_DONE for context c, which the state observation point showed first
+  function automatic void note_abort_done(input int c);
+    if (state[c] != CTX_DISABLED || history[c].size() < 2 ||
+        history[c][history[c].size()-2].state != CTX_ABORTING)
+      $fatal(1, "model: ABORT_DONE for context %0d, whose abort has not completed", c);
   endfunction
 
   // Register model
@@ -696,14 +665,12 @@ module tb_scoreboard
         4'd2:
         if (state[target] == CTX_ACTIVE && !(restore_busy && restore_ctx == target)) begin
           set_state(target, CTX_DISABLED, when + 2);
-          mark_unsettled(target, when);
         end else if (state[target] != CTX_DISABLED) cmd_errors++;
         4'd3, 4'd7: ;  // FLUSH and HIT_FLUSH change no state
         4'd4:
         if (state[target] == CTX_ACTIVE) begin
           set_state(target, CTX_ABORTING, when + 2);
           abort_from_save[target] = 0;
-          mark_unsettled(target, when);
           if (restore_busy && restore_ctx == target && !restore_stopped) stop_restore(when);
         end else if (state[target] != CTX_ABORTING) cmd_errors++;
         4'd5:
@@ -872,9 +839,7 @@ module tb_scoreboard
   function automatic void ray_accepted(input payload_t payload, input longint when);
     ray_t ray;
     int c;
-    logic [3:0] states;
     c = payload.user.ctx;
-    states = admission_states(c, when);
     ray.payload = payload;
     ray.raw_user = payload.user;
     ray.payload.user.flags[7:4] = 0;
@@ -883,32 +848,24 @@ module tb_scoreboard
     ray.bypass = bypass[c];
     ray.restored = 0;
     ray.saved = 0;
+    ray.admission = WAITING;
     ray.accept_cycle = when;
     ray.batch = -1;
     ray.done = 0;
     ray.restore_run = -1;
     ray.record = -1;
-    ray.fate_open = 0;
+    ray.slot = -1;
+    ray.head_cycle = -1;
+    ray.key_cycle = -1;
+    ray.arrival = -1;
     ray.take_cycle = -1;
+    ray.fate = FATE_NONE;
     ray.save_run = -1;
     ray.save_record = -1;
-    if ((states[CTX_ACTIVE] || states[CTX_SAVING]) && (states[CTX_DISABLED] || states[CTX_ABORTING]))
-      ray.admission = MAYBE;
-    else ray.admission = (states[CTX_ACTIVE] || states[CTX_SAVING]) ? ADMIT : DISCARD;
     rays.push_back(ray);
     if (first_accept_cycle < 0) first_accept_cycle = when;
-    if (ray.admission == DISCARD) begin
-      input_discard();
-      rays[$].done = 1;
-      return;
-    end
     id_map[int'(payload.user.ray_id)].push_back(rays.size() - 1);
-    if (ray.bypass) in_bypass.push_back(rays.size() - 1);
-    else in_sort.push_back(rays.size() - 1);
-    if (ray.admission == ADMIT) begin
-      count_in++;
-      if (ray.nan) count_nan++;
-    end
+    waiting_stream.push_back(rays.size() - 1);
   endfunction
 
   // CNT_RAYS_DROPPED counts both kinds, which the model keeps apart
@@ -922,134 +879,172 @@ module tb_scoreboard
     count_dispatch_dropped++;
   endfunction
 
-  // A MAYBE ray turned out to be admitted or discarded
-  function automatic void settle(input int seq, input bit admitted);
-    if (rays[seq].admission != MAYBE) return;
-    rays[seq].admission = admitted ? ADMIT : DISCARD;
+  // The ray a discard at the input head takes: the front stream ray or the front record,
+  // whichever its context's state discards. Should both be discarded, the one offered first
+  // is taken, and the other one follows.
+  function automatic int discarded_front(input longint when);
+    bit stream_front, restore_front;
+    stream_front = waiting_stream.size() != 0 && discards(waiting_stream[0], when);
+    restore_front = waiting_restore.size() != 0 && discards(waiting_restore[0], when);
+    if (stream_front && restore_front)
+      return rays[waiting_restore[0]].accept_cycle < rays[waiting_stream[0]].accept_cycle ?
+          waiting_restore.pop_front() : waiting_stream.pop_front();
+    if (stream_front) return waiting_stream.pop_front();
+    if (restore_front) return waiting_restore.pop_front();
+    $fatal(1, "scoreboard: a ray is discarded at the input head at cycle %0d, but the context of no waiting ray discards it",
+           when);
+    return -1;
+  endfunction
+
+  // Admission or discard at the input head, counted in its cycle
+  function automatic void head_decision(input bit admitted, input bit restored, input longint when);
+    int seq;
+    ctx_state_e now;
     if (admitted) begin
+      if (restored ? waiting_restore.size() == 0 : waiting_stream.size() == 0)
+        $fatal(1, "scoreboard: a %s takes a slot at cycle %0d, but none waits at the input",
+               restored ? "restored record" : "stream ray", when);
+      seq = restored ? waiting_restore.pop_front() : waiting_stream.pop_front();
+    end else begin
+      seq = discarded_front(when);
+    end
+    if (rays[seq].accept_cycle >= when)
+      $fatal(1, "scoreboard: %s reached the input head at cycle %0d, in its own handshake cycle",
+             ray_text(seq), when);
+    now = state_at(int'(rays[seq].payload.user.ctx), when);
+    if (admitted != (now == CTX_ACTIVE || now == CTX_SAVING))
+      $fatal(1, "scoreboard: %s was %s at the input head at cycle %0d while its context was %s",
+             ray_text(seq), admitted ? "admitted" : "discarded", when, now.name());
+    rays[seq].head_cycle = when;
+    if (rays[seq].restored && rays[seq].restore_run == restore_run) restore_taken++;
+    if (admitted) begin
+      rays[seq].admission = ADMIT;
       count_in++;
       if (rays[seq].nan) count_nan++;
-      if (rays[seq].restored) begin
-        count_restored++;
-        check_record_taken(seq);
-      end
+      if (restored) count_restored++;
+      to_keygen.push_back(seq);
     end else begin
-      if (rays[seq].restored) restored_discard(seq);
-      else input_discard();
+      rays[seq].admission = DISCARD;
       rays[seq].done = 1;
+      input_discard();
+      forget_id(seq);
     end
   endfunction
 
-  // A restored record that was not admitted. The input takes every arrived record of a
-  // restore that was not stopped, so the record was discarded there. A stopped restore
-  // discards its buffer instead, the record on offer included, which is not a drop, and
-  // RESTORE_RECORDS read after the stop tells the two apart.
-  function automatic void restored_discard(input int seq);
-    int run;
-    run = rays[seq].restore_run;
-    if (!run_stopped.exists(run) || !run_stopped[run]) input_discard();
-    else if (run_taken[run] < 0) restore_discards.push_back(seq);
-    else if (rays[seq].record < run_taken[run]) input_discard();
+  function automatic logic [FLOAT_W-1:0] lane(input int seq, input int index);
+    return rays[seq].payload.data[FLOAT_W*index+:FLOAT_W];
   endfunction
 
-  function automatic void check_record_taken(input int seq);
-    int run;
-    run = rays[seq].restore_run;
-    if (run_stopped.exists(run) && run_stopped[run] && run_taken[run] >= 0 &&
-        rays[seq].record >= run_taken[run])
-      $fatal(1, "scoreboard: restored record %0d was admitted, but RESTORE_RECORDS reads %0d after the stop",
-             rays[seq].record, run_taken[run]);
-  endfunction
-
-  // First RESTORE_RECORDS read after a stop: no record is taken after the abort
-  function automatic void note_records_taken(input int taken, input longint when);
-    int left[$];
-    run_taken[restore_run] = taken;
-    restore_records_value = taken;
-    restore_records_known = 1;
-    foreach (rays[i])
-      if (rays[i].restored && rays[i].admission == ADMIT) check_record_taken(i);
-    left.delete();
-    foreach (restore_discards[i]) begin
-      if (rays[restore_discards[i]].restore_run == restore_run) restored_discard(restore_discards[i]);
-      else left.push_back(restore_discards[i]);
+  // Hand-over to the key pipeline, where a ray takes the exponent and bases of this cycle
+  function automatic void key_entry(input kg_in_t item, input longint when);
+    int seq, c;
+    if (item.marker) begin
+      if (item.cause != MARK_FLUSH) marker_cycle[item.ctx] = when;
+      return;
     end
-    restore_discards = left;
+    if (to_keygen.size() == 0)
+      $fatal(1, "scoreboard: a ray enters the key pipeline at cycle %0d, but no admitted ray waits",
+             when);
+    seq = to_keygen.pop_front();
+    c = int'(rays[seq].payload.user.ctx);
+    if (int'(item.ctx) != c || item.nan !== rays[seq].nan || item.origin_x !== lane(seq, LANE_ORIGIN_X) ||
+        item.origin_y !== lane(seq, LANE_ORIGIN_Y) || item.origin_z !== lane(seq, LANE_ORIGIN_Z) ||
+        item.dir_x !== lane(seq, LANE_DIR_X) || item.dir_y !== lane(seq, LANE_DIR_Y) ||
+        item.dir_z !== lane(seq, LANE_DIR_Z))
+      $fatal(1, "scoreboard: the key pipeline takes context %0d at cycle %0d with other floats than %s, the next admitted ray",
+             item.ctx, when, ray_text(seq));
+    if (slot_owner.exists(int'(item.slot)))
+      $fatal(1, "scoreboard: %s gets slot %0d at cycle %0d, which %s still holds", ray_text(seq),
+             item.slot, when, ray_text(slot_owner[int'(item.slot)]));
+    slot_owner[int'(item.slot)] = seq;
+    rays[seq].slot = int'(item.slot);
+    rays[seq].key_cycle = when;
+    rays[seq].key = key_of(rays[seq].payload, grid[c]);
+    in_keypipe.push_back(seq);
   endfunction
 
-  // Batch resolution, at the last ray of a batch on the sorted stream
+  // A ray leaves the key pipeline for the batch unit and takes BYPASS of this cycle
+  longint arrivals = 0;
+
+  function automatic void key_exit(input kg_out_t item, input longint when);
+    int seq, c;
+    if (item.marker) return;
+    if (in_keypipe.size() == 0)
+      $fatal(1, "scoreboard: a ray leaves the key pipeline at cycle %0d, but none entered it", when);
+    seq = in_keypipe.pop_front();
+    c = int'(rays[seq].payload.user.ctx);
+    if (int'(item.pair.slot) != rays[seq].slot || int'(item.ctx) != c || item.nan !== rays[seq].nan)
+      $fatal(1, "scoreboard: the key pipeline gives slot %0d of context %0d at cycle %0d, expected %s in slot %0d",
+             item.pair.slot, item.ctx, when, ray_text(seq), rays[seq].slot);
+    if (item.pair.key !== rays[seq].key)
+      $fatal(1, "scoreboard: %s leaves the key pipeline at cycle %0d with key 0x%09h (entered at cycle %0d)",
+             ray_text(seq), when, item.pair.key, rays[seq].key_cycle);
+    rays[seq].bypass = bypass[c];
+    rays[seq].arrival = arrivals++;
+    if (rays[seq].bypass) in_bypass.push_back(seq);
+    else in_sort.push_back(seq);
+  endfunction
+
+  // Dispatch takes a ray, and the state of this cycle decides its fate
+  function automatic void take(input int seq, input longint when);
+    rays[seq].take_cycle = when;
+    rays[seq].fate = take_fate_at(seq, when);
+    if (rays[seq].fate == FATE_SAVE) pending_save.push_back(seq);
+  endfunction
+
+  function automatic void sorted_take(input slot_t slot, input longint when);
+    if (!slot_owner.exists(int'(slot)))
+      $fatal(1, "scoreboard: the sorted stream carries slot %0d at cycle %0d, which no ray holds",
+             slot, when);
+    take(slot_owner[int'(slot)], when);
+  endfunction
+
+  function automatic void bypass_take(input byp_elem_t item, input longint when);
+    int seq;
+    if (in_bypass.size() == 0)
+      $fatal(1, "scoreboard: dispatch takes from the bypass FIFO at cycle %0d, which the model holds empty",
+             when);
+    seq = in_bypass.pop_front();
+    if (int'(item.slot) != rays[seq].slot || item.ctx != rays[seq].key.ctx ||
+        item.octant != rays[seq].key.octant)
+      $fatal(1, "scoreboard: dispatch takes slot %0d (context %0d, octant %0d) from the bypass FIFO at cycle %0d, expected %s in slot %0d",
+             item.slot, item.ctx, item.octant, when, ray_text(seq), rays[seq].slot);
+    take(seq, when);
+    bypass_taken.push_back(seq);
+  endfunction
+
+  // Dispatch frees a slot. A dropped ray counts in CNT_RAYS_DROPPED in this cycle.
+  function automatic void slot_freed(input slot_t slot, input longint when);
+    int seq;
+    if (!slot_owner.exists(int'(slot)))
+      $fatal(1, "scoreboard: dispatch frees slot %0d at cycle %0d, which no ray holds", slot, when);
+    seq = slot_owner[int'(slot)];
+    if (rays[seq].take_cycle < 0)
+      $fatal(1, "scoreboard: dispatch frees slot %0d of %s at cycle %0d before taking it", slot,
+             ray_text(seq), when);
+    slot_owner.delete(int'(slot));
+    if (rays[seq].fate == FATE_DROP) begin
+      dispatch_drop();
+      rays[seq].done = 1;
+      forget_id(seq);
+    end
+  endfunction
+
+  // Batch resolution, at the last ray of a batch on the sorted stream. The batch holds the
+  // next rays that reached the batch unit, sorted by key, and equal keys keep their order.
   function automatic void resolve_batch();
     int size;
     int members[$];
-    int remaining[$];
-    int key_count[key_t];
-    bit member[int];
-    int last_included;
     batch_t batch;
-    bit slot_used[N_SLOTS];
 
     // Locals are cleared by hand: Verilator keeps them static once the function is inlined
     members.delete();
-    remaining.delete();
-    key_count.delete();
-    member.delete();
-    foreach (slot_used[i]) slot_used[i] = 0;
     size = observed.size();
-    last_included = -1;
-
-    foreach (observed[i]) begin
-      if (!key_count.exists(observed[i].key)) key_count[observed[i].key] = 0;
-      key_count[observed[i].key]++;
-    end
-
-    if (in_restore.size() != 0) begin
-      int used;
-      int left[$];
-      left.delete();
-      used = restore_split(size, close_cycles.size() != 0 ? close_cycles[0] : event_cycle);
-      foreach (in_restore[i]) begin
-        int seq;
-        seq = in_restore[i];
-        if (i >= used) left.push_back(seq);
-        else if (key_count.exists(rays[seq].key) && key_count[rays[seq].key] > 0) begin
-          members.push_back(seq);
-          member[seq] = 1;
-          key_count[rays[seq].key]--;
-        end else settle(seq, 0);
-      end
-      in_restore = left;
-    end
-
-    for (int i = 0; i < in_sort.size() && members.size() < size; i++) begin
-      int seq;
-      bit take;
-      seq = in_sort[i];
-      take = 1;
-      if (rays[seq].admission == MAYBE)
-        take = key_count.exists(rays[seq].key) && key_count[rays[seq].key] > 0;
-      if (take) begin
-        members.push_back(seq);
-        member[seq] = 1;
-        last_included = i;
-        if (key_count.exists(rays[seq].key)) key_count[rays[seq].key]--;
-      end
-    end
-    if (members.size() != size)
-      $fatal(1, "scoreboard: batch %0d has %0d rays on the sorted stream, but only %0d admitted rays wait",
-             batches.size(), size, members.size());
-
-    // Rays up to the last member are settled, the rest stay for later batches
-    for (int i = 0; i < in_sort.size(); i++) begin
-      int seq;
-      seq = in_sort[i];
-      if (i > last_included) remaining.push_back(seq);
-      else if (rays[seq].admission == MAYBE && !member.exists(seq)) settle(seq, 0);
-    end
-    in_sort = remaining;
-    foreach (members[i]) settle(members[i], 1);
-
-    // Stable sort by model key
-    members.sort() with (longint'(rays[item].key) * 64'd16777216 + longint'(item));
+    if (in_sort.size() < size)
+      $fatal(1, "scoreboard: batch %0d has %0d rays on the sorted stream, but only %0d admitted rays reached the batch unit",
+             batches.size(), size, in_sort.size());
+    for (int i = 0; i < size; i++) members.push_back(in_sort.pop_front());
+    members.sort() with (longint'(rays[item].key) * 64'd67108864 + rays[item].arrival);
 
     if (predicted_sizes.size() != 0) begin
       int predicted;
@@ -1079,14 +1074,11 @@ module tb_scoreboard
 
     foreach (members[i]) begin
       expected_t entry;
-      if (observed[i].key !== rays[members[i]].key)
-        $fatal(1, "scoreboard: batch %0d position %0d of %0d has key 0x%09h on the sorted stream, expected %s",
-               batches.size(), i, size, observed[i].key, ray_text(members[i]));
-      if (slot_used[observed[i].slot])
-        $fatal(1, "scoreboard: batch %0d uses slot %0d twice", batches.size(), observed[i].slot);
-      slot_used[observed[i].slot] = 1;
+      if (int'(observed[i].slot) != rays[members[i]].slot || observed[i].key !== rays[members[i]].key)
+        $fatal(1, "scoreboard: batch %0d position %0d of %0d has key 0x%09h in slot %0d on the sorted stream, expected %s in slot %0d",
+               batches.size(), i, size, observed[i].key, observed[i].slot, ray_text(members[i]),
+               rays[members[i]].slot);
       rays[members[i]].batch = batches.size();
-      rays[members[i]].take_cycle = observed[i].cycle;
       entry.seq = members[i];
       entry.batch_last = (i == size - 1);
       entry.take_cycle = observed[i].cycle;
@@ -1094,46 +1086,6 @@ module tb_scoreboard
     end
     batches.push_back(batch);
     observed.delete();
-  endfunction
-
-  // Restored rays share the input with the stream in an order the ports do not show. We take
-  // the longest run of arrived records that, with the first stream rays, gives the batch keys.
-  function automatic int restore_split(input int size, input longint close_cycle);
-    int trial[key_t];
-    int limit;
-    limit = 0;
-    while (limit < in_restore.size() && limit < size &&
-           rays[in_restore[limit]].accept_cycle < close_cycle)
-      limit++;
-    for (int used = limit; used >= 0; used--) begin
-      int taken;
-      bit fits;
-      trial.delete();
-      foreach (observed[i]) begin
-        if (!trial.exists(observed[i].key)) trial[observed[i].key] = 0;
-        trial[observed[i].key]++;
-      end
-      taken = 0;
-      fits = 1;
-      for (int i = 0; i < used && fits; i++) begin
-        key_t key;
-        key = rays[in_restore[i]].key;
-        if (trial.exists(key) && trial[key] > 0) begin
-          trial[key]--;
-          taken++;
-        end else if (rays[in_restore[i]].admission != MAYBE) fits = 0;
-      end
-      for (int i = 0; i < in_sort.size() && fits && taken < size; i++) begin
-        key_t key;
-        key = rays[in_sort[i]].key;
-        if (trial.exists(key) && trial[key] > 0) begin
-          trial[key]--;
-          taken++;
-        end else if (rays[in_sort[i]].admission == ADMIT) fits = 0;
-      end
-      if (fits && taken == size) return used;
-    end
-    return 0;
   endfunction
 
   function automatic void ray_finished(input int seq, input longint when);
@@ -1204,74 +1156,22 @@ module tb_scoreboard
     return -1;
   endfunction
 
-  // Drop a skipped sorted entry; only a ray that may be dropped can be skipped
+  // A sorted ray that dispatch dropped or diverted, which the output passes
   function automatic void skip_sorted(input longint when, input int seen);
     expected_t entry;
-    int unsigned outcomes;
     entry = expected_sorted.pop_front();
-    outcomes = take_fate_options(entry.seq, entry.take_cycle);
-    if (outcomes == MAY_OUT && !rays[entry.seq].saved)
+    if (rays[entry.seq].fate == FATE_OUT)
       $fatal(1, "scoreboard: output order wrong at cycle %0d: expected %s, seen %s", when,
              ray_text(entry.seq), ray_text(seen));
     if (in_packet && !packet_bypass)
-      $fatal(1, "scoreboard: sorted packet continues over dropped %s at cycle %0d",
-             ray_text(entry.seq), when);
-    if (open_tlast_seq == entry.seq) open_tlast_seq = -1;
-    divert(entry.seq, outcomes);
+      $fatal(1, "scoreboard: sorted packet continues over %s %s at cycle %0d",
+             rays[entry.seq].fate == FATE_SAVE ? "diverted" : "dropped", ray_text(entry.seq), when);
     sorted_since_bypass++;
     sorted_mid_batch = !entry.batch_last;
     ray_finished(entry.seq, entry.take_cycle);
   endfunction
 
-  // Restored records and stream rays meet at the input in an order the ports do not show, so
-  // among equal keys of one batch a ray may pass rays of the other source. A record cannot
-  // pass a stream ray taken in or before the cycle of the record's last R beat, because the
-  // record is offered only after it.
-  function automatic bit may_pass(input int seen, input int other);
-    if (rays[seen].batch != rays[other].batch || rays[seen].key != rays[other].key) return 0;
-    if (rays[seen].restored == rays[other].restored) return 0;
-    if (rays[seen].restored) return rays[other].accept_cycle > rays[seen].accept_cycle;
-    return 1;
-  endfunction
-
-  // Move the seen ray ahead of the entries it may pass, which stay expected in their order.
-  // Take cycles and batch ends belong to positions and stay where they are. Returns the number
-  // of entries left in front of it, each to be skipped.
-  function automatic int pass_ties(input int position);
-    int seen;
-    int index;
-    int passed[$];
-    int skipped[$];
-    passed.delete();
-    skipped.delete();
-    seen = expected_sorted[position].seq;
-    for (int i = 0; i < position; i++)
-      if (may_pass(seen, expected_sorted[i].seq)) passed.push_back(expected_sorted[i].seq);
-      else skipped.push_back(expected_sorted[i].seq);
-    if (passed.size() == 0) return position;
-    foreach (skipped[i]) expected_sorted[i].seq = skipped[i];
-    index = skipped.size();
-    expected_sorted[index].seq = seen;
-    foreach (passed[i]) expected_sorted[index + 1 + i].seq = passed[i];
-    return index;
-  endfunction
-
-  // A ray that did not leave on the output was saved, is still to be saved, or was dropped
-  function automatic void divert(input int seq, input int unsigned outcomes);
-    if (rays[seq].saved) begin
-      if ((outcomes & MAY_SAVE) == 0)
-        $fatal(1, "scoreboard: %s was saved, but its context was not saving when dispatch took it",
-               ray_text(seq));
-    end else if ((outcomes & MAY_SAVE) != 0) begin
-      pending_save.push_back(seq);
-      rays[seq].fate_open = (outcomes & MAY_DROP) != 0;
-    end else begin
-      dispatch_drop();
-      forget_id(seq);
-    end
-  endfunction
-
-  // A ray that left or was dropped can match no later beat or record
+  // A ray that left, was saved or was dropped can match no later beat or record
   function automatic void forget_id(input int seq);
     int id;
     id = int'(rays[seq].payload.user.ray_id);
@@ -1282,17 +1182,11 @@ module tb_scoreboard
       end
   endfunction
 
-  function automatic void skip_bypass(input longint when, input int seen, input bit restored = 0);
-    int seq;
-    int unsigned outcomes;
-    seq = restored ? in_restore_bypass.pop_front() : in_bypass.pop_front();
-    outcomes = fate_options_between(seq, rays[seq].accept_cycle, when);
-    if (rays[seq].admission == ADMIT && outcomes == MAY_OUT && !rays[seq].saved)
-      $fatal(1, "scoreboard: bypass order wrong at cycle %0d: expected %s, seen %s", when,
-             ray_text(seq), ray_text(seen));
-    if (rays[seq].admission == MAYBE) settle(seq, rays[seq].saved);
-    else divert(seq, rays[seq].saved ? (outcomes | MAY_SAVE) : outcomes);
-    rays[seq].done = 1;
+  // The bypass ray dispatch takes after the front one, or the FIFO's head, or -1
+  function automatic int next_bypass();
+    if (bypass_taken.size() > 1) return bypass_taken[1];
+    if (in_bypass.size() != 0) return in_bypass[0];
+    return -1;
   endfunction
 
   // Match output beats against the model, in order
@@ -1315,30 +1209,19 @@ module tb_scoreboard
         $fatal(1, "scoreboard: %s left with octant %03b in TUSER", ray_text(seq),
                beat.payload.user.flags[7:5]);
 
-      if (rays[seq].bypass && rays[seq].restored) begin
-        int position;
-        position = -1;
-        foreach (in_restore_bypass[i])
-          if (in_restore_bypass[i] == seq) begin
-            position = i;
-            break;
-          end
-        if (position < 0) $fatal(1, "scoreboard: restored %s is not waiting in the bypass model", ray_text(seq));
-        while (in_restore_bypass[0] != seq) skip_bypass(beat.cycle, seq, 1);
-        void'(in_restore_bypass.pop_front());
-        settle(seq, 1);
-      end else if (rays[seq].bypass) begin
-        int position;
-        position = -1;
-        foreach (in_bypass[i])
-          if (in_bypass[i] == seq) begin
-            position = i;
-            break;
-          end
-        if (position < 0) $fatal(1, "scoreboard: %s is not waiting in the bypass model", ray_text(seq));
-        while (in_bypass[0] != seq) skip_bypass(beat.cycle, seq);
-        void'(in_bypass.pop_front());
-        settle(seq, 1);
+      if (rays[seq].bypass) begin
+        while (bypass_taken.size() != 0 && bypass_taken[0] != seq &&
+               rays[bypass_taken[0]].fate != FATE_OUT)
+          void'(bypass_taken.pop_front());
+        if (bypass_taken.size() == 0 || bypass_taken[0] != seq)
+          $fatal(1, "scoreboard: bypass order wrong at cycle %0d: %s left, dispatch took %s",
+                 beat.cycle, ray_text(seq),
+                 bypass_taken.size() != 0 ? ray_text(bypass_taken[0]) : "no ray to output");
+        if (rays[seq].fate != FATE_OUT)
+          $fatal(1, "scoreboard: bypass %s left on the output at cycle %0d, but its context was %s when dispatch took it at cycle %0d",
+                 ray_text(seq), beat.cycle,
+                 state_at(int'(rays[seq].payload.user.ctx), rays[seq].take_cycle).name(),
+                 rays[seq].take_cycle);
       end else begin
         int position;
         position = -1;
@@ -1348,17 +1231,18 @@ module tb_scoreboard
             break;
           end
         if (position < 0) begin
-          // Its batch is not resolved yet, so every resolved entry must be droppable
+          // Its batch is not resolved yet, so every resolved entry must be dropped or diverted
           foreach (expected_sorted[i])
-            if (take_fate_at(expected_sorted[i].seq, expected_sorted[i].take_cycle) == FATE_OUT)
+            if (rays[expected_sorted[i].seq].fate == FATE_OUT)
               $fatal(1, "scoreboard: output order wrong at cycle %0d: expected %s, seen %s",
                      beat.cycle, ray_text(expected_sorted[i].seq), ray_text(seq));
           break;
         end
-        position = pass_ties(position);
-        if (take_fate_options(seq, expected_sorted[position].take_cycle) == MAY_SAVE)
-          $fatal(1, "scoreboard: %s left on the output at cycle %0d, but its context was saving when dispatch took it",
-                 ray_text(seq), beat.cycle);
+        if (rays[seq].fate != FATE_OUT)
+          $fatal(1, "scoreboard: %s left on the output at cycle %0d, but its context was %s when dispatch took it at cycle %0d",
+                 ray_text(seq), beat.cycle,
+                 state_at(int'(rays[seq].payload.user.ctx), rays[seq].take_cycle).name(),
+                 rays[seq].take_cycle);
         for (int i = 0; i < position; i++) skip_sorted(beat.cycle, seq);
       end
 
@@ -1367,14 +1251,6 @@ module tb_scoreboard
         if (rays[seq].bypass && sorted_mid_batch && sorted_since_bypass < BYPASS_SHARE_GAP)
           $fatal(1, "scoreboard: bypass packet starts at cycle %0d inside a sorted batch after only %0d sorted rays",
                  beat.cycle, sorted_since_bypass);
-        if (!rays[seq].bypass && open_tlast_seq >= 0) begin
-          if (open_tlast_seq == seq &&
-              break_outcome(open_tlast_first, seq, expected_sorted[0].take_cycle) == 0 &&
-              open_tlast_length < PACKET_MAX)
-            $fatal(1, "scoreboard: sorted packet ended early before %s at cycle %0d",
-                   ray_text(seq), beat.cycle);
-          open_tlast_seq = -1;
-        end
         in_packet = 1;
         packet_bypass = rays[seq].bypass;
         packet_length = 0;
@@ -1395,12 +1271,13 @@ module tb_scoreboard
         $fatal(1, "scoreboard: packet longer than %0d rays at cycle %0d", PACKET_MAX, beat.cycle);
 
       if (packet_bypass) begin
-        // An early end is legal whenever the bypass FIFO ran empty, so only the must-end rules are checked
+        // The next ray ends the packet if dispatch took it and does not output it, or if it
+        // has another context or octant. An early end is legal whenever the FIFO ran empty.
         expect_last = packet_length == PACKET_MAX;
-        if (in_bypass.size() != 0 && rays[in_bypass[0]].admission == ADMIT &&
-            fate_at(in_bypass[0], beat.cycle) == FATE_OUT &&
-            (rays[in_bypass[0]].key.ctx != rays[packet_first].key.ctx ||
-             rays[in_bypass[0]].key.octant != rays[packet_first].key.octant))
+        next = next_bypass();
+        if (next >= 0 && rays[next].take_cycle >= 0 &&
+            (rays[next].fate != FATE_OUT || rays[next].key.ctx != rays[packet_first].key.ctx ||
+             rays[next].key.octant != rays[packet_first].key.octant))
           expect_last = 1;
         if (expect_last && !beat.last)
           $fatal(1, "scoreboard: bypass packet did not end after %s at cycle %0d", ray_text(seq),
@@ -1408,15 +1285,15 @@ module tb_scoreboard
 
         // An early end needs an empty bypass FIFO. A ray accepted long before, with slots to
         // spare and the input flowing ever since, was already in it.
-        if (beat.last && !expect_last && in_bypass.size() != 0 &&
-            rays[in_bypass[0]].admission == ADMIT &&
-            fate_at(in_bypass[0], beat.cycle) == FATE_OUT &&
-            rays[in_bypass[0]].accept_cycle + BYPASS_SETTLE < beat.cycle &&
-            last_starved_cycle < rays[in_bypass[0]].accept_cycle &&
-            last_in_stall_cycle < rays[in_bypass[0]].accept_cycle)
+        if (beat.last && !expect_last && next >= 0 &&
+            (rays[next].take_cycle >= 0 ? rays[next].fate == FATE_OUT :
+             take_fate_at(next, beat.cycle) == FATE_OUT) &&
+            rays[next].accept_cycle + BYPASS_SETTLE < beat.cycle &&
+            last_starved_cycle < rays[next].accept_cycle &&
+            last_in_stall_cycle < rays[next].accept_cycle)
           $fatal(1, "scoreboard: bypass packet ended at cycle %0d after %0d rays while %s, accepted at cycle %0d, waited",
-                 beat.cycle, packet_length, ray_text(in_bypass[0]),
-                 rays[in_bypass[0]].accept_cycle);
+                 beat.cycle, packet_length, ray_text(next), rays[next].accept_cycle);
+        void'(bypass_taken.pop_front());
       end else begin
         expected_t entry;
         entry = expected_sorted.pop_front();
@@ -1425,23 +1302,12 @@ module tb_scoreboard
         sorted_since_bypass++;
         if (!expect_last) begin
           next = expected_sorted[0].seq;
-          case (take_fate_at(next, expected_sorted[0].take_cycle))
-            FATE_DROP, FATE_SAVE: expect_last = 1;
-            FATE_OUT: begin
-              int outcome;
-              outcome = break_outcome(packet_first, next, expected_sorted[0].take_cycle);
-              expect_last = outcome == 2 ? beat.last : outcome == 1;
-            end
-            default: begin
-              // Either outcome is legal here; an early end is checked if the ray does appear
-              expect_last = beat.last;
-              if (beat.last && break_outcome(packet_first, next, expected_sorted[0].take_cycle) == 0) begin
-                open_tlast_seq = next;
-                open_tlast_first = packet_first;
-                open_tlast_length = packet_length;
-              end
-            end
-          endcase
+          if (rays[next].fate != FATE_OUT) expect_last = 1;
+          else begin
+            int outcome;
+            outcome = break_outcome(packet_first, next, expected_sorted[0].take_cycle);
+            expect_last = outcome == 2 ? beat.last : outcome == 1;
+          end
         end
         if (expect_last != beat.last)
           $fatal(1, "scoreboard: TLAST %0d after %s at cycle %0d, expected %0d (packet of %0d)",
@@ -1454,15 +1320,7 @@ module tb_scoreboard
       end
       total_beats++;
       last_output_cycle = beat.cycle;
-      begin
-        int id;
-        id = int'(beat.payload.user.ray_id);
-        foreach (id_map[id][i])
-          if (id_map[id][i] == seq) begin
-            id_map[id].delete(i);
-            break;
-          end
-      end
+      forget_id(seq);
       ray_finished(seq, beat.cycle);
       void'(beats.pop_front());
     end
@@ -1471,6 +1329,8 @@ module tb_scoreboard
   // Sampling: values are stable at the falling edge and transfer at the next rising edge
   int occupancy_sum;
   int port_packet_length = 0;
+  longint counter_read;
+  int records_taken_read;
   longint event_cycle;
   logic [COUNT_W-1:0] occupancy_now[N_CTX];
 
@@ -1489,6 +1349,13 @@ module tb_scoreboard
 
       if (rst_n === 1'b0) was_reset = 1;
       if (rst_n === 1'b1 && rst_edge === 1'b1 && was_reset) begin
+        // A counter read returns the events of the cycles before its decode cycle, so the
+        // count is taken ahead of this cycle's events
+        if (psel === 1'b1 && penable === 1'b1 && !apb_decoded && pwrite !== 1'b1) begin
+          if (ray_counter(paddr)) counter_read = counter_count(paddr);
+          records_taken_read = restore_taken;
+        end
+
         // Slot conservation
         occupancy_sum = 0;
         for (int c = 0; c < N_CTX; c++) occupancy_sum += occupancy_now[c];
@@ -1531,12 +1398,30 @@ module tb_scoreboard
         if ($isunknown({ray_tready, pkt_tvalid, sorted_valid, sorted_ready, ev_close}))
           $fatal(1, "scoreboard: X on a handshake at cycle %0d", event_cycle);
 
-        // Input
+        // Context states
+        if ($isunknown({ctx_state_0, ctx_state_1, ctx_state_2, ctx_state_3}))
+          $fatal(1, "scoreboard: a context state is X at cycle %0d", event_cycle);
+        observe_state(0, ctx_state_e'(ctx_state_0), event_cycle);
+        observe_state(1, ctx_state_e'(ctx_state_1), event_cycle);
+        observe_state(2, ctx_state_e'(ctx_state_2), event_cycle);
+        observe_state(3, ctx_state_e'(ctx_state_3), event_cycle);
+
+        // Input, input head and key pipeline
         if (ray_tvalid === 1'b1 && ray_tready === 1'b1) ray_accepted({ray_tuser, ray_tdata}, event_cycle);
         if (ray_tvalid === 1'b1 && ray_tready !== 1'b1) begin
           count_in_stall++;
           last_in_stall_cycle = event_cycle;
         end
+        if ($isunknown({ev_ray_in, ev_restored, ev_drop_in, kg_in_valid, kg_in_ready, kg_out_valid,
+                        kg_out_ready, byp_valid, byp_ready, free_valid}))
+          $fatal(1, "scoreboard: X on an input or dispatch observation point at cycle %0d",
+                 event_cycle);
+        if (ev_ray_in + ev_drop_in > 1 || (ev_restored && !ev_ray_in))
+          $fatal(1, "scoreboard: input head events %b%b%b at cycle %0d", ev_ray_in, ev_restored,
+                 ev_drop_in, event_cycle);
+        if (ev_ray_in || ev_drop_in) head_decision(ev_ray_in, ev_restored, event_cycle);
+        if (kg_in_valid && kg_in_ready) key_entry(kg_in_data, event_cycle);
+        if (kg_out_valid && kg_out_ready) key_exit(kg_out_data, event_cycle);
 
         // Close pulses
         if (ev_close === 1'b1) begin
@@ -1561,8 +1446,11 @@ module tb_scoreboard
             $fatal(1, "scoreboard: sorted stream key 0x%09h follows 0x%09h in one batch at cycle %0d",
                    item.key, observed[$].key, event_cycle);
           observed.push_back(item);
+          sorted_take(item.slot, event_cycle);
           if (item.batch_last) resolve_batch();
         end
+        if (byp_valid && byp_ready) bypass_take(byp_data, event_cycle);
+        if (free_valid) slot_freed(free_slot, event_cycle);
 
         // Output. The counters follow the port in the cycle of each handshake, since a beat
         // may wait in the model for the end of its batch on the sorted stream.
@@ -1603,6 +1491,7 @@ module tb_scoreboard
         if (psel === 1'b1 && penable === 1'b1 && !apb_decoded) begin
           apb_decoded = 1;
           apb_decode_cycle = event_cycle;
+          if (pwrite && paddr == REG_CMD) command_cycle[pwdata[9:8]] = event_cycle;
           apb_hit_register = tb_top.u_hit_scoreboard.hit_register(paddr);
           if (apb_hit_register) begin
             apb_error = 0;
@@ -1633,6 +1522,9 @@ module tb_scoreboard
             if (!apb_error && ((prdata ^ apb_data) & apb_mask) != 0)
               $fatal(1, "scoreboard: read of 0x%03h gave 0x%08h, the model predicts 0x%08h under mask 0x%08h",
                      paddr, prdata, apb_data, apb_mask);
+            if (!apb_error && ray_counter(paddr) && prdata !== 32'(counter_read))
+              $fatal(1, "scoreboard: counter at 0x%03h read %0d in the access decoded at cycle %0d, the model counts %0d",
+                     paddr, prdata, apb_decode_cycle, counter_read);
             if (!apb_error) engine_read(paddr, prdata, event_cycle);
           end
         end
@@ -1686,8 +1578,6 @@ module tb_scoreboard
   // The records to restore are read from memory as the command is accepted
   function automatic void start_restore(input int c, input longint when);
     restore_run++;
-    run_stopped[restore_run] = 0;
-    run_taken[restore_run] = -1;
     restore_busy = 1;
     restore_ctx = c;
     restore_base = restore_addr;
@@ -1712,13 +1602,13 @@ module tb_scoreboard
     restore_error = 0;
     restore_error_record = -1;
     restore_stopped = 0;
+    restore_taken = 0;
     restore_records_value = 0;
     restore_records_known = 0;
   endfunction
 
   function automatic void stop_restore(input longint when);
     restore_stopped = 1;
-    run_stopped[restore_run] = 1;
     restore_stop_cycle = when;
   endfunction
 
@@ -1756,7 +1646,7 @@ module tb_scoreboard
     foreach (id_map[id][i]) begin
       int seq;
       seq = id_map[id][i];
-      if (rays[seq].saved || rays[seq].admission == DISCARD) continue;
+      if (rays[seq].saved || rays[seq].admission != ADMIT) continue;
       if (rays[seq].payload.data !== record.data || record.user.ctx !== CTX_W'(save_ctx)) continue;
       if (rays[seq].restored ? rays[seq].raw_user[21:0] === record.user[21:0] :
           rays[seq].raw_user === record.user)
@@ -1782,7 +1672,9 @@ module tb_scoreboard
     rays[seq].save_run = save_runs.size() - 1;
     rays[seq].save_record = n;
     save_record_rays.push_back(seq);
-    if (rays[seq].admission == MAYBE) settle(seq, 1);
+    if (rays[seq].fate != FATE_SAVE)
+      $fatal(1, "scoreboard: %s was saved, but its context was not saving when dispatch took it",
+             ray_text(seq));
     forget_id(seq);
   endfunction
 
@@ -1834,7 +1726,6 @@ module tb_scoreboard
         save_runs[$].error = 1;
         abort_from_save[save_ctx] = 1;
         set_state(save_ctx, CTX_ABORTING, when + 1);
-        mark_unsettled(save_ctx, when);
       end
     end else if (!save_error) save_ok_beats += beats;
   endfunction
@@ -1911,45 +1802,36 @@ module tb_scoreboard
     ray.bypass = bypass[c];
     ray.restored = 1;
     ray.saved = 0;
-    ray.admission = ADMIT;
+    ray.admission = WAITING;
     ray.accept_cycle = when;
     ray.batch = -1;
     ray.done = 0;
     ray.restore_run = restore_run;
     ray.record = n;
-    ray.fate_open = 0;
+    ray.slot = -1;
+    ray.head_cycle = -1;
+    ray.key_cycle = -1;
+    ray.arrival = -1;
     ray.take_cycle = -1;
+    ray.fate = FATE_NONE;
     ray.save_run = -1;
     ray.save_record = -1;
     rays.push_back(ray);
     id_map[int'(record.user.ray_id)].push_back(rays.size() - 1);
-    if (ray.bypass) in_restore_bypass.push_back(rays.size() - 1);
-    else in_restore.push_back(rays.size() - 1);
-    count_in++;
-    count_restored++;
-    if (ray.nan) count_nan++;
+    waiting_restore.push_back(rays.size() - 1);
   endfunction
 
   // Every admitted ray of a saved context has left on the output or as a record
   function automatic void check_drained(input int c, input longint when);
-    foreach (in_sort[i])
-      if (rays[in_sort[i]].payload.user.ctx == c && rays[in_sort[i]].admission == ADMIT &&
-          !rays[in_sort[i]].saved)
+    int held[$];
+    held = {to_keygen, in_keypipe, in_sort, in_bypass};
+    foreach (held[i])
+      if (rays[held[i]].payload.user.ctx == c)
         $fatal(1, "scoreboard: SAVE_DONE seen at cycle %0d while %s is still inside", when,
-               ray_text(in_sort[i]));
-    foreach (in_bypass[i])
-      if (rays[in_bypass[i]].payload.user.ctx == c && rays[in_bypass[i]].admission == ADMIT &&
-          !rays[in_bypass[i]].saved)
-        $fatal(1, "scoreboard: SAVE_DONE seen at cycle %0d while %s is still inside", when,
-               ray_text(in_bypass[i]));
-    foreach (in_restore[i])
-      if (rays[in_restore[i]].payload.user.ctx == c && rays[in_restore[i]].admission == ADMIT &&
-          !rays[in_restore[i]].saved)
-        $fatal(1, "scoreboard: SAVE_DONE seen at cycle %0d while restored %s is still inside", when,
-               ray_text(in_restore[i]));
+               ray_text(held[i]));
     foreach (expected_sorted[i])
       if (rays[expected_sorted[i].seq].payload.user.ctx == c && !rays[expected_sorted[i].seq].saved &&
-          take_fate_options(expected_sorted[i].seq, expected_sorted[i].take_cycle) != MAY_DROP)
+          rays[expected_sorted[i].seq].fate != FATE_DROP)
         $fatal(1, "scoreboard: SAVE_DONE seen at cycle %0d before %s was saved or output", when,
                ray_text(expected_sorted[i].seq));
     foreach (pending_save[i])
@@ -2033,7 +1915,9 @@ module tb_scoreboard
     save_records_known = 1;
     save_busy = 0;
     save_runs[$].end_cycle = when;
-    set_state(save_ctx, CTX_DISABLED, when);
+    if (state[save_ctx] != CTX_DISABLED)
+      $fatal(1, "scoreboard: save of context %0d reported its end at cycle %0d, but the context is still %s",
+             save_ctx, when, state[save_ctx].name());
   endfunction
 
   function automatic void finish_restore(input longint when);
@@ -2097,9 +1981,9 @@ module tb_scoreboard
     if (a == REG_RESTORE_RECORDS && !restore_records_known && value[15:0] > restore_arrived)
       $fatal(1, "scoreboard: RESTORE_RECORDS reads %0d at cycle %0d, only %0d records arrived",
              value[15:0], when, restore_arrived);
-    if (a == REG_RESTORE_RECORDS && restore_stopped && run_taken.exists(restore_run) &&
-        run_taken[restore_run] < 0)
-      note_records_taken(int'(value[15:0]), when);
+    if (a == REG_RESTORE_RECORDS && !restore_records_known && value[15:0] < records_taken_read)
+      $fatal(1, "scoreboard: RESTORE_RECORDS reads %0d at cycle %0d, but %0d records had passed the input head",
+             value[15:0], when, records_taken_read);
   endfunction
 
   // End of test, after the last IRQ_STATUS read: every engine run ended and every diverted
@@ -2122,81 +2006,45 @@ module tb_scoreboard
       failed = 0;
       foreach (save_runs[i])
         if (save_runs[i].ctx == rays[seq].payload.user.ctx && save_runs[i].error) failed = 1;
+      // Diverted before the error, it was discarded by the writer, which is not a drop
       if (!failed)
         $fatal(1, "scoreboard: %s was diverted to the save writer, but no record of it was written",
                ray_text(seq));
-      // Taken up to the error's cycle, it was diverted and then discarded by the writer, which
-      // is not a drop. A bypass ray, whose take the ports do not show, may have been dropped
-      // at dispatch instead.
-      if (rays[seq].fate_open || rays[seq].bypass) drop_slack++;
     end
-    // Stopped restores whose RESTORE_RECORDS was never read after the stop
-    drop_slack += restore_discards.size();
-    restore_discards.delete();
-    if (drop_slack != 0)
-      $display("scoreboard: %0d rays counted as dropped, %0d more may be", count_dropped,
-               drop_slack);
   endfunction
 
-  // With every slot free and nothing expected on the output, dispatch has taken every bypass
-  // ray still in the model, so each was dropped or saved
-  function automatic void retire_bypass();
-    while (in_bypass.size() != 0) retire_bypass_ray(in_bypass.pop_front());
-    while (in_restore_bypass.size() != 0) retire_bypass_ray(in_restore_bypass.pop_front());
-  endfunction
-
-  function automatic void retire_bypass_ray(input int seq);
-    int unsigned outcomes;
-    if (rays[seq].admission == MAYBE) begin
-      settle(seq, rays[seq].saved);
-      return;
-    end
-    outcomes = fate_options_between(seq, rays[seq].accept_cycle, cycle) & ~MAY_OUT;
-    if (!rays[seq].saved && outcomes == 0)
-      $fatal(1, "scoreboard: bypass %s never left, and its context was active throughout",
-             ray_text(seq));
-    divert(seq, rays[seq].saved ? MAY_SAVE : outcomes);
-  endfunction
-
-  // Rays the model still expects on the output
+  // Rays the model still expects to pass the block, and beats not yet matched
   function automatic int outstanding();
     int count;
-    count = 0;
-    foreach (in_sort[i]) if (rays[in_sort[i]].admission == ADMIT) count++;
-    foreach (in_bypass[i])
-      if (rays[in_bypass[i]].admission == ADMIT && fate_at(in_bypass[i], cycle) == FATE_OUT) count++;
-    foreach (in_restore[i]) if (rays[in_restore[i]].admission == ADMIT) count++;
-    foreach (in_restore_bypass[i])
-      if (rays[in_restore_bypass[i]].admission == ADMIT &&
-          fate_at(in_restore_bypass[i], cycle) == FATE_OUT)
-        count++;
-    foreach (expected_sorted[i])
-      if (take_fate_at(expected_sorted[i].seq, expected_sorted[i].take_cycle) == FATE_OUT) count++;
+    count = waiting_stream.size() + waiting_restore.size() + to_keygen.size() +
+        in_keypipe.size() + in_sort.size() + in_bypass.size();
+    foreach (bypass_taken[i]) if (rays[bypass_taken[i]].fate == FATE_OUT) count++;
+    foreach (expected_sorted[i]) if (rays[expected_sorted[i].seq].fate == FATE_OUT) count++;
     return count + beats.size();
   endfunction
 
   // End of test: nothing waits in the model and every batch has drained
   function automatic void final_check();
+    if (waiting_stream.size() != 0 || waiting_restore.size() != 0)
+      $fatal(1, "scoreboard: %0d stream rays and %0d records never reached a decision at the input head",
+             waiting_stream.size(), waiting_restore.size());
+    if (to_keygen.size() != 0 || in_keypipe.size() != 0)
+      $fatal(1, "scoreboard: %0d admitted rays never passed the key pipeline",
+             to_keygen.size() + in_keypipe.size());
     foreach (in_sort[i])
-      if (rays[in_sort[i]].admission == ADMIT)
-        $fatal(1, "scoreboard: %s was admitted and never reached a batch", ray_text(in_sort[i]));
+      $fatal(1, "scoreboard: %s was admitted and never reached dispatch", ray_text(in_sort[i]));
     foreach (in_bypass[i])
-      if (rays[in_bypass[i]].admission == ADMIT &&
-          fate_at(in_bypass[i], cycle) == FATE_OUT)
-        $fatal(1, "scoreboard: bypass %s never left", ray_text(in_bypass[i]));
-    foreach (in_restore[i])
-      if (rays[in_restore[i]].admission == ADMIT)
-        $fatal(1, "scoreboard: restored %s was admitted and never reached a batch",
-               ray_text(in_restore[i]));
-    foreach (in_restore_bypass[i])
-      if (rays[in_restore_bypass[i]].admission == ADMIT &&
-          fate_at(in_restore_bypass[i], cycle) == FATE_OUT)
-        $fatal(1, "scoreboard: restored bypass %s never left", ray_text(in_restore_bypass[i]));
+      $fatal(1, "scoreboard: bypass %s never left the bypass FIFO", ray_text(in_bypass[i]));
+    foreach (bypass_taken[i])
+      if (rays[bypass_taken[i]].fate == FATE_OUT)
+        $fatal(1, "scoreboard: bypass %s never left", ray_text(bypass_taken[i]));
     if (beats.size() != 0)
       $fatal(1, "scoreboard: %0d output beats are unmatched", beats.size());
     foreach (expected_sorted[i])
-      if (take_fate_at(expected_sorted[i].seq, expected_sorted[i].take_cycle) == FATE_OUT)
+      if (rays[expected_sorted[i].seq].fate == FATE_OUT)
         $fatal(1, "scoreboard: sorted %s never left", ray_text(expected_sorted[i].seq));
+    if (slot_owner.size() != 0)
+      $fatal(1, "scoreboard: %0d slots were never freed", slot_owner.size());
     if (observed.size() != 0)
       $fatal(1, "scoreboard: %0d rays on the sorted stream without the end of their batch",
              observed.size());
@@ -2205,16 +2053,13 @@ module tb_scoreboard
     if (in_packet) $fatal(1, "scoreboard: a packet was left open");
     check_save_order();
 
-    // Leftover open rays were discarded
+    // Sorted rays dropped or diverted after the last output beat
     while (expected_sorted.size() != 0) begin
       expected_t entry;
       entry = expected_sorted.pop_front();
-      divert(entry.seq, take_fate_options(entry.seq, entry.take_cycle) & ~MAY_OUT);
       ray_finished(entry.seq, entry.take_cycle);
     end
-    while (in_sort.size() != 0) settle(in_sort.pop_front(), 0);
-    while (in_restore.size() != 0) settle(in_restore.pop_front(), 0);
-    retire_bypass();
+    bypass_taken.delete();
     if (batches_backpressured != 0) begin
       string name;
       if (!$value$plusargs("test=%s", name)) name = "test";

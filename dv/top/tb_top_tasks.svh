@@ -138,7 +138,6 @@ task automatic drain(input longint limit = 100_000);
              u_scoreboard.outstanding(), u_dut.free_count, limit);
   end
   repeat (32) @(posedge clk);
-  u_scoreboard.retire_bypass();
 endtask
 
 task automatic flush_and_drain(input longint limit = 100_000);
@@ -170,8 +169,7 @@ task automatic check_counters();
   check_counter(REG_CNT_RAYS_OUT, u_scoreboard.count_out, "CNT_RAYS_OUT");
   check_counter(REG_CNT_PACKETS, u_scoreboard.count_packets, "CNT_PACKETS");
   check_counter(REG_CNT_FULL_PACKETS, u_scoreboard.count_full, "CNT_FULL_PACKETS");
-  check_counter(REG_CNT_RAYS_DROPPED, u_scoreboard.count_dropped, "CNT_RAYS_DROPPED",
-                u_scoreboard.drop_slack);
+  check_counter(REG_CNT_RAYS_DROPPED, u_scoreboard.count_dropped, "CNT_RAYS_DROPPED");
   check_counter(REG_CNT_NAN_RAYS, u_scoreboard.count_nan, "CNT_NAN_RAYS");
   check_counter(REG_CNT_CLOSE_FILL, u_scoreboard.count_close[CLOSE_FILL], "CNT_CLOSE_FILL");
   check_counter(REG_CNT_CLOSE_MARKER, u_scoreboard.count_close[CLOSE_MARKER], "CNT_CLOSE_MARKER");
