@@ -1398,5 +1398,25 @@ testbench can check invariants that the ports cannot show. They keep their names
    * - ``sorted_valid``, ``sorted_ready``, ``sorted_data``
      - The sorted stream into dispatch. ``sorted_data.batch_last`` marks the last
        ray of each batch and ``sorted_data.pair.slot`` its slot
+   * - ``ctx_state[c]`` (``ath_pkg::ctx_state_e``)
+     - State of context c in this cycle, as STATUS shows it in the same cycle
+   * - ``ev_ray_in``, ``ev_restored``, ``ev_drop_in``
+     - One-cycle pulses of the decision at the head of the input buffer, in the cycle the
+       counter table gives. ``ev_ray_in`` is high when a ray takes a slot, with
+       ``ev_restored`` also high for a restored record, and ``ev_drop_in`` when a ray is
+       discarded. At most one of ``ev_ray_in`` and ``ev_drop_in`` is high in a cycle
+   * - ``kg_in_valid``, ``kg_in_ready``, ``kg_in_data`` (``ath_pkg::kg_in_t``)
+     - Hand-over of an admitted ray or a close marker to the key pipeline, in the cycle
+       both valid and ready are high. Rays pass in the order of their decisions at the input
+       head, with their slot. This is the cycle in which a ray enters the key pipeline
+   * - ``kg_out_valid``, ``kg_out_ready``, ``kg_out_data`` (``ath_pkg::kg_out_t``)
+     - A ray or close marker leaving the key pipeline for the batch unit, in the cycle both
+       valid and ready are high, in the order they entered, with the ray's key and slot
+   * - ``byp_valid``, ``byp_ready``, ``byp_data`` (``ath_pkg::byp_elem_t``)
+     - The bypass FIFO into dispatch. Dispatch takes a bypass ray in the cycle both valid
+       and ready are high
+   * - ``free_valid``, ``free_slot``
+     - Dispatch frees slot ``free_slot`` in a cycle with ``free_valid`` high. For a dropped
+       ray this is the cycle in which it counts in CNT_RAYS_DROPPED
 
 Free plus occupied slots equal 2,048 in every cycle outside reset.
