@@ -116,6 +116,7 @@ module tb_scoreboard
     int slot;
     longint head_cycle;
     longint key_cycle;
+    longint exit_cycle;
     // Cycle dispatch took it, the fate of that cycle, and its save run and record number
     longint arrival;
     longint take_cycle;
@@ -317,6 +318,12 @@ module tb_scoreboard
   bit was_reset = 0;
   int closes_seen;
   int batches_done;
+
+  // The model's record of a ray by its ID, or -1
+  function automatic int ray_by_id(input int id);
+    for (int i = rays.size() - 1; i >= 0; i--) if (int'(rays[i].payload.user.ray_id) == id) return i;
+    return -1;
+  endfunction
 
   function automatic string ray_text(input int seq);
     return $sformatf("ray #%0d (ID 0x%04h, context %0d, key 0x%09h%s)", seq,
@@ -857,6 +864,7 @@ module tb_scoreboard
     ray.slot = -1;
     ray.head_cycle = -1;
     ray.key_cycle = -1;
+    ray.exit_cycle = -1;
     ray.arrival = -1;
     ray.take_cycle = -1;
     ray.fate = FATE_NONE;
@@ -980,6 +988,7 @@ module tb_scoreboard
       $fatal(1, "scoreboard: %s leaves the key pipeline at cycle %0d with key 0x%09h (entered at cycle %0d)",
              ray_text(seq), when, item.pair.key, rays[seq].key_cycle);
     rays[seq].bypass = bypass[c];
+    rays[seq].exit_cycle = when;
     rays[seq].arrival = arrivals++;
     if (rays[seq].bypass) in_bypass.push_back(seq);
     else in_sort.push_back(seq);
@@ -1811,6 +1820,7 @@ module tb_scoreboard
     ray.slot = -1;
     ray.head_cycle = -1;
     ray.key_cycle = -1;
+    ray.exit_cycle = -1;
     ray.arrival = -1;
     ray.take_cycle = -1;
     ray.fate = FATE_NONE;

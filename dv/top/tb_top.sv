@@ -373,6 +373,8 @@ module tb_top;
       "marker_cycle": fork test_marker_cycle(); join
       "disable_boundary": fork test_disable_boundary(); join
       "config_timing": fork test_config_timing(); join
+      "bypass_state_change": fork test_bypass_state_change(); join
+      "config_window": fork test_config_window(); join
       default: run_hit_test(test_name);
     endcase
     finish(test_name);

@@ -587,3 +587,209 @@ task automatic test_config_timing();
   flush_and_drain(40_000);
   reg_write(REG_PREFIX, 0);
 endtask
+
+// Bypass rays of context 0 stream in at full rate, beside sorted rays of context 1, when a
+// DISABLE, an ABORT or a save write error changes context 0. Over the rounds of each kind,
+// every one of the 32 cycles before the change must have accepted a bypass ray, and the
+// rounds with random output backpressure add rays that wait at the input and in the bypass
+// FIFO across the change. The scoreboard decides each ray at the input head and
+// at dispatch, and checks every counter read.
+localparam int STATE_CHANGE_REACH = 32;
+
+task automatic test_bypass_state_change();
+  string name;
+  bit error;
+  logic [31:0] value;
+  logic [STATE_CHANGE_REACH:1] covered[3];
+  name = "bypass_state_change";
+  start_test(800_000);
+  configure_context(0, 1, -300, -300, -300, 1);
+  configure_context(1, 2, 0, 0, 0);
+  enable(0);
+  enable(1);
+  u_scoreboard.bound_check = 0;
+  for (int kind = 0; kind < 3; kind++) covered[kind] = 0;
+  for (int round = 0; round < 12; round++) begin
+    int kind;
+    int first;
+    longint change;
+    bit backpressure;
+    kind = round % 3;
+    backpressure = round >= 9;
+    memory_setup(10 + 10 * (round / 3), 40 + 10 * (round / 3), 80, 0);
+    if (backpressure) u_sink.set_random(60);
+    else u_sink.set_always();
+    clear_bus_log();
+    first = u_source.accept_cycle.size();
+    send_random(700, 4'b0001, 10);
+    send_random(100, 4'b0010, 10);
+    wait (u_source.accept_cycle.size() > first + 200 + $urandom_range(0, 100));
+    @(posedge clk);
+    #(SKEW / 2);
+    case (kind)
+      0: begin
+        command(OP_DISABLE, 0, 1);
+        change = u_apb.first_access_cycle;
+      end
+      1: begin
+        command(OP_ABORT, 0, 1);
+        change = u_apb.first_access_cycle;
+      end
+      default: begin
+        u_memory.inject_write_error(0, AXI_RESP_SLVERR);
+        start_save(0, 32'h0001_0000);
+        while (bus_write_error_cycle < 0) @(posedge clk);
+        change = bus_write_error_cycle;
+      end
+    endcase
+
+    for (int i = first; i < u_source.accept_cycle.size(); i++)
+      if (u_source.accept_cycle[i] < change && u_source.accept_cycle[i] >= change - STATE_CHANGE_REACH)
+        covered[kind][change-u_source.accept_cycle[i]] = 1;
+    $display("%s: round %0d, change of kind %0d at cycle %0d, cycles before it with an accepted ray so far %b",
+             name, round, kind, change, covered[kind]);
+
+    // Counters read while the rest of the rays stream in and are discarded
+    reg_read(REG_CNT_RAYS_IN, value);
+    reg_read(REG_CNT_RAYS_DROPPED, value);
+    u_source.wait_idle(40_000);
+    case (kind)
+      1: begin
+        wait_irq_bit(IRQ_ABORT_DONE_LSB, 40_000);
+        u_scoreboard.note_abort_done(0);
+        reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_ABORT_DONE_LSB);
+      end
+      2: begin
+        wait_save_end(0, 40_000, error);
+        if (!error) $fatal(1, "%s: round %0d, the save ended without SAVE_ERROR", name, round);
+      end
+      default: ;
+    endcase
+    u_sink.set_always();
+    flush_and_drain(40_000);
+    reg_read(REG_CNT_RAYS_IN, value);
+    reg_read(REG_CNT_RAYS_DROPPED, value);
+    reg_read(REG_CNT_RAYS_SAVED, value);
+    enable(0);
+  end
+  for (int kind = 0; kind < 3; kind++)
+    if (covered[kind] != '1)
+      $fatal(1, "%s: change of kind %0d never met accepted rays in the cycles %b before it", name,
+             kind, ~covered[kind]);
+endtask
+
+// Two register writes from just after a rising edge, the second decoded exactly gap cycles
+// after the first
+task automatic write_pair(input logic [APB_ADDR_W-1:0] first_addr, input logic [31:0] first_data,
+                          input logic [APB_ADDR_W-1:0] second_addr,
+                          input logic [31:0] second_data, input int gap, output longint first,
+                          output longint second);
+  longint start;
+  @(posedge clk);
+  #(SKEW / 2);
+  start = cycle;
+  fork
+    u_apb.write(first_addr, first_data, 0, 4'hF, 1);
+  join_none
+  repeat (gap) @(posedge clk);
+  #(SKEW / 2);
+  u_apb.write(second_addr, second_data, 0, 4'hF, 1);
+  wait fork;
+  first = start + 2;
+  second = u_apb.first_access_cycle;
+  if (second - first != gap)
+    $fatal(1, "testbench: writes decoded at cycles %0d and %0d, %0d apart, expected %0d", first,
+           second, second - first, gap);
+endtask
+
+// Two probes wait in the input buffer on their context's maximum of 8 slots, which eight rays
+// hold in the open batch. A quota write lets them take slots from two cycles after its
+// decode cycle, and CTX_EXP or a CTX_BASE is written from three to twelve cycles later, so
+// the probes enter the key pipeline in the cycles around that write, on both sides of it. Then BYPASS is
+// flipped while rays stream at full rate, so rays accepted before the write leave the key
+// pipeline on both sides of it. The scoreboard keys each ray with the value of the cycle it
+// enters the key pipeline, checks the key as it leaves, and routes it by BYPASS of that
+// cycle.
+task automatic test_config_window();
+  string name;
+  int early, late, straddled;
+  logic [APB_ADDR_W-1:0] targets[4];
+  name = "config_window";
+  targets = '{REG_CTX_EXP, REG_CTX_BASE_X, REG_CTX_BASE_Y, REG_CTX_BASE_Z};
+  start_test(400_000);
+  configure_context(0, 1, -300, -300, -300);
+  configure_context(1, 2, 0, 0, 0);
+  enable(0);
+  enable(1);
+  u_scoreboard.bound_check = 0;
+  early = 0;
+  late = 0;
+  for (int round = 0; round < 20; round++) begin
+    longint grant, decode, start;
+    payload_t probes[2];
+    int gap;
+    logic [31:0] value;
+    gap = 3 + round % 10;
+    reg_write(ctx_reg(0, REG_CTX_QUOTA), quota(0, 8));
+    for (int i = 0; i < 8; i++) u_source.push(make_ray(0));
+    foreach (probes[p]) begin
+      probes[p] = make_ray(0);
+      u_source.push(probes[p]);
+    end
+    start = cycle;
+    while (!(u_dut.occupancy[0] == 12'd8 && u_source.backlog() == 0)) begin
+      @(posedge clk);
+      if (cycle - start > 2_000) $fatal(1, "%s: round %0d, the probe never waited", name, round);
+    end
+    repeat (10) @(posedge clk);
+    value = round < 10 ? 32'($urandom_range(0, 6)) : 32'($urandom) & 32'hFF_FFFF;
+    write_pair(ctx_reg(0, REG_CTX_QUOTA), quota(0, 2048), ctx_reg(0, targets[round % 4]), value,
+               gap, grant, decode);
+    foreach (probes[p]) begin
+      int seq;
+      seq = u_scoreboard.ray_by_id(int'(probes[p].user.ray_id));
+      start = cycle;
+      while (u_scoreboard.rays[seq].key_cycle < 0) begin
+        @(posedge clk);
+        if (cycle - start > 2_000)
+          $fatal(1, "%s: round %0d, probe %0d never entered the key pipeline", name, round, p);
+      end
+      if (u_scoreboard.rays[seq].accept_cycle > decode - 2)
+        $fatal(1, "%s: round %0d, probe %0d was accepted at cycle %0d, too late for the write at %0d",
+               name, round, p, u_scoreboard.rays[seq].accept_cycle, decode);
+      if (u_scoreboard.rays[seq].key_cycle <= decode) early++;
+      else late++;
+      $display("%s: round %0d, quota at cycle %0d, write at %0d, probe %0d accepted at %0d enters the key pipeline at %0d",
+               name, round, grant, decode, p, u_scoreboard.rays[seq].accept_cycle,
+               u_scoreboard.rays[seq].key_cycle);
+    end
+    command(OP_FLUSH, 0);
+    drain(20_000);
+  end
+  if (early == 0 || late == 0)
+    $fatal(1, "%s: probes entered the key pipeline %0d times up to the write cycle and %0d times after it, both are needed",
+           name, early, late);
+
+  // BYPASS flipped while rays stream in at full rate
+  straddled = 0;
+  for (int round = 0; round < 8; round++) begin
+    longint decode;
+    int first;
+    first = u_scoreboard.rays.size();
+    send_random(200, 4'b0011, 10);
+    repeat ($urandom_range(40, 120)) @(posedge clk);
+    reg_write(ctx_reg(round % 2, REG_CTX_CFG), 32'(round % 4 < 2));
+    decode = u_apb.first_access_cycle;
+    u_source.wait_idle(10_000);
+    repeat (40) @(posedge clk);
+    for (int i = first; i < u_scoreboard.rays.size(); i++)
+      if (u_scoreboard.rays[i].payload.user.ctx == round % 2 &&
+          u_scoreboard.rays[i].accept_cycle <= decode && u_scoreboard.rays[i].exit_cycle > decode)
+        straddled++;
+    flush_and_drain(20_000);
+  end
+  if (straddled == 0)
+    $fatal(1, "%s: no ray accepted up to a BYPASS write left the key pipeline after it", name);
+  $display("%s: %0d rays accepted up to a BYPASS write left the key pipeline after it", name,
+           straddled);
+endtask

@@ -505,7 +505,16 @@ endtask
 
 // COUNTER_CLEAR while events happen in every cycle: with both streams stalled, and with the
 // output streaming under random backpressure
+// Every ray counter, each read checked by the scoreboard against its count of the cycles
+// before the read's decode cycle
+task automatic read_ray_counters();
+  logic [31:0] value;
+  for (logic [APB_ADDR_W-1:0] a = REG_CNT_RAYS_IN; a <= REG_CNT_RAYS_RESTORED; a += 4)
+    reg_read(a, value);
+endtask
+
 task automatic test_counter_clear_traffic();
+  int waited;
   longint clear_cycle;
   longint beats_start;
   int stalled;
@@ -539,12 +548,38 @@ task automatic test_counter_clear_traffic();
   if (port_totals[u_apb.first_access_cycle].in_stalls - port_totals[clear_cycle].in_stalls !=
       u_apb.first_access_cycle - clear_cycle)
     $fatal(1, "counter_clear_traffic: the input did not stay stalled through the checks");
+  read_ray_counters();
+
+  // Clears while rays wait at the input for the store and the output frees slots
   u_sink.set_always();
+  waited = 0;
+  for (int round = 0; round < 4; round++) begin
+    repeat ($urandom_range(5, 60)) @(posedge clk);
+    reg_write(REG_CTRL, 1);
+    if (u_scoreboard.waiting_stream.size() != 0) waited++;
+    read_ray_counters();
+  end
   flush_and_drain(80_000);
 
-  // The model counts a ray as admitted on its handshake and the block when it takes a slot,
-  // so rays waiting at the clear above differ. Both restart here, with the block idle.
-  reg_write(REG_CTRL, 1);
+  // Clears while rays of context 2 wait on its maximum and rays of disabled context 3 are
+  // discarded at the input head
+  command(OP_DISABLE, 3);
+  reg_write(ctx_reg(2, REG_CTX_QUOTA), quota(0, 16));
+  u_sink.set_random(30);
+  send_random(600, 4'b1100, 10);
+  for (int round = 0; round < 6; round++) begin
+    repeat ($urandom_range(20, 200)) @(posedge clk);
+    reg_write(REG_CTRL, 1);
+    if (u_scoreboard.waiting_stream.size() != 0) waited++;
+    read_ray_counters();
+  end
+  if (waited < 5)
+    $fatal(1, "counter_clear_traffic: only %0d of 10 clears found rays waiting at the input", waited);
+  u_sink.set_always();
+  flush_and_drain(80_000);
+  reg_write(ctx_reg(2, REG_CTX_QUOTA), quota(0, N_SLOTS));
+  enable(3);
+  read_ray_counters();
 
   // Output streaming with random backpressure and the input idle, so the port events are
   // the only counter events

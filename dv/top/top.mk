@@ -16,7 +16,7 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 	save_records_resume save_dispatch_bound restore_rate \
 	disable_inside quota_lowered batch_close_rules reset_edge counter_clear_traffic irq_causes \
 	restore_burst_limit abort_restore_full stray_b stray_r drop_flags \
-	marker_cycle disable_boundary config_timing \
+	marker_cycle disable_boundary config_timing bypass_state_change config_window \
 	hit_stream hit_one_key hit_keys_32 hit_keys_33 hit_store_full hit_causes hit_flush_offsets \
 	hit_abort_save hit_disable hit_reset_mid hit_registers hit_ray_mixed hit_throughput \
 	throughput_hits
