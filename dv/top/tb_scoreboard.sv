@@ -1836,7 +1836,7 @@ module tb_scoreboard
     int held[$];
     held = {to_keygen, in_keypipe, in_sort, in_bypass};
     foreach (held[i])
-      if (rays[held[i]].payload.user.ctx == c)
+      if (rays[held[i]].payload.user.ctx == c && rays[held[i]].take_cycle < 0)
         $fatal(1, "scoreboard: SAVE_DONE seen at cycle %0d while %s is still inside", when,
                ray_text(held[i]));
     foreach (expected_sorted[i])

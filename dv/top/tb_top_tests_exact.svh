@@ -588,7 +588,7 @@ task automatic test_config_timing();
   reg_write(REG_PREFIX, 0);
 endtask
 
-// Bypass rays of context 0 stream in at full rate, beside sorted rays of context 1, when a
+// Bypass rays of context 0 stream in, beside sorted rays of context 1, when a
 // DISABLE, an ABORT or a save write error changes context 0. Over the rounds of each kind,
 // every one of the 32 cycles before the change must have accepted a bypass ray, and the
 // rounds with random output backpressure add rays that wait at the input and in the bypass
@@ -609,14 +609,18 @@ task automatic test_bypass_state_change();
   enable(1);
   u_scoreboard.bound_check = 0;
   for (int kind = 0; kind < 3; kind++) covered[kind] = 0;
-  for (int round = 0; round < 12; round++) begin
+  for (int round = 0; round < 30; round++) begin
     int kind;
     int first;
     longint change;
     bit backpressure;
-    kind = round % 3;
-    backpressure = round >= 9;
-    memory_setup(10 + 10 * (round / 3), 40 + 10 * (round / 3), 80, 0);
+    kind = round < 6 ? round % 2 : 2;
+    backpressure = round == 4 || round == 5 || round % 7 == 6;
+    if (kind == 2) memory_setup(4 + round % 5, 8 + round % 5, 100, 0);
+    else memory_setup(10 + round, 40 + round, 80, 0);
+    // A saving context's bypass rays leave one every three cycles, which would lock the
+    // input's stalls to the writer's beats, so most save rounds send at a lower rate
+    u_source.gap_percent = (kind == 2 && round % 3 != 0) ? 70 : 0;
     if (backpressure) u_sink.set_random(60);
     else u_sink.set_always();
     clear_bus_log();
@@ -638,7 +642,13 @@ task automatic test_bypass_state_change();
       default: begin
         u_memory.inject_write_error(0, AXI_RESP_SLVERR);
         start_save(0, 32'h0001_0000);
-        while (bus_write_error_cycle < 0) @(posedge clk);
+        change = cycle;
+        while (bus_write_error_cycle < 0) begin
+          @(posedge clk);
+          if (cycle - change > 20_000)
+            $fatal(1, "%s: round %0d, no write error response within 20000 cycles of the SAVE", name,
+                   round);
+        end
         change = bus_write_error_cycle;
       end
     endcase
@@ -672,6 +682,7 @@ task automatic test_bypass_state_change();
     reg_read(REG_CNT_RAYS_SAVED, value);
     enable(0);
   end
+  u_source.gap_percent = 0;
   for (int kind = 0; kind < 3; kind++)
     if (covered[kind] != '1)
       $fatal(1, "%s: change of kind %0d never met accepted rays in the cycles %b before it", name,
