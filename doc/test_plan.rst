@@ -167,7 +167,12 @@ Contexts, quotas and registers
        and 6,000 random accesses against its model), ``registers``, ``irq_causes``
        (every IRQ_STATUS cause on its own, exact ``o_irq`` timing, masking, W1C),
        ``counter_clear_traffic`` (COUNTER_CLEAR under port events, each output counter
-       against the port events after the clear's decode cycle). ``registers`` sends
+       against the port events after the clear's decode cycle, and clears while rays wait
+       at the input on a full store and on a context's maximum, with discards at the input
+       head, each followed by a read of every ray counter). The scoreboard checks every
+       read of a ray counter exactly, against its count of the events of the cycles before
+       the read's decode cycle, each event counted in its cycle of the counter table.
+       ``registers`` sends
        addresses at offsets 1 to 3 next to ID, THRESHOLD, PREFIX, CMD, CTRL, IRQ_STATUS
        and CTX_QUOTA and finds the registers and counters unchanged, and the scoreboard
        treats every unaligned access as unmapped
@@ -190,12 +195,22 @@ Contexts, quotas and registers
    * - Configuration writes with rays inside take effect at the cycles of the
        specification's table
      - ``config_timing``: CTX_EXP and CTX_BASE while rays stream in (the scoreboard keys
-       every ray accepted from d - 1 with the new value), BYPASS with the first ray
+       every ray with the value of the cycle it enters the key pipeline), BYPASS with the first ray
        accepted in d + 1, CTX_QUOTA raised with a ray waiting (exactly one grant by the
        read decoded in d + 3) and lowered under full-rate grants (exactly five grants
        between reads decoded in d - 3 and d + 3), TIMEOUT and WATERMARK closing a batch in
        d + 1, TIMEOUT 0 stopping a running timeout, PREFIX rewritten while a batch streams
-       (the scoreboard judges each TLAST by the PREFIX of the ray behind it)
+       (the scoreboard judges each TLAST by the PREFIX of the ray behind it).
+       ``config_window``: two rays wait at the input head on a quota while CTX_EXP or a
+       CTX_BASE is written 3 to 12 cycles after the quota write that lets them in, so they
+       enter the key pipeline on both sides of the write, and BYPASS is flipped under
+       full-rate traffic with rays accepted before the write leaving the key pipeline
+       after it
+   * - Rays accepted shortly before a DISABLE, an ABORT or a save write error are admitted
+       or discarded at the input head and dropped, diverted or output at dispatch by the
+       state of each decision's cycle
+     - ``bypass_state_change``: bypass rays accepted in each of the 32 cycles before the
+       change over the rounds of each kind, with and without output backpressure
    * - THRESHOLD written below the open count, a marker behind the threshold ray, a
        context field written with rays inside
      - ``batch_close_rules``
@@ -750,27 +765,25 @@ Open items
   Equal keys from the stream and from a restore may leave in either order, so the
   scoreboard accepts any interleaving that keeps each source's own order, and it does not
   check the record order of such ties in a save.
-* The scoreboard counts a ray in CNT_RAYS_IN when it is accepted, and the block when it
-  gets its slot, so the two differ across a COUNTER_CLEAR while rays wait at the input.
-  Tests that clear counters there restart both with the block idle.
-* A ray accepted within 32 cycles before a DISABLE, ABORT or write error, or one that met
-  an input stall between its handshake and the change, may have been admitted or
-  discarded. The scoreboard settles a sorted ray of that kind by the keys on the sorted
-  stream. A bypass ray of that kind that does not leave is counted as discarded at the
-  input, although it may have been dropped at dispatch, so CNT_RAYS_IN can then be one
-  lower in the model. The tests send no bypass ray that close to a state change.
-* A CTX_EXP or CTX_BASE write while a ray accepted two or more cycles earlier still waits
-  at the input head, and a CTX_CFG.BYPASS write within the key pipeline's latency after a
-  ray's handshake, can go either way by the specification. The scoreboard gives such rays
-  the old value, and the tests keep them out of those windows.
+* The scoreboard follows every ray through the observation points of the input head, the
+  key pipeline, the bypass FIFO and the slot frees, and the context states through
+  ``ctx_state``. So it decides each ray's admission, key, BYPASS value and fate in the
+  cycle the specification gives, and counts CNT_RAYS_IN, CNT_NAN_RAYS, CNT_RAYS_RESTORED
+  and CNT_RAYS_DROPPED in the cycles of the counter table. One choice is left to the
+  model: when a stream ray and a restored record both wait and both are discarded, the
+  head's discard is given to the one offered first, which changes no count.
+* ``bypass_state_change`` fails on seeds 1 and 5, where a SAVE with an error injected on
+  its first burst sees no write error response within 20,000 cycles, and on seed 2, where
+  a save ends with an error while a ray of the context that the input head admitted has
+  not yet entered the key pipeline. Neither has been traced to the block or the test.
 * The scoreboard does not compare flags [7:4] of a restored ray with the record,
   because the specification does not say whether they are kept.
 * The slot cost and the absence of port-to-port paths on the netlist need
   ``make synth``, which runs outside CI.
-* The hit scoreboard takes its context states from the ray scoreboard, which learns of a
-  completed save or abort only when software reads IRQ_STATUS. A hit of a saving context
-  offered while its held count is 0 therefore gets an open admission, settled by the
-  held count. The hit tests do not combine hits with save errors or restores.
+* The hit scoreboard takes its context states from the ray scoreboard, which now takes
+  the completion of a save or abort from ``ctx_state`` in its cycle. The hit scoreboard
+  itself still allows a hit within four cycles of a state change either fate, and no
+  test yet places hits in each cycle around a state change.
 * ``tb_gate_rsu.sv`` rebuilds the hit observation points from netlist nets, taking
   ``hits_held`` to be packed like ``occupancy``. ``make gate-sim`` has not been run with
   the hit path.
