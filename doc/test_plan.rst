@@ -761,10 +761,10 @@ Open items
   although every output ray passes the FATE_OUT arm and ``test-ath_dispatch`` drives
   every context state. The arms end in ``return``, which we suspect leaves the function
   before the arm is counted. They stay in the totals as not covered.
-* The top level does not check the round-robin order between the stream and restore.
-  Equal keys from the stream and from a restore may leave in either order, so the
-  scoreboard accepts any interleaving that keeps each source's own order, and it does not
-  check the record order of such ties in a save.
+* The top level does not check the round-robin rule by which the input takes the stream
+  and restore. The scoreboard takes the order from the key pipeline's observation point
+  and checks each batch against it, ties included, but it does not check the record
+  order of stream and restored ties in a save.
 * The scoreboard follows every ray through the observation points of the input head, the
   key pipeline, the bypass FIFO and the slot frees, and the context states through
   ``ctx_state``. So it decides each ray's admission, key, BYPASS value and fate in the
