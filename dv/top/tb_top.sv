@@ -243,6 +243,24 @@ module tb_top;
       .sorted_valid  (u_dut.sorted_valid),
       .sorted_ready  (u_dut.sorted_ready),
       .sorted_data   (u_dut.sorted_data),
+      .ctx_state_0   (u_dut.ctx_state[0]),
+      .ctx_state_1   (u_dut.ctx_state[1]),
+      .ctx_state_2   (u_dut.ctx_state[2]),
+      .ctx_state_3   (u_dut.ctx_state[3]),
+      .ev_ray_in     (u_dut.ev_ray_in),
+      .ev_restored   (u_dut.ev_restored),
+      .ev_drop_in    (u_dut.ev_drop_in),
+      .kg_in_valid   (u_dut.kg_in_valid),
+      .kg_in_ready   (u_dut.kg_in_ready),
+      .kg_in_data    (u_dut.kg_in_data),
+      .kg_out_valid  (u_dut.kg_out_valid),
+      .kg_out_ready  (u_dut.kg_out_ready),
+      .kg_out_data   (u_dut.kg_out_data),
+      .byp_valid     (u_dut.byp_valid),
+      .byp_ready     (u_dut.byp_ready),
+      .byp_data      (u_dut.byp_data),
+      .free_valid    (u_dut.free_valid),
+      .free_slot     (u_dut.free_slot),
       .awvalid       (awvalid),
       .awready       (awready),
       .awaddr        (awaddr),
@@ -364,6 +382,8 @@ module tb_top;
       "dirkey_random": fork test_dirkey_random(); join
       "dirkey_write_rules": fork test_dirkey_write_rules(); join
       "dirkey_save_restore": fork test_dirkey_save_restore(); join
+      "bypass_state_change": fork test_bypass_state_change(); join
+      "config_window": fork test_config_window(); join
       default: run_hit_test(test_name);
     endcase
     finish(test_name);
