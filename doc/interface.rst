@@ -738,7 +738,9 @@ SAVE_RECORDS, which then counts the records whose bursts have been acknowledged 
 OKAY.
 
 The context's rays have drained when its close marker has passed the input into the
-key pipeline, it holds no slot (CTX_OCC is 0) and dispatch holds none of its rays. The
+key pipeline, it holds no slot (CTX_OCC is 0), no ray of it takes a slot at the input
+in that cycle, and dispatch holds none of its rays. A ray admitted in the cycle in which
+CTX_OCC still reads 0 therefore keeps the save running and is saved. The
 marker passes only after every ray accepted before it has been admitted or discarded,
 so a ray of the context that waits at the input for a slot when SAVE arrives is saved
 too. The writer's final short burst waits only for the rays. The save completes in the

@@ -22,6 +22,7 @@ module ath_ctx
     input logic [N_CTX-1:0] i_dispatch_busy,
     input logic [HIT_COUNT_W-1:0] i_hits_held[N_CTX],
     input logic [N_CTX-1:0] i_hit_admit,
+    input logic [N_CTX-1:0] i_ray_admit,
     // close markers
     output logic o_mark_valid,
     input logic i_mark_ready,
@@ -183,7 +184,7 @@ module ath_ctx
 
   for (genvar c = 0; c < N_CTX; c++) begin : g_complete
     assign rays_drained[c] = !mark_waiting_r[c] && !mark_inside_r[c] &&
-        (i_occupancy[c] == '0) && !i_dispatch_busy[c];
+        (i_occupancy[c] == '0) && !i_dispatch_busy[c] && !i_ray_admit[c];
     assign drained[c] = rays_drained[c] && (i_hits_held[c] == '0) && !i_hit_admit[c];
     assign restore_into[c] = restore_running && (restore_ctx_r == CTX_W'(c));
     assign failed_save[c] = save_failed_r && (save_ctx_r == CTX_W'(c));

@@ -48,7 +48,8 @@ module ath_ingest
     output logic                      o_ev_restored,
     output logic                      o_ev_drop,
     output logic                      o_ev_nan,
-    output logic                      o_ev_in_stall
+    output logic                      o_ev_in_stall,
+    output logic        [  N_CTX-1:0] o_admit
 );
 
   localparam int unsigned FLOAT_EXP_LSB = 23;
@@ -307,6 +308,12 @@ module ath_ingest
   assign o_ev_nan = alloc && head_nan;
   assign o_ev_drop = head_drop;
   assign o_ev_in_stall = i_rst_n && i_ray_valid && !o_ray_ready;
+
+  // Admission per context, so a save never completes in the cycle one of its rays takes a slot
+  always_comb begin
+    o_admit = '0;
+    o_admit[head_ctx] = alloc;
+  end
 
 `ifndef SYNTHESIS
 

@@ -221,6 +221,7 @@ module ath_rsu
   hit_rec_t hitpkt_data;
   logic [HIT_COUNT_W-1:0] hits_held[N_CTX];
   logic [N_CTX-1:0] hit_admit;
+  logic [N_CTX-1:0] ray_admit;
   logic [HIT_COUNT_W-1:0] hit_open_count;
   logic [HIT_COUNT_W-1:0] hit_free_entries;
   logic [HIT_COUNT_W-1:0] hit_drain_entries;
@@ -382,6 +383,7 @@ module ath_rsu
       .i_dispatch_busy   (dispatch_busy),
       .i_hits_held       (hits_held),
       .i_hit_admit       (hit_admit),
+      .i_ray_admit       (ray_admit),
       .o_mark_valid      (mark_valid),
       .i_mark_ready      (mark_ready),
       .o_mark_cause      (mark_cause),
@@ -475,7 +477,8 @@ module ath_rsu
       .o_ev_restored   (ev_restored),
       .o_ev_drop       (ev_drop_in),
       .o_ev_nan        (ev_nan),
-      .o_ev_in_stall   (ev_in_stall)
+      .o_ev_in_stall   (ev_in_stall),
+      .o_admit         (ray_admit)
   );
 
   ath_keygen u_keygen (
