@@ -751,13 +751,10 @@ module tb_scoreboard
 
     c = (a - REG_CTX_BASE) / REG_CTX_STRIDE;
 
-    // CTX_KEY takes a legal DIR_BITS only while its context is DISABLED and holds no slot. An
-    // abort or save that ends on its own is known here only once software has read its
-    // interrupt bit, and until then the write is expected to be refused.
+    // CTX_KEY takes a legal DIR_BITS only while its context is DISABLED and holds no slot
     if (a[4:0] == 5'h1C) begin
-      bit open;
       if (value[6:4] < DIR_BITS_MIN || value[6:4] > DIR_BITS_MAX ||
-          state_at(c, when, open) != CTX_DISABLED || occupancy_now[c] != 0)
+          state_at(c, when) != CTX_DISABLED || occupancy_now[c] != 0)
         return 1;
       grid[c].mode = key_mode_e'(value[0]);
       grid[c].dir_bits = value[6:4];
