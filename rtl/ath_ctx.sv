@@ -580,6 +580,13 @@ module ath_ctx
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_ev_abort_done[c] || o_ev_save_done[c] |-> !mark_waiting_prev_r);
 
+    // The admitted ray shows in the occupancy only from the next cycle
+    a_no_done_on_ray_admit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_ray_admit[c] |=> !o_ev_save_done[c] && !o_ev_abort_done[c] &&
+            !(state_r[c] == CTX_DISABLED &&
+              (state_prev_r == CTX_SAVING || state_prev_r == CTX_ABORTING)));
+
     a_waiting_needs_state :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         mark_waiting_r[c] || mark_inside_r[c] |->

@@ -29,6 +29,7 @@ module tb_ath_ctx;
   logic [N_CTX-1:0] dispatch_busy;
   logic [HIT_COUNT_W-1:0] hits_held[N_CTX];
   logic [N_CTX-1:0] hit_admit;
+  logic [N_CTX-1:0] ray_admit;
 
   // Markers
   logic mark_valid;
@@ -110,6 +111,7 @@ module tb_ath_ctx;
       .i_dispatch_busy   (dispatch_busy),
       .i_hits_held       (hits_held),
       .i_hit_admit       (hit_admit),
+      .i_ray_admit       (ray_admit),
       .o_mark_valid      (mark_valid),
       .i_mark_ready      (mark_ready),
       .o_mark_cause      (mark_cause),
@@ -326,6 +328,7 @@ module tb_ath_ctx;
   int cover_abort_meets_restore_end = 0;
   int cover_save_error = 0;
   int cover_restore_stopped = 0;
+  int cover_admit_holds_save = 0;
 
   function automatic bit queue_has_marker_of(input int c);
     foreach (m_queue[i]) begin
@@ -447,8 +450,13 @@ module tb_ath_ctx;
     // Completions and the write error, with the marker accepted in an earlier cycle
     for (int c = 0; c < N_CTX; c++) begin
       bit failed_here;
-      rays_drained[c] = !waiting_before[c] && occupancy[c] == 0 && !dispatch_busy[c];
+      rays_drained[c] = !waiting_before[c] && occupancy[c] == 0 && !dispatch_busy[c] &&
+          !ray_admit[c];
       drained[c] = rays_drained[c] && hits_held[c] == 0 && !hit_admit[c];
+      if (state_before[c] == CTX_SAVING && ray_admit[c] && !waiting_before[c] &&
+          occupancy[c] == 0 && !dispatch_busy[c] && hits_held[c] == 0 && !hit_admit[c] &&
+          writer_idle && !writer_error)
+        cover_admit_holds_save++;
       restore_into[c] = running && m_restore_ctx == c;
       failed_here = save_failed_before && save_ctx_before == c;
       if (state_before[c] == CTX_ABORTING && drained[c] && !restore_into[c] &&
@@ -918,7 +926,7 @@ module tb_ath_ctx;
       // Port-level view of the writer, from the cycles before this one
       idle_by_ports = writer_idle_by_ports();
       drained_now = sv_active && !queue_has_marker_of(sv_ctx) && occupancy[sv_ctx] == 0 &&
-          !dispatch_busy[sv_ctx];
+          !dispatch_busy[sv_ctx] && !ray_admit[sv_ctx];
       if (drained_now) sv_drained_seen = 1'b1;
       if (writer_idle) begin
         model_check(idle_by_ports, $sformatf(
@@ -1896,6 +1904,82 @@ module tb_ath_ctx;
     mark_ready = 1'b0;
   endtask
 
+  // A ray admitted in a cycle in which the saving context holds no slot keeps the save running,
+  // and the save completes only once that ray has been saved. Aborting contexts admit no ray,
+  // so there is no abort counterpart.
+  task automatic test_save_admit();
+    int c = 0;
+    int n;
+    int covered;
+    axi_fast();
+    mark_ready = 1'b1;
+    covered = cover_admit_holds_save;
+
+    // Last slot freed in the cycle a new ray takes one
+    start_save(c, 17, SAVE_AREA + 32'h0009_0000, 16);
+    wait_markers_passed();
+    idle(200);
+    divert_on = 1'b0;
+    check(occupancy[c] == 1 && !dispatch_busy[c] && writer_idle && ctx_state[c] == CTX_SAVING,
+          "sixteen rays saved, one slot left");
+    @(negedge clk);
+    occupancy[c] = 0;
+    ray_admit[c] = 1'b1;
+    @(negedge clk);
+    occupancy[c] = 1;
+    ray_admit[c] = 1'b0;
+    check(cover_admit_holds_save == covered + 1, "admission with every other condition met");
+    check(ctx_state[c] == CTX_SAVING && ev_save_done == '0,
+          "a ray admitted as the last slot is freed holds the save");
+    idle(5);
+    check(ctx_state[c] == CTX_SAVING && ev_save_done == '0, "the admitted ray holds the save");
+    divert_on = 1'b1;
+    divert_budget = -1;
+    n = 0;
+    while (ctx_state[c] == CTX_SAVING && n < WAIT_LIMIT) begin
+      @(negedge clk);
+      n++;
+    end
+    check(ctx_state[c] == CTX_DISABLED && ev_save_done == 4'(1 << c),
+          "save done once the admitted ray is saved");
+    check(save_records == 17 && sv_aw_beats == 51, $sformatf(
+          "admitted ray saved: SAVE_RECORDS %0d, %0d beats", save_records, sv_aw_beats));
+    divert_on = 1'b0;
+    @(negedge clk);
+
+    // Last held hit leaves in the cycle a new ray takes a slot, after the final short burst
+    hits_held[c] = 8'd3;
+    start_save(c, 4, SAVE_AREA + 32'h000A_0000);
+    wait_markers_passed();
+    idle(100);
+    divert_on = 1'b0;
+    check(occupancy[c] == 0 && !dispatch_busy[c] && writer_idle && ctx_state[c] == CTX_SAVING,
+          "rays saved, held hits hold the save");
+    check(sv_aw_beats == 12, $sformatf(
+          "final short burst written with hits held, %0d beats", sv_aw_beats));
+    @(negedge clk);
+    hits_held[c] = 8'd0;
+    ray_admit[c] = 1'b1;
+    @(negedge clk);
+    occupancy[c] = 1;
+    ray_admit[c] = 1'b0;
+    check(cover_admit_holds_save == covered + 2, "admission with every other condition met");
+    check(ctx_state[c] == CTX_SAVING && ev_save_done == '0,
+          "a ray admitted as the last hit leaves holds the save");
+    divert_on = 1'b1;
+    n = 0;
+    while (ctx_state[c] == CTX_SAVING && n < WAIT_LIMIT) begin
+      @(negedge clk);
+      n++;
+    end
+    check(ctx_state[c] == CTX_DISABLED && ev_save_done == 4'(1 << c),
+          "save done once the ray admitted after the short burst is saved");
+    check(save_records == 5 && sv_aw_beats == 15, $sformatf(
+          "admitted ray saved: SAVE_RECORDS %0d, %0d beats", save_records, sv_aw_beats));
+    divert_on  = 1'b0;
+    mark_ready = 1'b0;
+  endtask
+
   // SAVE refusals: engine busy, restore target, and acceptance right after a completion
   task automatic test_save_refusals();
     axi_fast();
@@ -2197,6 +2281,7 @@ module tb_ath_ctx;
 
   // Random commands, loads, responses and errors against the model and the scoreboards
   task automatic test_random(input int cycles);
+    int admitted = -1;
     random_ready = 1'b1;
     divert_follow = 1'b1;
     divert_on = 1'b0;
@@ -2227,8 +2312,20 @@ module tb_ath_ctx;
           hits_held[c] = ($urandom_range(0, 2) == 0) ? 8'($urandom_range(1, 224)) : 8'd0;
         hit_admit[c] = ($urandom_range(0, 19) == 0);
       end
+
+      // Ray admissions
+      // Ingest admits at most one ray a cycle, only for an active or saving context, and the
+      // ray holds its slot from the next cycle.
+      if (admitted >= 0) occupancy[admitted]++;
+      ray_admit = '0;
+      admitted  = $urandom_range(0, N_CTX - 1);
+      if (ctx_state[admitted] != CTX_ACTIVE && ctx_state[admitted] != CTX_SAVING) admitted = -1;
+      else if ($urandom_range(0, 9) != 0) admitted = -1;
+      if (admitted >= 0) ray_admit[admitted] = 1'b1;
     end
     @(negedge clk);
+    if (admitted >= 0) occupancy[admitted]++;
+    ray_admit = '0;
     cmd_valid = 1'b0;
     random_ready = 1'b0;
     divert_follow = 1'b0;
@@ -2476,6 +2573,7 @@ module tb_ath_ctx;
     for (int c = 0; c < N_CTX; c++) occupancy[c] = '0;
     for (int c = 0; c < N_CTX; c++) hits_held[c] = '0;
     hit_admit = '0;
+    ray_admit = '0;
     dispatch_busy = '0;
     reset_dut(4);
 
@@ -2486,6 +2584,7 @@ module tb_ath_ctx;
     test_abort_completion();
     test_save_completion();
     test_held_hits();
+    test_save_admit();
     test_save_refusals();
     test_save_error();
     test_restore();
@@ -2508,7 +2607,10 @@ module tb_ath_ctx;
     check(cover_restore_right_after > 0, "RESTORE right after an accepted one");
     check(cover_abort_meets_restore_end > 0, "ABORT of the target met the restore's end");
     check(cover_save_error > 0 && cover_restore_stopped > 0, "save errors and stopped restores");
-    $display("model comparisons: %0d, deepest marker queue %0d", model_checks, m_max_queue);
+    check(cover_admit_holds_save >= 2, $sformatf(
+          "%0d ray admissions held an otherwise complete save", cover_admit_holds_save));
+    $display("model comparisons: %0d, deepest marker queue %0d, saves held by an admitted ray %0d",
+             model_checks, m_max_queue, cover_admit_holds_save);
     $display(
         "saves: %0d done, %0d failed, %0d records; restores: %0d done, %0d failed, %0d stopped, %0d records",
         saves_done, saves_failed, records_saved, restores_done, restores_failed, restores_stopped,

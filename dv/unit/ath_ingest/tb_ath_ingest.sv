@@ -66,6 +66,7 @@ module tb_ath_ingest;
   logic ev_drop;
   logic ev_nan;
   logic ev_in_stall;
+  logic [N_CTX-1:0] admit;
 
   ath_ingest u_dut (
       .i_clk           (clk),
@@ -100,7 +101,8 @@ module tb_ath_ingest;
       .o_ev_restored   (ev_restored),
       .o_ev_drop       (ev_drop),
       .o_ev_nan        (ev_nan),
-      .o_ev_in_stall   (ev_in_stall)
+      .o_ev_in_stall   (ev_in_stall),
+      .o_admit         (admit)
   );
 
   // Stimulus knobs
@@ -137,6 +139,15 @@ module tb_ath_ingest;
   bit rst_prev;
   logic [RAY_ID_W-1:0] next_ray_id;
 
+  // Previous cycle, for the slot taken by an admission
+  bit step_valid;
+  logic [N_CTX-1:0] admit_prev;
+  logic [COUNT_W-1:0] occupancy_prev[N_CTX];
+  logic [COUNT_W-1:0] free_count_prev;
+  bit free_prev;
+  logic [CTX_W-1:0] free_ctx_prev;
+  int head_ctx_prev;
+
   // Counters
   int errors;
   int cnt_accepted;
@@ -152,6 +163,7 @@ module tb_ath_ingest;
   int cnt_ray_takes;
   int cnt_restore_takes;
   int cnt_restore_stall;
+  int cnt_admit[N_CTX];
   int unsigned nan_lane_seen[N_LANES];
   logic [7:0] octant_seen;
   int cases_passed;
@@ -254,7 +266,9 @@ module tb_ath_ingest;
     for (int ctx = 0; ctx < N_CTX; ctx++) begin
       taken_rays[ctx] = 0;
       freed_rays[ctx] = 0;
+      cnt_admit[ctx]  = 0;
     end
+    step_valid = 1'b0;
     seed_index = 0;
     cnt_accepted = 0;
     cnt_dropped = 0;
@@ -437,6 +451,54 @@ module tb_ath_ingest;
       end
     end
 
+    // Admission per context
+    // A slot was taken in the last cycle when the free count fell by one against that cycle's
+    // free. The admission then names the oldest undecided ray's context, and else none.
+    if (step_valid) begin
+      logic [N_CTX-1:0] expected;
+      expected = '0;
+      if (int'(free_count) == int'(free_count_prev) + int'(free_prev) - 1) begin
+        if (head_ctx_prev < 0) begin
+          fail("slot taken with no ray waiting");
+        end else begin
+          expected[head_ctx_prev] = 1'b1;
+        end
+      end
+      if (admit_prev !== expected) begin
+        fail($sformatf("admission %b, expected %b", admit_prev, expected));
+      end
+      for (int ctx = 0; ctx < N_CTX; ctx++) begin
+        int step = int'(expected[ctx]) - int'(free_prev && free_ctx_prev == CTX_W'(ctx));
+        if (int'(occupancy[ctx]) != int'(occupancy_prev[ctx]) + step) begin
+          fail($sformatf(
+               "context %0d went from %0d to %0d slots with admission %b",
+               ctx,
+               occupancy_prev[ctx],
+               occupancy[ctx],
+               admit_prev
+               ));
+        end
+        cnt_admit[ctx] += int'(expected[ctx]);
+      end
+    end
+
+    head_ctx_prev = -1;
+    for (int i = 0; i < exp_q.size(); i++) begin
+      if (!exp_q[i].marker && !exp_q[i].admitted) begin
+        head_ctx_prev = int'(exp_q[i].ctx);
+        break;
+      end
+    end
+    if (admit !== '0 && (head_ctx_prev < 0 || admit !== N_CTX'(1) << head_ctx_prev)) begin
+      fail($sformatf("admission %b, oldest waiting ray of context %0d", admit, head_ctx_prev));
+    end
+    step_valid = 1'b1;
+    admit_prev = admit;
+    occupancy_prev = occupancy;
+    free_count_prev = free_count;
+    free_prev = free_valid;
+    free_ctx_prev = free_ctx;
+
     // Admission or discard of the oldest undecided ray, judged on this cycle's context state
     if (ev_drop || ev_ray_in) begin
       int oldest = -1;
@@ -578,8 +640,8 @@ module tb_ath_ingest;
     end
     if (!rst_n) begin
       if (!rst_prev) begin
-        if (ray_ready || restore_ready || mark_ready || store_valid || kg_valid) begin
-          fail("ready or valid output high in reset");
+        if (ray_ready || restore_ready || mark_ready || store_valid || kg_valid || admit != '0) begin
+          fail("ready, valid or admission output high in reset");
         end
       end
       model_clear();
@@ -715,6 +777,9 @@ module tb_ath_ingest;
     for (int ctx = 0; ctx < N_CTX; ctx++) begin
       expect_occupancy(ctx, 0, "drain");
     end
+    if (cnt_admit.sum() != cnt_kg_rays) begin
+      fail($sformatf("%0d admissions for %0d rays at keygen", cnt_admit.sum(), cnt_kg_rays));
+    end
     if (cnt_ev_ray_in != cnt_kg_rays || cnt_ev_restored != cnt_kg_restored
         || cnt_ev_nan != cnt_kg_nan) begin
       fail($sformatf(
@@ -777,6 +842,11 @@ module tb_ath_ingest;
       if (use_count[slot] == 0) begin
         fail($sformatf("slot %0d never handed out", slot));
         break;
+      end
+    end
+    for (int ctx = 0; ctx < N_CTX; ctx++) begin
+      if (cnt_admit[ctx] == 0) begin
+        fail($sformatf("no admission of context %0d checked", ctx));
       end
     end
     end_case("random_traffic", errors_start);
