@@ -201,7 +201,8 @@ Hit return path
 
 The plan of the hit return path had the same kind of review before its design began,
 by a reviewer who had no part in it. Rows H1 to H5 are its findings. Row H6 came from
-reading the context unit against the hit gather while the two were integrated.
+reading the context unit against the hit gather while the two were integrated. Row H7 is
+the same hazard for rays at the input, found by the top-level test ``bypass_state_change``.
 
 .. list-table::
    :header-rows: 1
@@ -261,6 +262,17 @@ reading the context unit against the hit gather while the two were integrated.
      - The gather tells the context unit which context admits a hit in the current
        cycle, and an abort or save does not complete in that cycle.
      - ``test-ath_ctx`` (a hit admitted with no hit held holds the abort)
+   * - H7
+     - A ray of a saving context takes a slot at the input head in the cycle in which the
+       save completes. CTX_OCC still reads 0 in that cycle, so the context turns DISABLED
+       with the ray inside, and the ray can later leave as part of the context's next work.
+     - Medium
+     - Ingest tells the context unit which context's ray takes a slot in the current
+       cycle, and a save does not complete in that cycle. The writer's final short burst
+       waits for it too.
+     - ``test-ath_ctx`` (a ray admitted as the last slot is freed and as the last held hit
+       leaves, assertion ``a_no_done_on_ray_admit``), ``test-ath_ingest`` (each admission
+       against the slot it takes), ``bypass_state_change``
 
 Direction-bin keys
 ------------------

@@ -94,10 +94,13 @@ with the reset.
 Completion
 ----------
 
-Context c's rays have drained when its marker has passed ingest, ``i_occupancy[c]`` is 0
-and ``i_dispatch_busy[c]`` is low. The context has drained when, on top of that, it holds
-no hit (``i_hits_held[c]`` is 0), because a completed abort or save must not leave hits
-behind that could come out as results of the context's next work. Taking the marker
+Context c's rays have drained when its marker has passed ingest, ``i_occupancy[c]`` is 0,
+no ray of c takes a slot in the cycle (``i_ray_admit[c]`` is low) and ``i_dispatch_busy[c]``
+is low. The context has drained when, on top of that, it holds no hit (``i_hits_held[c]``
+is 0) and admits none in the cycle (``i_hit_admit[c]`` is low), because a completed abort
+or save must not leave rays or hits behind that could come out as results of the
+context's next work. Both admit inputs are needed because a count rises only at the edge
+after the admission, so in that cycle it still reads 0. Taking the marker
 into ingest's input buffer is not
 enough, because a ray accepted just before it can still sit at the buffer head waiting
 for a slot while the context's occupancy is 0. A save that completed then would leave
@@ -245,7 +248,8 @@ of a write error or of a restore's end, a FLUSH in the cycle the waiting flush l
 full marker queue, a round trip through memory into another context, 60,000 random
 cycles and a reset in the middle of a save and a restore. The scoreboard fails on any
 record taken after a stop and on a record still offered in the cycle after it. Held hits
-are driven at random in the random cycles, and a directed test holds an abort and a
-save with hits alone, with each other condition alone, and releases them all in one
-cycle. The responders answer only bursts that are due, so the stray events must stay low
-throughout.
+and ray admissions are driven at random in the random cycles, and a directed test holds
+an abort and a save with hits alone, with each other condition alone, and releases them
+all in one cycle. Another holds a save with a ray admitted in the cycle its last slot is
+freed, and in the cycle its last held hit leaves, and checks that the ray is saved. The
+responders answer only bursts that are due, so the stray events must stay low throughout.

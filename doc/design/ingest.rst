@@ -158,7 +158,10 @@ Events
    * - ``o_ev_in_stall``
      - ``i_ray_valid`` is high and ``o_ray_ready`` is low
 
-At most one ray leaves the head per cycle, so each pulse counts one ray.
+At most one ray leaves the head per cycle, so each pulse counts one ray. ``o_admit`` is
+``o_ev_ray_in`` split by context, one-hot with the context of the ray that gets its slot.
+The context unit holds a save back with it, because the occupancy counts the ray only
+from the next cycle.
 
 Flip-flops
 ----------
@@ -188,7 +191,8 @@ the store and keygen sides. It models dispatch as a list of slots that it frees 
 random delays, at most one per cycle. It predicts from the specification the order of
 rays and markers, the keygen fields of each ray, the slots handed out after reset, the
 context check at each admission and discard, and the occupancy bounds. In every cycle it
-checks conservation and that no slot is handed out twice.
+checks conservation, that no slot is handed out twice, and ``o_admit`` against the oldest
+waiting ray and the slot that its context takes by the next cycle.
 
 .. list-table::
    :header-rows: 1
