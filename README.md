@@ -114,9 +114,12 @@ named test.
 | The same with one bypass context, its rays coherent | | 0.535 | `make test` (`top-test-throughput_bypass`) |
 | The same with timeout 1,000 | | 0.467 | `make test` (`top-test-throughput_timeout`) |
 | The same with hit traffic at full rate on the hit ports | at least 0.45 rays per cycle | 0.468, with 0.969 hits per cycle beside it | `make test` (`top-test-throughput_hits`) |
-| Largest cycles from a batch's close to its last dispatch, no backpressure | at most 3,500 | 2,265 (throughput), 2,495 (bypass), 2,263 (random traffic), 2,266 (with hit traffic) | `make test` |
+| The same with every context in direction mode at b = 5, directions uniform over the sphere | at least 0.45 rays per cycle | 0.466 | `make test` (`top-test-throughput_direction`) |
+| Largest cycles from a batch's close to its last dispatch, no backpressure | at most 3,500 | 2,264 (throughput), 2,268 (direction mode at b = 5), 2,495 (bypass), 2,263 (random traffic), 2,266 (with hit traffic) | `make test` |
 | The same with a save running, write channel always ready | at most 3,500 | 2,982, against 2,272 for the same traffic without the save | `make test` (`top-test-save_dispatch_bound`) |
 | Random traffic batches that met output backpressure (no bound applies) | | 3,397 | `make test` (`top-test-random_traffic`) |
+| Glossy patch, 1,024 rays at b = 3 in one batch: rays, distinct direction bins and distinct surface points per packet | figures, not targets | origin mode 16.00, 10.92, 4.00; direction mode with PREFIX 0 16.00, 2.44, 14.20; direction mode with PREFIX 8 (2 + 2b) 8.33, 1.00, 7.57 | `make test` (`top-test-glossy`) |
+| Key pipeline latency, both key modes | | 5 cycles (4 before direction keys) | `make test-ath_keygen` |
 | Save and restore rate, memory at full rate | one ray every three cycles | save 1.000 W beats per cycle, restore 3.00 cycles per record | `make test` (`top-test-restore_rate`) |
 | Hit throughput, 16,384 hits from random contexts, eight shader IDs per context, full input rate, HIT_THRESHOLD 96, no output backpressure | at least 0.9 hits per cycle | 0.969 | `make test` (`top-test-hit_throughput`) |
 | The same with 16 shader IDs per context | | 0.876 | `make test` (`top-test-hit_throughput`) |
