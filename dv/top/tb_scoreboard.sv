@@ -751,13 +751,10 @@ module tb_scoreboard
 
     c = (a - REG_CTX_BASE) / REG_CTX_STRIDE;
 
-    // CTX_KEY takes a legal DIR_BITS only while its context is DISABLED and holds no slot. An
-    // abort or save that ends on its own is known here only once software has read its
-    // interrupt bit, and until then the write is expected to be refused.
+    // CTX_KEY takes a legal DIR_BITS only while its context is DISABLED and holds no slot
     if (a[4:0] == 5'h1C) begin
-      bit open;
       if (value[6:4] < DIR_BITS_MIN || value[6:4] > DIR_BITS_MAX ||
-          state_at(c, when, open) != CTX_DISABLED || occupancy_now[c] != 0)
+          state_at(c, when) != CTX_DISABLED || occupancy_now[c] != 0)
         return 1;
       grid[c].mode = key_mode_e'(value[0]);
       grid[c].dir_bits = value[6:4];
@@ -1927,7 +1924,18 @@ module tb_scoreboard
       $fatal(1, "scoreboard: save ended at cycle %0d after %0d of %0d write beats", when,
              save_w_beats, save_aw_beats);
     if (save_error) begin
+      int left[$];
       save_records_value = save_ok_beats / RECORD_BEATS;
+      // Diverted rays the writer never wrote were discarded there, and a later save of the
+      // context must not wait for them
+      foreach (pending_save[i])
+        if (rays[pending_save[i]].saved || rays[pending_save[i]].payload.user.ctx != save_ctx)
+          left.push_back(pending_save[i]);
+        else begin
+          rays[pending_save[i]].done = 1;
+          forget_id(pending_save[i]);
+        end
+      pending_save = left;
     end else begin
       check_drained(save_ctx, when);
       if (save_w_beats % RECORD_BEATS != 0)

@@ -601,7 +601,10 @@ task automatic test_bypass_state_change();
   bit error;
   logic [31:0] value;
   logic [STATE_CHANGE_REACH:1] covered[3];
+  bit empty_save;
+  int empty_saves;
   name = "bypass_state_change";
+  empty_saves = 0;
   start_test(800_000);
   configure_context(0, 1, -300, -300, -300, 1);
   configure_context(1, 2, 0, 0, 0);
@@ -640,20 +643,33 @@ task automatic test_bypass_state_change();
         change = u_apb.first_access_cycle;
       end
       default: begin
+        longint start;
         u_memory.inject_write_error(0, AXI_RESP_SLVERR);
         start_save(0, 32'h0001_0000);
-        change = cycle;
-        while (bus_write_error_cycle < 0) begin
+        start = cycle;
+        while (bus_write_error_cycle < 0 && u_scoreboard.state[0] != CTX_DISABLED) begin
           @(posedge clk);
-          if (cycle - change > 20_000)
-            $fatal(1, "%s: round %0d, no write error response within 20000 cycles of the SAVE", name,
-                   round);
+          if (cycle - start > 20_000)
+            $fatal(1, "%s: round %0d, the save of context 0 neither wrote a burst with a response nor ended within 20000 cycles",
+                   name, round);
         end
         change = bus_write_error_cycle;
       end
     endcase
 
-    for (int i = first; i < u_source.accept_cycle.size(); i++)
+    // With the input idle between rays, the context's rays can all leave through dispatch
+    // before the SAVE shows and drain before the next one arrives. That save has no record
+    // and no burst to fail, so it must end with SAVE_DONE.
+    empty_save = kind == 2 && change < 0;
+    if (empty_save) begin
+      if (bus_writes.size() != 0)
+        $fatal(1, "%s: round %0d, the save ended after %0d bursts without the write error on its first",
+               name, round, bus_writes.size());
+      $display("%s: round %0d, the save drained before any ray of the context was diverted", name,
+               round);
+      empty_saves++;
+    end
+    for (int i = first; i < u_source.accept_cycle.size() && !empty_save; i++)
       if (u_source.accept_cycle[i] < change && u_source.accept_cycle[i] >= change - STATE_CHANGE_REACH)
         covered[kind][change-u_source.accept_cycle[i]] = 1;
     $display("%s: round %0d, change of kind %0d at cycle %0d, cycles before it with an accepted ray so far %b",
@@ -671,7 +687,9 @@ task automatic test_bypass_state_change();
       end
       2: begin
         wait_save_end(0, 40_000, error);
-        if (!error) $fatal(1, "%s: round %0d, the save ended without SAVE_ERROR", name, round);
+        if (error == empty_save)
+          $fatal(1, "%s: round %0d, the save ended %s SAVE_ERROR after %0d bursts", name, round,
+                 error ? "with" : "without", bus_writes.size());
       end
       default: ;
     endcase
@@ -683,6 +701,8 @@ task automatic test_bypass_state_change();
     enable(0);
   end
   u_source.gap_percent = 0;
+  if (empty_saves > 4)
+    $fatal(1, "%s: %0d of 24 save rounds had nothing to save", name, empty_saves);
   for (int kind = 0; kind < 3; kind++)
     if (covered[kind] != '1)
       $fatal(1, "%s: change of kind %0d never met accepted rays in the cycles %b before it", name,
