@@ -1421,5 +1421,10 @@ testbench can check invariants that the ports cannot show. They keep their names
    * - ``free_valid``, ``free_slot``
      - Dispatch frees slot ``free_slot`` in a cycle with ``free_valid`` high. For a dropped
        ray this is the cycle in which it counts in CNT_RAYS_DROPPED
+   * - ``hit_rd_valid``, ``hit_rd_data`` (``ath_pkg::hit_rec_t``)
+     - The drain reads a hit from the hit store in a cycle with ``hit_rd_valid`` high. The
+       read returns in the next cycle with the hit in ``hit_rd_data``, and that is the
+       cycle in which the drain takes the hit and decides its fate. The drain reads every
+       hit of a handed-over batch once, in output order, dropped hits included
 
 Free plus occupied slots equal 2,048 in every cycle outside reset.

@@ -24,7 +24,7 @@ GATE_RAM_LIBS = $(addprefix $(GATE_LIB_DIR)/,fakeram7_256x256.lib fakeram7_256x3
 GATE_PROBES = rst_n_r free_count* occupancy* ev_close* sorted_valid sorted_ready sorted_data* \
 	hit_free_entries* hit_open_count* hit_drain_entries* hits_held* ev_hit_close* ctx_state* \
 	ev_ray_in ev_restored ev_drop_in kg_in_* kg_out_* byp_valid byp_ready byp_data* free_valid \
-	free_slot*
+	free_slot* hit_rd_valid hit_rd_data*
 
 GATE_SIM_DIR := $(GATE_DIR)/sim
 GATE_SIM_BIN := $(GATE_SIM_DIR)/Vtb_top

@@ -100,6 +100,8 @@ module tb_gate_rsu
   byp_elem_t            byp_data;
   logic                 free_valid;
   slot_t                free_slot;
+  logic                 hit_rd_valid;
+  hit_rec_t             hit_rd_data;
 
   assign rst_n_r = u_netlist.rst_n_r;
   assign ev_close = u_netlist.ev_close;
@@ -116,6 +118,7 @@ module tb_gate_rsu
   assign byp_valid = u_netlist.byp_valid;
   assign byp_ready = u_netlist.byp_ready;
   assign free_valid = u_netlist.free_valid;
+  assign hit_rd_valid = u_netlist.hit_rd_valid;
 
   // Vectors are split into one net per bit. Yosys packs an unpacked array with element 0 at
   // the top, so context 0 is occupancy[47:36].
@@ -357,6 +360,66 @@ module tb_gate_rsu
       u_netlist.\free_slot[7] , u_netlist.\free_slot[6] , u_netlist.\free_slot[5] ,
       u_netlist.\free_slot[4] , u_netlist.\free_slot[3] , u_netlist.\free_slot[2] ,
       u_netlist.\free_slot[1] , u_netlist.\free_slot[0] 
+  });
+
+  assign hit_rd_data = hit_rec_t'({
+      u_netlist.\hit_rd_data[169] , u_netlist.\hit_rd_data[168] , u_netlist.\hit_rd_data[167] ,
+      u_netlist.\hit_rd_data[166] , u_netlist.\hit_rd_data[165] , u_netlist.\hit_rd_data[164] ,
+      u_netlist.\hit_rd_data[163] , u_netlist.\hit_rd_data[162] , u_netlist.\hit_rd_data[161] ,
+      u_netlist.\hit_rd_data[160] , u_netlist.\hit_rd_data[159] , u_netlist.\hit_rd_data[158] ,
+      u_netlist.\hit_rd_data[157] , u_netlist.\hit_rd_data[156] , u_netlist.\hit_rd_data[155] ,
+      u_netlist.\hit_rd_data[154] , u_netlist.\hit_rd_data[153] , u_netlist.\hit_rd_data[152] ,
+      u_netlist.\hit_rd_data[151] , u_netlist.\hit_rd_data[150] , u_netlist.\hit_rd_data[149] ,
+      u_netlist.\hit_rd_data[148] , u_netlist.\hit_rd_data[147] , u_netlist.\hit_rd_data[146] ,
+      u_netlist.\hit_rd_data[145] , u_netlist.\hit_rd_data[144] , u_netlist.\hit_rd_data[143] ,
+      u_netlist.\hit_rd_data[142] , u_netlist.\hit_rd_data[141] , u_netlist.\hit_rd_data[140] ,
+      u_netlist.\hit_rd_data[139] , u_netlist.\hit_rd_data[138] , u_netlist.\hit_rd_data[137] ,
+      u_netlist.\hit_rd_data[136] , u_netlist.\hit_rd_data[135] , u_netlist.\hit_rd_data[134] ,
+      u_netlist.\hit_rd_data[133] , u_netlist.\hit_rd_data[132] , u_netlist.\hit_rd_data[131] ,
+      u_netlist.\hit_rd_data[130] , u_netlist.\hit_rd_data[129] , u_netlist.\hit_rd_data[128] ,
+      u_netlist.\hit_rd_data[127] , u_netlist.\hit_rd_data[126] , u_netlist.\hit_rd_data[125] ,
+      u_netlist.\hit_rd_data[124] , u_netlist.\hit_rd_data[123] , u_netlist.\hit_rd_data[122] ,
+      u_netlist.\hit_rd_data[121] , u_netlist.\hit_rd_data[120] , u_netlist.\hit_rd_data[119] ,
+      u_netlist.\hit_rd_data[118] , u_netlist.\hit_rd_data[117] , u_netlist.\hit_rd_data[116] ,
+      u_netlist.\hit_rd_data[115] , u_netlist.\hit_rd_data[114] , u_netlist.\hit_rd_data[113] ,
+      u_netlist.\hit_rd_data[112] , u_netlist.\hit_rd_data[111] , u_netlist.\hit_rd_data[110] ,
+      u_netlist.\hit_rd_data[109] , u_netlist.\hit_rd_data[108] , u_netlist.\hit_rd_data[107] ,
+      u_netlist.\hit_rd_data[106] , u_netlist.\hit_rd_data[105] , u_netlist.\hit_rd_data[104] ,
+      u_netlist.\hit_rd_data[103] , u_netlist.\hit_rd_data[102] , u_netlist.\hit_rd_data[101] ,
+      u_netlist.\hit_rd_data[100] , u_netlist.\hit_rd_data[99] , u_netlist.\hit_rd_data[98] ,
+      u_netlist.\hit_rd_data[97] , u_netlist.\hit_rd_data[96] , u_netlist.\hit_rd_data[95] ,
+      u_netlist.\hit_rd_data[94] , u_netlist.\hit_rd_data[93] , u_netlist.\hit_rd_data[92] ,
+      u_netlist.\hit_rd_data[91] , u_netlist.\hit_rd_data[90] , u_netlist.\hit_rd_data[89] ,
+      u_netlist.\hit_rd_data[88] , u_netlist.\hit_rd_data[87] , u_netlist.\hit_rd_data[86] ,
+      u_netlist.\hit_rd_data[85] , u_netlist.\hit_rd_data[84] , u_netlist.\hit_rd_data[83] ,
+      u_netlist.\hit_rd_data[82] , u_netlist.\hit_rd_data[81] , u_netlist.\hit_rd_data[80] ,
+      u_netlist.\hit_rd_data[79] , u_netlist.\hit_rd_data[78] , u_netlist.\hit_rd_data[77] ,
+      u_netlist.\hit_rd_data[76] , u_netlist.\hit_rd_data[75] , u_netlist.\hit_rd_data[74] ,
+      u_netlist.\hit_rd_data[73] , u_netlist.\hit_rd_data[72] , u_netlist.\hit_rd_data[71] ,
+      u_netlist.\hit_rd_data[70] , u_netlist.\hit_rd_data[69] , u_netlist.\hit_rd_data[68] ,
+      u_netlist.\hit_rd_data[67] , u_netlist.\hit_rd_data[66] , u_netlist.\hit_rd_data[65] ,
+      u_netlist.\hit_rd_data[64] , u_netlist.\hit_rd_data[63] , u_netlist.\hit_rd_data[62] ,
+      u_netlist.\hit_rd_data[61] , u_netlist.\hit_rd_data[60] , u_netlist.\hit_rd_data[59] ,
+      u_netlist.\hit_rd_data[58] , u_netlist.\hit_rd_data[57] , u_netlist.\hit_rd_data[56] ,
+      u_netlist.\hit_rd_data[55] , u_netlist.\hit_rd_data[54] , u_netlist.\hit_rd_data[53] ,
+      u_netlist.\hit_rd_data[52] , u_netlist.\hit_rd_data[51] , u_netlist.\hit_rd_data[50] ,
+      u_netlist.\hit_rd_data[49] , u_netlist.\hit_rd_data[48] , u_netlist.\hit_rd_data[47] ,
+      u_netlist.\hit_rd_data[46] , u_netlist.\hit_rd_data[45] , u_netlist.\hit_rd_data[44] ,
+      u_netlist.\hit_rd_data[43] , u_netlist.\hit_rd_data[42] , u_netlist.\hit_rd_data[41] ,
+      u_netlist.\hit_rd_data[40] , u_netlist.\hit_rd_data[39] , u_netlist.\hit_rd_data[38] ,
+      u_netlist.\hit_rd_data[37] , u_netlist.\hit_rd_data[36] , u_netlist.\hit_rd_data[35] ,
+      u_netlist.\hit_rd_data[34] , u_netlist.\hit_rd_data[33] , u_netlist.\hit_rd_data[32] ,
+      u_netlist.\hit_rd_data[31] , u_netlist.\hit_rd_data[30] , u_netlist.\hit_rd_data[29] ,
+      u_netlist.\hit_rd_data[28] , u_netlist.\hit_rd_data[27] , u_netlist.\hit_rd_data[26] ,
+      u_netlist.\hit_rd_data[25] , u_netlist.\hit_rd_data[24] , u_netlist.\hit_rd_data[23] ,
+      u_netlist.\hit_rd_data[22] , u_netlist.\hit_rd_data[21] , u_netlist.\hit_rd_data[20] ,
+      u_netlist.\hit_rd_data[19] , u_netlist.\hit_rd_data[18] , u_netlist.\hit_rd_data[17] ,
+      u_netlist.\hit_rd_data[16] , u_netlist.\hit_rd_data[15] , u_netlist.\hit_rd_data[14] ,
+      u_netlist.\hit_rd_data[13] , u_netlist.\hit_rd_data[12] , u_netlist.\hit_rd_data[11] ,
+      u_netlist.\hit_rd_data[10] , u_netlist.\hit_rd_data[9] , u_netlist.\hit_rd_data[8] ,
+      u_netlist.\hit_rd_data[7] , u_netlist.\hit_rd_data[6] , u_netlist.\hit_rd_data[5] ,
+      u_netlist.\hit_rd_data[4] , u_netlist.\hit_rd_data[3] , u_netlist.\hit_rd_data[2] ,
+      u_netlist.\hit_rd_data[1] , u_netlist.\hit_rd_data[0] 
   });
 
 endmodule

@@ -48,5 +48,7 @@ tb_hit_scoreboard u_hit_scoreboard (
     .hits_held_2       (u_dut.hits_held[2]),
     .hits_held_3       (u_dut.hits_held[3]),
     .ev_hit_close      (u_dut.ev_hit_close),
-    .ev_hit_close_cause(u_dut.ev_hit_close_cause)
+    .ev_hit_close_cause(u_dut.ev_hit_close_cause),
+    .hit_rd_valid      (u_dut.hit_rd_valid),
+    .hit_rd_data       (u_dut.hit_rd_data)
 );

@@ -36,15 +36,20 @@ module tb_hit_scoreboard
     input logic [HIT_COUNT_W-1:0] hits_held_2,
     input logic [HIT_COUNT_W-1:0] hits_held_3,
     input logic                   ev_hit_close,
-    input logic [            2:0] ev_hit_close_cause
+    input logic [            2:0] ev_hit_close_cause,
+    input logic                   hit_rd_valid,
+    input hit_rec_t               hit_rd_data
 );
 
-  // The specification does not give the cycle in which a command's new state reaches the
-  // hit units, so a hit within STATE_WINDOW cycles of a state change of its context may be
-  // admitted or dropped. The model runs PIPE_DELAY cycles behind the ports so that it knows
-  // every change around a hit before it decides the hit's fate.
+  // A hit's admission follows the state of its handshake cycle, and its fate at the drain
+  // the state of the cycle in which the drain takes it, the cycle after its store read.
+  // Until the model has seen a hit taken, it allows either fate when a state change of its
+  // context falls within STATE_WINDOW cycles. The model runs PIPE_DELAY cycles behind the
+  // ports so that it knows every change around a hit before it decides.
   localparam longint STATE_WINDOW = 4;
   localparam int PIPE_DELAY = 8;
+  // Hits to output whose fate the drain has decided
+  localparam int DRAIN_HOLD = 4;
   // A flush reaches the hit gather within this many cycles of its decode cycle
   localparam longint FLUSH_SKEW = 4;
   localparam int LATENCY_SLACK = 32;
@@ -56,7 +61,6 @@ module tb_hit_scoreboard
 
   typedef enum int {
     ADMIT,
-    MAYBE,
     DROPPED
   } admission_e;
 
@@ -69,6 +73,7 @@ module tb_hit_scoreboard
     bit handed;
     bit done;
     bit left_block;
+    longint take_cycle;
   } hit_t;
 
   // One cycle as seen at the ports and the observation points
@@ -84,6 +89,8 @@ module tb_hit_scoreboard
     bit out_stall;
     bit close;
     logic [2:0] close_cause;
+    bit take;
+    hit_rec_t take_rec;
     logic [HIT_COUNT_W-1:0] open_count;
     logic [HIT_COUNT_W-1:0] free_entries;
     logic [HIT_COUNT_W-1:0] drain_entries;
@@ -140,10 +147,9 @@ module tb_hit_scoreboard
   longint processed_cycle;
   bit seen_traffic;
 
-  // Counter mirror; a hit whose admission or drop stays open adds to a slack
+  // Counter mirror
   longint count_in, count_out, count_packets, count_dropped, count_out_stall;
   longint count_close[N_CAUSES];
-  longint in_slack, drop_slack;
 
   // Measurements
   longint first_accept_cycle, last_output_cycle, total_out;
@@ -172,8 +178,6 @@ module tb_hit_scoreboard
     count_dropped = 0;
     count_out_stall = 0;
     for (int i = 0; i < N_CAUSES; i++) count_close[i] = 0;
-    in_slack = 0;
-    drop_slack = 0;
   endfunction
 
   function automatic void clear_measurements();
@@ -271,7 +275,10 @@ module tb_hit_scoreboard
   // Fate at the drain of a hit handed over at from and taken no later than to
   function automatic logic [1:0] fate_options(input int seq, input longint from, input longint to);
     logic [3:0] states;
-    states = states_between(hits[seq].ctx, from - STATE_WINDOW, to + STATE_WINDOW);
+    if (hits[seq].take_cycle >= 0) begin
+      states = 0;
+      states[state_at(hits[seq].ctx, hits[seq].take_cycle)] = 1;
+    end else states = states_between(hits[seq].ctx, from - STATE_WINDOW, to + STATE_WINDOW);
     return {drops(states), admits(states)};
   endfunction
 
@@ -329,17 +336,10 @@ module tb_hit_scoreboard
     hit.handed = 0;
     hit.done = 0;
     hit.left_block = 0;
-    states = states_between(hit.ctx, now.cycle - STATE_WINDOW, now.cycle + STATE_WINDOW);
-    if (admits(states) && drops(states)) hit.admission = MAYBE;
-    else if (admits(states)) hit.admission = ADMIT;
-    else hit.admission = DROPPED;
-
-    // A save ends only in a cycle with no held hit of its context, and the ray scoreboard
-    // learns of the end only when software reads SAVE_DONE. A hit of a saving context that
-    // finds the held count at 0 may therefore meet the end of the save.
-    if (hit.admission == ADMIT && state_at(hit.ctx, now.cycle + STATE_WINDOW) == CTX_SAVING &&
-        now.held[hit.ctx] == 0)
-      hit.admission = MAYBE;
+    hit.take_cycle = -1;
+    states = 0;
+    states[state_at(hit.ctx, now.cycle)] = 1;
+    hit.admission = admits(states) ? ADMIT : DROPPED;
 
     hits.push_back(hit);
     seq = hits.size() - 1;
@@ -351,14 +351,8 @@ module tb_hit_scoreboard
         hits[seq].done = 1;
         count_dropped++;
       end
-      ADMIT: begin
-        count_in++;
-        open_list.push_back(seq);
-        id_map[int'(rec.user.ray_id)].push_back(seq);
-      end
       default: begin
-        in_slack++;
-        drop_slack++;
+        count_in++;
         open_list.push_back(seq);
         id_map[int'(rec.user.ray_id)].push_back(seq);
       end
@@ -392,51 +386,6 @@ module tb_hit_scoreboard
     // lower bound is given up
     if (oldest >= 0 && drops(states_between(c, oldest - STATE_WINDOW, processed_cycle + STATE_WINDOW)))
       lower = 0;
-  endfunction
-
-  // A hit of uncertain admission: the held count of its context in the next cycle tells
-  function automatic void resolve_by_held(input sample_t now, input sample_t earlier);
-    int candidates[$];
-    candidates.delete();
-    foreach (open_list[i])
-      if (hits[open_list[i]].admission == MAYBE && hits[open_list[i]].accept_cycle == earlier.cycle)
-        candidates.push_back(open_list[i]);
-    foreach (candidates[i]) begin
-      int seq, c, delta, leaving;
-      seq = candidates[i];
-      c = hits[seq].ctx;
-      delta = int'(now.held[c]) - int'(earlier.held[c]);
-      leaving = (earlier.out_fire && int'(earlier.out_rec.user.ctx) == c) ? 1 : 0;
-      if (delta + leaving == 1) settle(seq, 1);
-      else if (delta + leaving == 0 && !any_droppable(c)) settle(seq, 0);
-    end
-  endfunction
-
-  function automatic bit any_droppable(input int c);
-    foreach (batches[b])
-      for (int i = batches[b].cursor; i < batches[b].order.size(); i++)
-        if (hits[batches[b].order[i]].ctx == c && !hits[batches[b].order[i]].done &&
-            fate_options(batches[b].order[i], batches[b].handover_cycle, processed_cycle) != MAY_OUT)
-          return 1;
-    return 0;
-  endfunction
-
-  function automatic void settle(input int seq, input bit admitted);
-    int left[$];
-    if (hits[seq].admission != MAYBE) return;
-    in_slack--;
-    drop_slack--;
-    if (admitted) begin
-      hits[seq].admission = ADMIT;
-      count_in++;
-      return;
-    end
-    hits[seq].admission = DROPPED;
-    hits[seq].done = 1;
-    count_dropped++;
-    left.delete();
-    foreach (open_list[i]) if (open_list[i] != seq) left.push_back(open_list[i]);
-    open_list = left;
   endfunction
 
   // Hand-over
@@ -570,9 +519,6 @@ module tb_hit_scoreboard
       int seq;
       seq = open_list[i];
       if (taken < n) begin
-        if (hits[seq].admission == MAYBE)
-          $fatal(1, "hit scoreboard: hand-over at cycle %0d reaches %s, whose admission is not known; the test must keep hits away from state changes",
-                 now.cycle, hit_text(seq));
         hits[seq].handed = 1;
         sort_values.push_back((longint'(hits[seq].key) << 32) | longint'(taken));
         batch.order.push_back(seq);
@@ -626,12 +572,43 @@ module tb_hit_scoreboard
     return hits[a].key == hits[b].key;
   endfunction
 
+  // The drain takes the hits of the handed-over batches in output order
+  function automatic void drain_take(input sample_t now);
+    int decided;
+    decided = 0;
+    foreach (batches[b])
+      for (int i = batches[b].cursor; i < batches[b].order.size(); i++)
+        if (hits[batches[b].order[i]].take_cycle >= 0 && !hits[batches[b].order[i]].done &&
+            fate_options(batches[b].order[i], 0, 0) == MAY_OUT)
+          decided++;
+    foreach (batches[b])
+      for (int i = batches[b].cursor; i < batches[b].order.size(); i++) begin
+        int seq;
+        seq = batches[b].order[i];
+        if (hits[seq].take_cycle >= 0) continue;
+        if (hits[seq].rec !== now.take_rec)
+          $fatal(1, "hit scoreboard: the drain takes ray ID 0x%04h of context %0d at cycle %0d, expected %s",
+                 now.take_rec.user.ray_id, now.take_rec.user.ctx, now.cycle, hit_text(seq));
+        hits[seq].take_cycle = now.cycle;
+        if (fate_options(seq, 0, 0) == MAY_OUT) decided++;
+        if (decided > DRAIN_HOLD)
+          $fatal(1, "hit scoreboard: the drain holds %0d hits to output at cycle %0d, at most %0d",
+                 decided, now.cycle, DRAIN_HOLD);
+        return;
+      end
+    $fatal(1, "hit scoreboard: the drain takes ray ID 0x%04h of context %0d at cycle %0d, but no handed-over hit waits",
+           now.take_rec.user.ray_id, now.take_rec.user.ctx, now.cycle);
+  endfunction
+
   // A hit skipped by the output was dropped at the drain
   function automatic void skip(input hit_batch batch, input longint when);
     int seq;
     logic [1:0] options;
     seq = batch.order[batch.cursor];
     options = fate_options(seq, batch.handover_cycle, when);
+    if (!hits[seq].done && hits[seq].take_cycle < 0)
+      $fatal(1, "hit scoreboard: %s was never taken from the store (cycle %0d)", hit_text(seq),
+             when);
     if (!hits[seq].done) begin
       if (!options[1])
         $fatal(1, "hit scoreboard: %s, handed over at cycle %0d, never left; its context was active or saving (cycle %0d)",
@@ -671,6 +648,9 @@ module tb_hit_scoreboard
              now.cycle, now.out_rec.user.ray_id, now.out_rec.user.ctx, now.out_rec.user.shader);
     if (!hits[seq].handed)
       $fatal(1, "hit scoreboard: %s left at cycle %0d before its batch was handed over",
+             hit_text(seq), now.cycle);
+    if (hits[seq].take_cycle < 0)
+      $fatal(1, "hit scoreboard: %s left at cycle %0d before the drain took it from the store",
              hit_text(seq), now.cycle);
 
     // Skip dropped hits up to this one, across batch ends
@@ -873,7 +853,6 @@ module tb_hit_scoreboard
           HIT_ENTRIES)
         $fatal(1, "hit scoreboard: %0d free, %0d open and %0d draining entries plus %0d reserved are not %0d at cycle %0d",
                now.free_entries, now.open_count, now.drain_entries, HIT_BINS, HIT_ENTRIES, now.cycle);
-      if (previous.active) resolve_by_held(now, previous);
       for (int c = 0; c < N_CTX; c++) begin
         int lower, upper;
         held_bounds(c, lower, upper);
@@ -889,6 +868,7 @@ module tb_hit_scoreboard
       if (now.apb) apb_settings(now);
       if (now.in_fire) hit_accepted(now.in_rec, now);
       if (now.close) hand_over(now);
+      if (now.take) drain_take(now);
       if (now.out_stall) begin
         count_out_stall++;
         last_stall_cycle = now.cycle;
@@ -904,6 +884,7 @@ module tb_hit_scoreboard
 
   // Sampling at the falling edge, as the ray scoreboard does
   sample_t sample;
+  bit read_before = 0;
   initial begin
     forever begin
       @(negedge clk);
@@ -915,6 +896,7 @@ module tb_hit_scoreboard
       sample.out_fire = 0;
       sample.out_stall = 0;
       sample.close = 0;
+      sample.take = 0;
       sample.apb = 0;
       sample.free_entries = hit_free_entries;
       sample.open_count = hit_open_count;
@@ -936,6 +918,11 @@ module tb_hit_scoreboard
         sample.out_last = hitpkt_tlast;
         sample.out_stall = hitpkt_tvalid === 1'b1 && hitpkt_tready !== 1'b1;
         sample.close = ev_hit_close === 1'b1;
+        // A store read returns in the next cycle, in which the drain takes the hit
+        sample.take = read_before;
+        sample.take_rec = hit_rd_data;
+        if (sample.take && $isunknown(hit_rd_data))
+          $fatal(1, "hit scoreboard: the store read returns X at cycle %0d", sample.cycle);
         sample.close_cause = ev_hit_close_cause;
         if (sample.close && $isunknown(ev_hit_close_cause))
           $fatal(1, "hit scoreboard: hand-over cause is X at cycle %0d", sample.cycle);
@@ -951,6 +938,9 @@ module tb_hit_scoreboard
           $fatal(1, "hit scoreboard: a hit port is not low after an edge in reset at cycle %0d",
                  sample.cycle);
       end
+      read_before = sample.active && hit_rd_valid === 1'b1;
+      if (sample.active && $isunknown(hit_rd_valid))
+        $fatal(1, "hit scoreboard: X on the store read at cycle %0d", sample.cycle);
       @(posedge clk);
       sample.reset_after = rst_n !== 1'b1;
       pipe.push_back(sample);
@@ -988,9 +978,7 @@ module tb_hit_scoreboard
   function automatic void final_check();
     catch_up();
     foreach (open_list[i])
-      if (hits[open_list[i]].admission == ADMIT)
-        $fatal(1, "hit scoreboard: %s was admitted and never handed over", hit_text(open_list[i]));
-    while (open_list.size() != 0) settle(open_list[0], 0);
+      $fatal(1, "hit scoreboard: %s was admitted and never handed over", hit_text(open_list[i]));
     while (batches.size() != 0) retire_batch(batches[0], processed_cycle);
     if (previous.active) begin
       for (int c = 0; c < N_CTX; c++)
@@ -1002,8 +990,6 @@ module tb_hit_scoreboard
         $fatal(1, "hit scoreboard: at the end %0d hits are open, %0d draining and %0d entries free",
                previous.open_count, previous.drain_entries, previous.free_entries);
     end
-    if (in_slack != 0 || drop_slack != 0)
-      $display("hit scoreboard: %0d hits of uncertain admission", in_slack);
   endfunction
 
 endmodule

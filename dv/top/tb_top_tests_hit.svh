@@ -47,12 +47,10 @@ task automatic hit_finish_checks();
   if (!u_hit_scoreboard.seen_traffic) return;
   u_apb.read_check(REG_HIT_HELD, 0);
   u_apb.read_check(REG_HIT_STATUS, 32'(HIT_HELD_MAX) << 8);
-  check_counter(REG_CNT_HITS_IN, u_hit_scoreboard.count_in, "CNT_HITS_IN",
-                u_hit_scoreboard.in_slack);
+  check_counter(REG_CNT_HITS_IN, u_hit_scoreboard.count_in, "CNT_HITS_IN");
   check_counter(REG_CNT_HITS_OUT, u_hit_scoreboard.count_out, "CNT_HITS_OUT");
   check_counter(REG_CNT_HIT_PACKETS, u_hit_scoreboard.count_packets, "CNT_HIT_PACKETS");
-  check_counter(REG_CNT_HITS_DROPPED, u_hit_scoreboard.count_dropped, "CNT_HITS_DROPPED",
-                u_hit_scoreboard.drop_slack);
+  check_counter(REG_CNT_HITS_DROPPED, u_hit_scoreboard.count_dropped, "CNT_HITS_DROPPED");
   check_counter(REG_CNT_HIT_CLOSE_FILL, u_hit_scoreboard.count_close[HIT_CLOSE_FILL],
                 "CNT_HIT_CLOSE_FILL");
   check_counter(REG_CNT_HIT_CLOSE_FLUSH, u_hit_scoreboard.count_close[HIT_CLOSE_FLUSH],
@@ -487,6 +485,75 @@ task automatic test_hit_disable();
            hits_out_of(2, first_out));
 endtask
 
+// Hits of one context arrive in every cycle around a DISABLE or an ABORT of it, while an
+// earlier batch of the context drains into a stalling output. The scoreboard admits each
+// hit by the state of its handshake cycle, and HIT_HELD after a DISABLE must count exactly
+// the hits accepted up to the cycle after the decode cycle.
+localparam int HIT_EDGE_REACH = 6;
+
+task automatic test_hit_state_edge();
+  logic [2*HIT_EDGE_REACH:0] covered[2];
+  bit error;
+  start_test(200_000);
+  for (int c = 0; c < N_CTX; c++) enable(c);
+  hit_setup(224);
+  u_hit_source.new_shader_ids(4);
+  covered[0] = 0;
+  covered[1] = 0;
+  for (int round = 0; round < 8; round++) begin
+    int kind, c, first, admitted;
+    int held[N_CTX];
+    longint decode;
+    kind = round % 2;
+    c = (round / 2) % N_CTX;
+
+    // A batch with hits of the context in the drain
+    u_hit_sink.set_random(30);
+    u_hit_source.send_random(24, 4'b1111);
+    hit_flush_wait();
+
+    // A hit of the context in every cycle around the command
+    first = u_hit_source.accept_cycle.size();
+    for (int i = 0; i < 3 * HIT_EDGE_REACH + 8; i++) u_hit_source.send(c, u_hit_source.pick_shader(c));
+    wait (u_hit_source.accept_cycle.size() >= first + HIT_EDGE_REACH + $urandom_range(2, 6));
+    @(posedge clk);
+    #(SKEW / 2);
+    command(kind == 0 ? OP_DISABLE : OP_ABORT, c, 1);
+    decode = u_apb.first_access_cycle;
+    u_hit_source.wait_idle();
+    admitted = 0;
+    for (int i = first; i < u_hit_source.accept_cycle.size(); i++) begin
+      longint offset;
+      offset = u_hit_source.accept_cycle[i] - decode;
+      if (offset >= -HIT_EDGE_REACH && offset <= HIT_EDGE_REACH)
+        covered[kind][offset+HIT_EDGE_REACH] = 1;
+      if (offset <= 1) admitted++;
+    end
+    $display("hit_state_edge: round %0d, %s of context %0d decoded at cycle %0d, %0d hits admitted",
+             round, kind == 0 ? "DISABLE" : "ABORT", c, decode, admitted);
+
+    // The open batch keeps the admitted hits of a disabled context once the drain is done
+    u_hit_sink.set_always();
+    if (kind == 0) begin
+      repeat (300) @(posedge clk);
+      read_held(held);
+      if (held[c] != admitted)
+        $fatal(1, "hit_state_edge: round %0d, context %0d holds %0d hits after the DISABLE, expected %0d",
+               round, c, held[c], admitted);
+    end else begin
+      wait_irq_bit(IRQ_ABORT_DONE_LSB + c, 5_000);
+      u_scoreboard.note_abort_done(c);
+      reg_write(REG_IRQ_STATUS, 32'(1) << (IRQ_ABORT_DONE_LSB + c));
+    end
+    enable(c);
+    hit_flush_and_drain(10_000);
+  end
+  for (int kind = 0; kind < 2; kind++)
+    if (covered[kind] != '1)
+      $fatal(1, "hit_state_edge: %s never met a hit at the offsets %b from its decode cycle",
+             kind == 0 ? "DISABLE" : "ABORT", ~covered[kind]);
+endtask
+
 // Reset in the middle of a batch: nothing survives and the path works again
 task automatic test_hit_reset_mid();
   longint release_cycle;
@@ -717,6 +784,7 @@ initial
   end
 initial if (hit_selected("hit_abort_save")) begin test_hit_abort_save(); hit_test_done = 1; end
 initial if (hit_selected("hit_disable")) begin test_hit_disable(); hit_test_done = 1; end
+initial if (hit_selected("hit_state_edge")) begin test_hit_state_edge(); hit_test_done = 1; end
 initial if (hit_selected("hit_reset_mid")) begin test_hit_reset_mid(); hit_test_done = 1; end
 initial if (hit_selected("hit_registers")) begin test_hit_registers(); hit_test_done = 1; end
 initial if (hit_selected("hit_ray_mixed")) begin test_hit_ray_mixed(); hit_test_done = 1; end
@@ -726,7 +794,8 @@ initial if (hit_selected("throughput_hits")) begin test_throughput_hits(); hit_t
 task automatic run_hit_test(input string name);
   case (name)
     "hit_stream", "hit_one_key", "hit_keys_32", "hit_keys_33", "hit_store_full", "hit_causes",
-    "hit_flush_offsets", "hit_abort_save", "hit_disable", "hit_reset_mid", "hit_registers",
+    "hit_flush_offsets", "hit_abort_save", "hit_disable", "hit_state_edge", "hit_reset_mid",
+    "hit_registers",
     "hit_ray_mixed", "hit_throughput", "throughput_hits":
     wait (hit_test_done);
     default: $fatal(1, "unknown test %s", name);

@@ -18,7 +18,8 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 	restore_burst_limit abort_restore_full stray_b stray_r drop_flags \
 	marker_cycle disable_boundary config_timing bypass_state_change config_window \
 	hit_stream hit_one_key hit_keys_32 hit_keys_33 hit_store_full hit_causes hit_flush_offsets \
-	hit_abort_save hit_disable hit_reset_mid hit_registers hit_ray_mixed hit_throughput \
+	hit_abort_save hit_disable hit_state_edge hit_reset_mid hit_registers hit_ray_mixed \
+	hit_throughput \
 	throughput_hits throughput_direction glossy \
 	dirkey_corners dirkey_mixed_batch dirkey_random dirkey_write_rules dirkey_save_restore
 
