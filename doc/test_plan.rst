@@ -332,7 +332,11 @@ Contexts, quotas and registers
        or discarded at the input head and dropped, diverted or output at dispatch by the
        state of each decision's cycle
      - ``bypass_state_change``: bypass rays accepted in each of the 32 cycles before the
-       change over the rounds of each kind, with and without output backpressure
+       change over the rounds of each kind, with and without output backpressure. With
+       rays at 30% of the input rate, a save round can find every ray of the context
+       already taken by dispatch and drain before the next one arrives. Such a save
+       writes no burst, so the error injected on its first burst never happens, and the
+       round must end with SAVE_DONE. At most four of the 24 save rounds may end so
    * - CTX_KEY: reset value, DIR_BITS 1 to 5, unused bits and byte strobes. A write is
        refused with PSLVERR and no effect while the context is ACTIVE, ABORTING or
        SAVING, or DISABLED with slots still held. An empty, disabled context takes the
@@ -493,20 +497,22 @@ The hit scoreboard sees every hit handshake at the input and decides its admissi
 the state of its context in that cycle. Each pulse of ``ev_hit_close`` hands over the
 oldest ``hit_open_count`` admitted hits that were not handed over yet. The model sorts
 them by hit key and arrival and expects them on the hit packet output in that order,
-compared bit for bit on TDATA and TUSER. A hit missing from the output must have been
-dropped, which is legal only if its context was DISABLED or ABORTING at some point
-between the hand-over and the next output beat. TLAST is predicted from the packet
-length, the end of the bin and the fate of the next hit of the bin. For example, a batch
-with keys (1, 7) × 18, (0, 9) × 2 and (1, 3) × 1 must give packets of 2, 1, 16 and 2
-hits in that order.
+compared bit for bit on TDATA and TUSER. The store reads of the drain
+(``hit_rd_valid`` and ``hit_rd_data``) must return the hits of the handed-over batches
+in that same order, and each return is the cycle in which the drain takes the hit. A hit
+taken while its context is DISABLED or ABORTING must be missing from the output, and
+every other hit must leave. The drain may hold at most four taken hits that are still to
+be output. TLAST is predicted from the packet length, the end of the bin and the fate of
+the next hit of the bin. For example, a batch with keys (1, 7) × 18, (0, 9) × 2 and
+(1, 3) × 1 must give packets of 2, 1, 16 and 2 hits in that order.
 
-The specification does not give the cycle in which a command's new state reaches the
-hit units, so the model runs eight cycles behind the ports and leaves the fate of a hit
-open when a state change of its context lies within four cycles of the hit's handshake,
-or of the interval in which the drain can have taken it. An open admission is settled
-by the held-hit count of the next cycle where that count can tell. An open drop is
-counted in a slack that CNT_HITS_IN and CNT_HITS_DROPPED may use. The tests keep hits
-away from state changes, so in practice the slack is 0.
+Both decisions are exact, because the context states come from ``ctx_state`` in the
+cycle they apply to. The model runs eight cycles behind the ports, so that it has seen
+every state change around a hit before it decides. Only a hit that the model has not yet
+seen taken, such as the next hit of a bin when a TLAST is checked, is still allowed
+either fate when a state change of its context lies within four cycles of its batch's
+hand-over or of the current cycle. Such a TLAST check is settled when the next hit
+leaves or is found dropped.
 
 On every hand-over the scoreboard checks the cause against the conditions of the
 specification. The cause must be possible in that cycle, and no cause of higher
@@ -573,6 +579,17 @@ hit counter are read and compared with the model.
        if the context is enabled again before the drain takes them
      - ``hit_disable``, which lets at most the drain's reach of four hits of the
        disabled context leave after the DISABLE
+   * - A hit is admitted by its context's state in its handshake cycle, and the drain
+       decides its fate by the state of the cycle in which it takes the hit. A command
+       decoded in cycle d decides the hits accepted or taken from cycle d+2
+     - ``hit_state_edge``: eight rounds, each a DISABLE or an ABORT of one context with
+       a hit of that context accepted in every cycle from six before to six after the
+       decode cycle, and an earlier batch in the drain with the output ready 30% of the
+       time. After a DISABLE, HIT_HELD must count exactly the hits accepted up to cycle
+       d+1. The hit scoreboard decides every admission and drain fate exactly. The input
+       side meets every offset on every seed, but the drain takes a hit of the context
+       in the last cycle before its state changes only on some seeds (4 and 7 of seeds
+       1 to 8)
    * - Reset clears the hit path, its registers and counters, and the hit ports follow
        the reset rules
      - Hit scoreboard at every reset, ``hit_reset_mid`` (reset with hits in the open
@@ -917,18 +934,17 @@ Open items
   and CNT_RAYS_DROPPED in the cycles of the counter table. One choice is left to the
   model: when a stream ray and a restored record both wait and both are discarded, the
   head's discard is given to the one offered first, which changes no count.
-* ``bypass_state_change`` fails on seeds 1 and 5, where a SAVE with an error injected on
-  its first burst sees no write error response within 20,000 cycles, and on seed 2, where
-  a save ends with an error while a ray of the context that the input head admitted has
-  not yet entered the key pipeline. Neither has been traced to the block or the test.
 * The scoreboard does not compare flags [7:4] of a restored ray with the record,
   because the specification does not say whether they are kept.
 * The slot cost and the absence of port-to-port paths on the netlist need
   ``make synth``, which runs outside CI.
-* The hit scoreboard takes its context states from the ray scoreboard, which now takes
-  the completion of a save or abort from ``ctx_state`` in its cycle. The hit scoreboard
-  itself still allows a hit within four cycles of a state change either fate, and no
-  test yet places hits in each cycle around a state change.
-* ``tb_gate_rsu.sv`` rebuilds the hit observation points from netlist nets, taking
-  ``hits_held`` to be packed like ``occupancy``. ``make gate-sim`` has not been run with
-  the hit path.
+* The hit scoreboard decides a hit's admission and its drain fate exactly. The only
+  window left is for a hit that the model has not yet seen taken, as described under
+  `Hit return path`_. The held-hit count is checked as an upper bound only while a drop
+  state is near a resident hit of the context, because the model does not read the
+  drain's drops from the count.
+* ``tb_gate_rsu.sv`` rebuilds every observation point from netlist nets, taking
+  ``hits_held`` and ``ctx_state`` to be packed like ``occupancy``. It was checked only
+  with ``verilator --lint-only`` against a stand-in module that declares the netlist's
+  net names. ``make gate-sim`` has not been run with the hit path or with the context
+  state, input head, key pipeline, bypass FIFO, slot free and hit store read nets.
