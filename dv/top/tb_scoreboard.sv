@@ -1924,7 +1924,18 @@ module tb_scoreboard
       $fatal(1, "scoreboard: save ended at cycle %0d after %0d of %0d write beats", when,
              save_w_beats, save_aw_beats);
     if (save_error) begin
+      int left[$];
       save_records_value = save_ok_beats / RECORD_BEATS;
+      // Diverted rays the writer never wrote were discarded there, and a later save of the
+      // context must not wait for them
+      foreach (pending_save[i])
+        if (rays[pending_save[i]].saved || rays[pending_save[i]].payload.user.ctx != save_ctx)
+          left.push_back(pending_save[i]);
+        else begin
+          rays[pending_save[i]].done = 1;
+          forget_id(pending_save[i]);
+        end
+      pending_save = left;
     end else begin
       check_drained(save_ctx, when);
       if (save_w_beats % RECORD_BEATS != 0)
