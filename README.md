@@ -125,10 +125,11 @@ named test.
 | The same with 16 shader IDs per context | | 0.876 | `make test` (`top-test-hit_throughput`) |
 | Cycles from a hit batch's hand-over to its last hit out, no backpressure | at most the batch's hits plus 32 | at most the batch's hits plus 3 | `make test` (`top-test-hit_throughput`), `make test-ath_hit_drain` |
 | Pass 1 and pass 2 of a 1,024-pair batch, random keys | about 1,024 plus a small latency | 1,079 and 1,088 cycles | `make test-ath_runmem` |
-| Storage per slot | at most 360 bits | 383.7 bits, above the limit (see Known issues): 763,392 macro bits and 22,449 flip-flops, of which the ray path holds 357.8 bits per slot and the hit path 25.9 | `make synth` |
-| Hit path storage | at most 56,000 bits | 53,119 bits: six 128 x 64 register-file tiles (49,152 bits) and 3,967 flip-flops | `make synth` |
+| Storage per slot | at most 360 bits | 383.9 bits, above the limit (see Known issues): 763,392 macro bits and 22,891 flip-flops, of which the ray path holds 357.8 bits per slot and the hit path 26.1 | `make synth` |
+| Hit path storage | at most 56,000 bits | 53,496 bits: six 128 x 64 register-file tiles (49,152 bits), 3,967 flip-flops in the three hit units and 377 in the register file (HIT_THRESHOLD, HIT_TIMEOUT, the hit-flush flag and the eleven hit counters) | `make synth` |
 | Input-to-output port paths | none | none | `make elab`, `make synth` |
-| Clock at the ASAP7 slow corner | 384 MHz | 549.5 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +784.1 ps | `make synth` |
+| Clock at the ASAP7 slow corner | 384 MHz | 444.4 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +353.9 ps, on the path from `i_apb_paddr` through the context register decode to CTX_QUOTA | `make synth` |
+| Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file | `make synth` |
 | Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | 7 of 13 pass in this round (ath_ctx, ath_runmem, ath_merge, ath_rungen, ath_dispatch, ath_ingest, ath_hit_store), ath_keygen and ath_batch passed in the previous round on the same RTL, and the store, regs, hit gather and hit drain were not routed (see Known issues) | `make pnr` |
 | Netlist passes a top-level test | the smoke test | passes, and so does `random_traffic` | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low | `make gate-reset` |
@@ -141,8 +142,9 @@ named test.
 
 Flip-flops per unit from `make synth`: ath_ctx 4,694 (save writer and restore reader
 included), runmem 2,487, hit gather 2,366, rungen 1,859, merge 1,771, dispatch 1,771,
-regs 1,480, store 1,475, hit drain 1,413, ingest 1,308, batch 726, keygen 538, hit store
-188, and 373 that the flow flattened into the top.
+regs 1,496 (377 of them hit registers and counters), store 1,475, hit drain 1,413,
+ingest 1,308, keygen 964, batch 726, hit store 188, and 373 that the flow flattened into
+the top.
 
 ## Layout
 
@@ -231,23 +233,24 @@ version of `disable_inside`) failed the same way on the RTL.
   after global routing. ath_hit_gather, ath_hit_drain, ath_keygen and ath_batch were only synthesized, for `make pnr-sta`
   (keygen and batch passed layout in the previous round on the same RTL). So
   `make pnr-sta` has not timed the block from routed units.
-- The scoreboard counts CNT_RAYS_IN, CNT_NAN_RAYS and CNT_RAYS_DROPPED when it settles a
-  ray, not in the cycle of the specification's counter table, so it predicts a
-  COUNTER_CLEAR exactly only for the port counters and the close counters. A bypass ray
-  accepted within 32 cycles before a DISABLE, ABORT or write error, or one that met an
-  input stall before the change, may have been admitted and dropped at dispatch or
-  discarded at the input, and the model counts it as discarded. A CTX_EXP or CTX_BASE
-  write while a ray waits at the input head, and a CTX_CFG.BYPASS write within the key
-  pipeline's latency after a ray's handshake, may apply to that ray or not, and the
-  model gives it the old value. The tests keep clear of these cases, which
-  `doc/test_plan.rst` lists under "Open items".
+- The scoreboards follow rays and hits through the observation points of the
+  specification (input head, key pipeline, bypass FIFO, slot frees, context states and
+  the hit store's read port), so admissions, keys, fates and counters are predicted in
+  the cycle the specification gives. Two small windows are left on the hit path: the
+  fate of a hit that the model has not yet seen taken when a TLAST is checked, and the
+  held-hit count, which is checked as an upper bound while a drop state is near a
+  resident hit of the context. The hit store's read observation point was set from
+  simulation by the testbench and then read against `ath_hit_drain`. A few save rounds
+  of `bypass_state_change` have nothing to save on some seeds (seeds 1 and 5 have one
+  each), and the test allows at most four of its 24.
 - Verilator runs the ASAP7 flip-flop cell models wrongly (some flip-flops take the value
   their D input gets at the same edge), so `make gate-sim` simulates the netlist as the
   Liberty functions of its cells, flattened by Yosys. `make gate-reset` runs the cell
   models themselves in Icarus.
-- Storage is 383.7 bits per slot, 23.7 above the specification's limit of 360, because
-  the hit path adds 25.9 bits per slot (53,119 bits, mostly the 256-record hit store) to
-  the ray path's 357.8. The ray path alone leaves about 4,500 bits of margin, so the limit
+- Storage is 383.9 bits per slot, 23.9 above the specification's limit of 360, because
+  the hit path adds 26.1 bits per slot (53,496 bits, mostly the 256-record hit store,
+  with the register file's hit registers and counters counted in it) to the ray path's
+  357.8, which includes the 442 flip-flops of the direction-bin keys. The ray path alone leaves about 4,500 bits of margin, so the limit
   cannot be met with the hit path inside the block and the same ray path. `make synth`
   reports the miss and fails on it.
 - With 16 shader IDs per context the hit path takes 0.876 hits per cycle, against 0.969
@@ -258,8 +261,6 @@ version of `disable_inside`) failed the same way on the RTL.
   entry, so when no entry is free at a hand-over the batch holds 224 hits and FILL ranks
   first. The gather's own testbench reaches the cause with a drain model that breaks that
   rule, and the specification says so.
-- The scoreboard of the hit path lets a hit within four cycles of a context state change
-  take either fate, because it follows the state through the ray scoreboard's model.
 - `make gate-sim` has not been run on a netlist with the hit path. Its wrapper rebuilds
   the hit observation points on the assumption that the netlist keeps `hits_held` laid
   out like `occupancy`, which has not been checked.
@@ -272,9 +273,9 @@ version of `disable_inside`) failed the same way on the RTL.
 - A save raises the close-to-dispatch figure from 2,281 to 2,951 cycles on the same
   traffic, because the save writer takes a diverted ray only every three cycles. Both
   are inside the bound.
-- Flip-flops above their unit budgets in the plan: ath_ctx 4,683 (budget 2,500, the two
-  engines' record buffers), ath_dispatch 1,771 (budget 1,200). The block total of 18,089
-  is within its budget of 23,040.
+- Flip-flops above their unit budgets in the plan: ath_ctx 4,694 (budget 2,500, the two
+  engines' record buffers), ath_dispatch 1,771 (budget 1,200). The ray path's total of
+  18,547 is within its budget of 23,040.
 - The merge tree's counted permutation (counts, tokens and ties) is bounded at depth 10
   and its progress at depth 20, because abc pdr and k-induction did not converge on
   them in 14 to 29 minutes. The free list is unbounded only at 16 slots. See
