@@ -131,10 +131,10 @@ named test.
 | Clock at the ASAP7 slow corner | 384 MHz | 444.4 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +353.9 ps, on the path from `i_apb_paddr` through the context register decode to CTX_QUOTA | `make synth` |
 | Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file | `make synth` |
 | Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | 7 of 13 pass in this round (ath_ctx, ath_runmem, ath_merge, ath_rungen, ath_dispatch, ath_ingest, ath_hit_store), ath_keygen and ath_batch passed in the previous round on the same RTL, and the store, regs, hit gather and hit drain were not routed (see Known issues) | `make pnr` |
-| Netlist passes a top-level test | the smoke test | passes, and so does `random_traffic` | `make gate-sim` |
-| Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low | `make gate-reset` |
+| Netlist passes a top-level test | the smoke test | passes on the netlist of this release, and so do `dirkey_corners` and `random_traffic` (`GATE_TEST=...`) | `make gate-sim` |
+| Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlist of this release (ID 0x4154_0102) | `make gate-reset` |
 | RTL line and branch coverage | 90% | 99.8% of lines (2,127 of 2,132), 99.2% of branches (885 of 892), no exclusions, every cover point hit | `make coverage` |
-| Mutants | every row killed or proved equivalent | 50 rows, 12 of them on the hit path units: 47 killed, 3 proved equivalent by eqy (sat strategy, depth 10) | `make mutants` |
+| Mutants | every row killed or proved equivalent | 64 rows, 14 of them drawn on the changed lines of ath_keygen and the register file: 59 killed, 3 proved equivalent by eqy (sat strategy, depth 10), 2 waived with their reasons (rows 64 and 66, see Known issues) | `make mutants` |
 | Merge cell proofs at 4-bit keys | | sortedness, counted permutation and progress unbounded | `make formal` |
 | Merge tree proofs at 4-bit keys | | sortedness unbounded; counts, tokens and ties bounded at depth 10; progress within 6 cycles, bounded at depth 20 | `make formal` |
 | Free-list conservation | | unbounded from reset at 16 slots; 2,048 slots bounded at depth 16 from a reachable state | `make formal` |
@@ -206,17 +206,15 @@ start in `u_regs`, a synthesized unit whose clock is ideal, and end in routed un
 their clock trees (`u_ingest`, `u_ctx`), so they say little about the laid-out block.
 No unit budget was changed for them.
 
-The gate-level checks ran on the synthesized netlist of release 1.0, before the hit
-path, and were not run again for this release.
-`make gate-reset` (Icarus, ASAP7 cell models, every flip-flop starting at X) passes:
-every control output is low from the first edge with `i_rst_n` low through the first
-cycle after reset and known from then on, and the ID register reads 0x4154_0100.
-`make gate-sim` runs the smoke test on the netlist with the scoreboard on, and it passes
-on the release netlist (a 25-minute build on a busy machine). `random_traffic` also
-passes on that build (`GATE_TEST=random_traffic`). On a build of the netlist from before
-the last change at the top (the reset gating of `o_pkt_tlast`), 45 of 47 other
-top-level tests passed, and the two that failed (`counter_clear_traffic` and an earlier
-version of `disable_inside`) failed the same way on the RTL.
+The gate-level checks ran on the synthesized netlist of this release, with the hit path
+and the direction-bin keys. `make gate-reset` (Icarus, ASAP7 cell models, every
+flip-flop starting at X) passes: every control output is low from the first edge with
+`i_rst_n` low through the first cycle after reset and known from then on, and the ID
+register reads 0x4154_0102. `make gate-sim` builds the top-level testbench around the
+flattened netlist, with every observation point rebuilt from netlist nets, in 6 minutes on
+a busy machine. The smoke test, `dirkey_corners` and `random_traffic` pass on it with the
+scoreboard on, each finishing in the same simulated time as on the RTL. No other
+top-level test was run on the netlist.
 
 ## Known issues
 
