@@ -259,9 +259,27 @@ top-level test was run on the netlist.
   entry, so when no entry is free at a hand-over the batch holds 224 hits and FILL ranks
   first. The gather's own testbench reaches the cause with a drain model that breaks that
   rule, and the specification says so.
-- `make gate-sim` has not been run on a netlist with the hit path. Its wrapper rebuilds
-  the hit observation points on the assumption that the netlist keeps `hits_held` laid
-  out like `occupancy`, which has not been checked.
+- `make gate-sim` ran the smoke test, `dirkey_corners` and `random_traffic` on this
+  release's netlist, none of them with hit traffic. Its wrapper rebuilds `hits_held` and
+  `ctx_state` on the assumption that the netlist packs them like `occupancy`, and the hit
+  store's read nets by name. The ray-path nets were exercised by those tests, the hit
+  nets were not.
+- Mutant rows 64 and 66, drawn on the key generator, survive and are waived with their
+  reasons in `dv/mutants/mutants.tsv`, so not every row is killed or proved equivalent.
+  Row 64 sets the low bit of a doubled remainder, which within five steps only reaches
+  the five remainder bits below the compared field, so no quotient bit changes. eqy did
+  not prove it in 17 minutes, because the remainder registers of the two designs differ.
+  Row 66 sets padding bits that the mask removes for every DIR_BITS from 1 to 5. It
+  differs only for DIR_BITS 6 and 7, which the register file refuses, so eqy on the unit
+  alone finds the difference.
+- The key generator always runs five division steps and keeps the top b bits of the
+  quotient, which gives the same bin as b steps. The two-step stage was timed on its own
+  at 1,097 ps at WC after synthesis (`doc/design/keygen.rst`).
+- A save waits for a ray that takes a slot in the cycle it would complete (review row
+  H7). That path runs from the batch unit's ready through the key pipeline's ready chain
+  and the input's slot grant into the context unit's state, across four units. Each unit
+  meets its own port budgets, but only `make pnr-sta` from routed units can show the
+  whole path, and that has not been done.
 - With one bypass context whose rays have random octants, throughput is 0.417 rays per
   cycle, because bypass packets are then about one ray long and may start only once
   per 48 sorted rays. With coherent bypass rays it is 0.534.
