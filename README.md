@@ -296,8 +296,11 @@ top-level test was run on the netlist.
   and its progress at depth 20, because abc pdr and k-induction did not converge on
   them in 14 to 29 minutes. The free list is unbounded only at 16 slots. See
   `doc/formal.rst`.
-- CI runs every test on seed 1. `make regress SEEDS="1 ... 20"` ran every unit and
-  top-level test on seeds 1 to 20 on the RTL that ships: 1,720 passed and 0 failed. An
+- CI runs every test on seed 1. `make regress SEEDS="1 ... 20"` was not run on this
+  release. The tests changed or added for it ran on seeds 1 to 5 (`bypass_state_change`
+  and `hit_state_edge` on 1 to 8, the direction-key and workload tests on 1 to 4). On
+  release 1.1 it ran every unit and top-level test on seeds 1 to 20: 1,720 passed and 0
+  failed. An
   earlier run on the same RTL found 42 failures, all in the testbenches: `hit_causes`
   expected a hand-over by ENTRIES, which cannot happen, `hit_disable` bounded the hits
   that leave after a DISABLE by the wrong figure, and the restore engine's testbench
