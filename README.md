@@ -133,7 +133,7 @@ named test.
 | Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | 7 of 13 pass in this round (ath_ctx, ath_runmem, ath_merge, ath_rungen, ath_dispatch, ath_ingest, ath_hit_store), ath_keygen and ath_batch passed in the previous round on the same RTL, and the store, regs, hit gather and hit drain were not routed (see Known issues) | `make pnr` |
 | Netlist passes a top-level test | the smoke test | passes on the netlist of this release, and so do `dirkey_corners` and `random_traffic` (`GATE_TEST=...`) | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlist of this release (ID 0x4154_0102) | `make gate-reset` |
-| RTL line and branch coverage | 90% | 99.8% of lines (2,127 of 2,132), 99.2% of branches (885 of 892), no exclusions, every cover point hit | `make coverage` |
+| RTL line and branch coverage | 90% | 99.8% of lines (2,276 of 2,281), 99.2% of branches (926 of 933), no exclusions, every cover point hit, ath_keygen at 100% of both | `make coverage` |
 | Mutants | every row killed or proved equivalent | 64 rows, 14 of them drawn on the changed lines of ath_keygen and the register file: 59 killed, 3 proved equivalent by eqy (sat strategy, depth 10), 2 waived with their reasons (rows 64 and 66, see Known issues) | `make mutants` |
 | Merge cell proofs at 4-bit keys | | sortedness, counted permutation and progress unbounded | `make formal` |
 | Merge tree proofs at 4-bit keys | | sortedness unbounded; counts, tokens and ties bounded at depth 10; progress within 6 cycles, bounded at depth 20 | `make formal` |
