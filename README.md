@@ -130,7 +130,7 @@ named test.
 | Input-to-output port paths | none | none | `make elab`, `make synth` |
 | Clock at the ASAP7 slow corner | 384 MHz | 444.4 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +353.9 ps, on the path from `i_apb_paddr` through the context register decode to CTX_QUOTA | `make synth` |
 | Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file | `make synth` |
-| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | 7 of 13 pass in this round (ath_ctx, ath_runmem, ath_merge, ath_rungen, ath_dispatch, ath_ingest, ath_hit_store), ath_keygen and ath_batch passed in the previous round on the same RTL, and the store, regs, hit gather and hit drain were not routed (see Known issues) | `make pnr` |
+| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | 9 of 13 pass on this release's RTL (ath_ctx, ath_store, ath_ingest, ath_regs, ath_keygen, ath_batch, ath_hit_gather, ath_hit_store, ath_hit_drain). ath_runmem, ath_merge, ath_rungen and ath_dispatch passed in the previous round on the same RTL and were not finished in this one (see Known issues) | `make pnr` |
 | Netlist passes a top-level test | the smoke test | passes on the netlist of this release, and so do `dirkey_corners` and `random_traffic` (`GATE_TEST=...`) | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlist of this release (ID 0x4154_0102) | `make gate-reset` |
 | RTL line and branch coverage | 90% | 99.8% of lines (2,276 of 2,281), 99.2% of branches (926 of 933), no exclusions, every cover point hit, ath_keygen at 100% of both | `make coverage` |
@@ -171,40 +171,42 @@ Each unit laid out on its own by `make pnr` (OpenROAD flow, ASAP7, 2,604 ps cloc
 
 | Unit | Cells | Macros | Area (um^2) | Utilization | DRC | GR overflow | Setup WNS WC | Setup WNS BC | Setup TNS | Hold WNS WC | Hold WNS BC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ath_ctx | 26,562 | 0 | 3,699 | 42.0% | 0 | 0 | 387.2 | 647.8 | 0.0 | 89.5 | 45.7 | pass |
-| ath_store | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_runmem | 19,586 | 16 | 6,402 | 33.5% | 0 | 0 | 423.5 | 669.9 | 0.0 | 69.3 | 2.1 | pass |
-| ath_merge | 13,217 | 0 | 1,741 | 41.0% | 0 | 0 | 554.8 | 723.7 | 0.0 | 103.3 | 51.5 | pass |
-| ath_rungen | 12,287 | 0 | 1,735 | 41.3% | 0 | 0 | 598.7 | 729.2 | 0.0 | 100.5 | 49.4 | pass |
-| ath_dispatch | 10,042 | 0 | 1,410 | 41.8% | 0 | 0 | 611.6 | 760.1 | 0.0 | 58.0 | 28.1 | pass |
-| ath_ingest | 9,814 | 3 | 2,433 | 41.9% | 0 | 0 | 529.4 | 715.7 | 0.0 | 64.2 | 1.1 | pass |
-| ath_regs | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_keygen | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_batch | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_hit_gather | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_ctx | 26,518 | 0 | 3,693 | 42.0% | 0 | 0 | 419.3 | 671.7 | 0.0 | 86.1 | 44.5 | pass |
+| ath_store | 23,946 | 16 | 27,324 | 59.9% | 0 | 0 | 406.5 | 658.2 | 0.0 | 84.5 | 11.8 | pass |
+| ath_runmem | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_merge | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_rungen | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_dispatch | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_ingest | 9,884 | 3 | 2,440 | 42.0% | 0 | 0 | 506.0 | 710.6 | 0.0 | 67.9 | 3.9 | pass |
+| ath_regs | 11,310 | 0 | 1,509 | 42.7% | 0 | 0 | 181.9 | 817.8 | 0.0 | 105.2 | 51.5 | pass |
+| ath_keygen | 10,169 | 0 | 1,242 | 42.0% | 0 | 0 | 509.3 | 697.9 | 0.0 | 100.8 | 49.5 | pass |
+| ath_batch | 4,425 | 0 | 583 | 41.9% | 0 | 0 | 523.2 | 722.9 | 0.0 | 104.2 | 51.5 | pass |
+| ath_hit_gather | 15,937 | 0 | 2,193 | 42.8% | 0 | 0 | 442.8 | 671.5 | 0.0 | 104.0 | 51.5 | pass |
 | ath_hit_store | 3,292 | 6 | 1,936 | 36.0% | 0 | 0 | 1040.5 | 1355.6 | 0.0 | 103.1 | 18.2 | pass |
-| ath_hit_drain | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_hit_drain | 9,732 | 0 | 1,271 | 43.0% | 0 | 0 | 571.9 | 787.9 | 0.0 | 102.6 | 49.5 | pass |
 <!-- pnr table end -->
 
-Seven units were routed in this round, and all seven pass with no DRC violation and
-positive setup and hold slack at both corners: ath_ctx, ath_runmem, ath_merge,
-ath_rungen, ath_dispatch, ath_ingest and ath_hit_store. The run memory now finishes
-detailed routing with every 512 x 8 macro on the power grid. The hit store's first
-attempt missed hold by 5.3 ps at BC, on a path from its write register to the write data
-of a register-file tile, whose hold time is 50 ps. With a 20 ps hold margin in its
-repair it passes at +18.2 ps. The other rows (ERROR) were not finished or not run, as
-the known issues say. ath_keygen and ath_batch passed in the previous round on the same
-RTL and were not run again.
+Nine units were routed in this round on the RTL of this release, and all nine pass with
+no DRC violation and positive setup and hold slack at both corners: ath_ctx, ath_store,
+ath_ingest, ath_regs, ath_keygen, ath_batch, ath_hit_gather, ath_hit_store and
+ath_hit_drain. The store, on a 234 x 214 um die with its macros in rows, ran alone for its
+first 35 minutes and finished detailed routing with 0 violations after 6,119 in the first
+pass, in 94 minutes and about 15 GB. ath_runmem was killed for memory in its first
+detailed routing pass (9.2 GB, 60% done, 1,070 violations) while four other flows ran.
+ath_merge, ath_rungen and ath_dispatch were only synthesized in this round. Those four
+units passed layout in the previous round on the same RTL, and their rows read ERROR
+here because that round's results are not kept.
 
-`make pnr-sta` could not time the block from routed units alone, because six have no
-routed netlist. With their synthesized netlists in place (`BLOCK_STA_SYNTH_FALLBACK=1`,
-which still fails by design) it finds no setup violation (worst +744.4 ps at WC and
-+1264.3 ps at BC). The worst setup path between registers through a unit port runs
-from `u_runmem` into `u_merge`, at +1226.0 ps. It finds hold violations on 1,210
-endpoints at WC (worst -67.6 ps) and 1,985 at BC (worst -44.0 ps). The worst of them
-start in `u_regs`, a synthesized unit whose clock is ideal, and end in routed units with
-their clock trees (`u_ingest`, `u_ctx`), so they say little about the laid-out block.
-No unit budget was changed for them.
+`make pnr-sta` (`BLOCK_STA_SYNTH_FALLBACK=1`, which still fails by design) timed the block
+from the nine routed units and the synthesized netlists of the other four, whose clocks
+are ideal. It finds no setup violation (worst +173.9 ps at WC, +1,003.1 ps at BC). The
+path through which a slot grant holds a save (review row H7) runs through four routed
+units, from `u_keygen` through `u_batch`, back through `u_keygen` and `u_ingest` into
+`u_ctx`, with +756.3 ps at WC. It finds hold violations on 25 endpoints at WC (worst
+-42.9 ps) and 1,078 at BC (worst -50.4 ps). The worst of them start in `u_dispatch`, a
+synthesized unit, and end in the routed `u_store`. Only the worst five paths of each
+corner were read, so whether any hold violation runs between two routed units is not
+known. No unit budget was changed for them.
 
 The gate-level checks ran on the synthesized netlist of this release, with the hit path
 and the direction-bin keys. `make gate-reset` (Icarus, ASAP7 cell models, every
@@ -218,19 +220,13 @@ top-level test was run on the netlist.
 
 ## Known issues
 
-- Layout is incomplete (see "Layout"). ath_store: two attempts. Both now place their
-  macros in rows (`syn/macro_rows.tcl`) and finish global placement in under six
-  minutes, where the automatic macro placement had left it running for over an hour.
-  The first, on a 262 x 240 um die with 20 um channels, was killed in detailed routing
-  when it reached 12.8 GB on the shared machine (30% of the first pass). The second, on
-  a 234 x 214 um die with 14 um channels, had +366.4 ps setup slack and -0.4 ps hold
-  slack after global routing. Its first detailed routing pass ended with 6,119
-  violations, and it was stopped at 4,221 to free the machine for `make pnr-sta`. It
-  needs about 13 GB for detailed routing. ath_regs was started late and was still in
-  detailed routing when it was stopped, with +530.7 ps setup and +51.1 ps hold slack
-  after global routing. ath_hit_gather, ath_hit_drain, ath_keygen and ath_batch were only synthesized, for `make pnr-sta`
-  (keygen and batch passed layout in the previous round on the same RTL). So
-  `make pnr-sta` has not timed the block from routed units.
+- Layout is incomplete (see "Layout"). Nine of thirteen units pass on this release's RTL.
+  ath_runmem was killed for memory in detailed routing while four other flows shared
+  the machine, and ath_merge, ath_rungen and ath_dispatch were not laid out in this
+  round. All four passed in the previous round on the same RTL. So `make pnr-sta` still
+  times four units from synthesized netlists, and it fails on hold at both corners, on
+  paths that start in the synthesized ath_dispatch. The block has not been timed from
+  routed units alone.
 - The scoreboards follow rays and hits through the observation points of the
   specification (input head, key pipeline, bypass FIFO, slot frees, context states and
   the hit store's read port), so admissions, keys, fates and counters are predicted in
