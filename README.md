@@ -90,8 +90,10 @@ table in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the p
 | `make gate-reset` | Icarus simulation of the netlist on the ASAP7 cell models from X through reset: every control output low from the first edge with `i_rst_n` low through the first cycle after reset and known after that, `o_pkt_tlast` low whenever `o_pkt_tvalid` is, and the ID register read (needs `FLOW_HOME`, outside CI) |
 
 The test command is `make test`. `.ci/run` installs what is missing and runs lint,
-elab, formal, mutants, coverage and test. On the final RTL, lint, elab, formal and mutants
-took 37 minutes and coverage and test 9 minutes on 8 cores shared with two layout flows.
+elab, formal, mutants, coverage and test. On this release, `.ci/run` on a clean clone with
+an empty HOME took 79.5 minutes on 8 cores shared with up to five layout flows and a
+gate-level build (load 20 to 40), of which coverage took 17.7 minutes. In the release
+before, on a less loaded machine, the same steps took 46 minutes.
 The top-level testbench runs every test in a fork of its own, which Verilator compiles
 into a C++ function of its own, so the build splits into about 50 files that compile in
 parallel, and it is built without Verilator's gate optimization (`-fno-gate`), which took
@@ -189,9 +191,9 @@ Each unit laid out on its own by `make pnr` (OpenROAD flow, ASAP7, 2,604 ps cloc
 Nine units were routed in this round on the RTL of this release, and all nine pass with
 no DRC violation and positive setup and hold slack at both corners: ath_ctx, ath_store,
 ath_ingest, ath_regs, ath_keygen, ath_batch, ath_hit_gather, ath_hit_store and
-ath_hit_drain. The store, on a 234 x 214 um die with its macros in rows, ran alone for its
-first 35 minutes and finished detailed routing with 0 violations after 6,119 in the first
-pass, in 94 minutes and about 15 GB. ath_runmem was killed for memory in its first
+ath_hit_drain. The store, on a 234 x 214 um die with its macros in rows, finished detailed routing
+with 0 violations after 6,119 in the first pass, in 94 minutes in all, with one other
+flow beside it and a peak of about 15 GB in detailed routing. ath_runmem was killed for memory in its first
 detailed routing pass (9.2 GB, 60% done, 1,070 violations) while four other flows ran.
 ath_merge, ath_rungen and ath_dispatch were only synthesized in this round. Those four
 units passed layout in the previous round on the same RTL, and their rows read ERROR
