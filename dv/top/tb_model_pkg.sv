@@ -28,13 +28,7 @@ package tb_model_pkg;
     if (f[30:23] == 8'hFF) begin
       return negative ? 0 : 1023;
     end
-    if (f[30:23] == 0) begin
-      mantissa = f[22:0];
-      scale = -149;
-    end else begin
-      mantissa = {1'b1, f[22:0]};
-      scale = int'(f[30:23]) - 150;
-    end
+    split_float(f, mantissa, scale);
     scale -= exponent;
 
     if (mantissa == 0) begin
