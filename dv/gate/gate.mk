@@ -73,13 +73,20 @@ $(GATE_SIM_BIN): $(GATE_FLAT) dv/gate/tb_gate_rsu.sv $(wildcard dv/top/*.sv dv/t
 		> $(GATE_SIM_DIR)/build.log 2>&1 || { tail -40 $(GATE_SIM_DIR)/build.log; exit 1; }; \
 	echo "gate-sim: build took $$(( $$(date +%s) - start )) s"
 
+# GATE_TEST can name several tests, which run one after another on the same build
 gate-sim: $(GATE_SIM_BIN)
-	@start=$$(date +%s); \
-	$(GATE_SIM_BIN) $(RUN_FLAGS) +test=$(GATE_TEST) 2>&1 | tee $(GATE_SIM_DIR)/$(GATE_TEST).log; \
-	status=$${PIPESTATUS[0]}; \
-	echo "gate-sim: $(GATE_TEST) took $$(( $$(date +%s) - start )) s"; \
-	grep -q "^PASS $(GATE_TEST)$$" $(GATE_SIM_DIR)/$(GATE_TEST).log && exit $$status; \
-	echo "FAIL $(GATE_TEST) (netlist)"; exit 1
+	@failed=0; \
+	for test in $(GATE_TEST); do \
+		start=$$(date +%s); \
+		$(GATE_SIM_BIN) $(RUN_FLAGS) +test=$$test 2>&1 | tee $(GATE_SIM_DIR)/$$test.log; \
+		status=$${PIPESTATUS[0]}; \
+		echo "gate-sim: $$test took $$(( $$(date +%s) - start )) s"; \
+		if [ $$status -ne 0 ] || ! grep -q "^PASS $$test$$" $(GATE_SIM_DIR)/$$test.log; then \
+			echo "FAIL $$test (netlist)"; failed=$$((failed + 1)); \
+		fi; \
+	done; \
+	echo "gate-sim: $$failed of $(words $(GATE_TEST)) failed on seed $(SEED)"; \
+	test $$failed -eq 0
 
 # Icarus: four-state reset from X with no initial values, on the PDK's cell models. Specify
 # blocks are dropped, so the flip-flop models see their own clock and data in place of the
