@@ -664,9 +664,13 @@ Reset and port timing
        and every register is at its reset value after it
      - ``reset_edge`` (a ray, a packet beat and an APB read at that edge, an APB write
        in the first cycle after reset)
-   * - The netlist leaves reset with every control output known, and runs traffic
-     - ``make gate-reset`` (Icarus from X) and ``make gate-sim`` (smoke test on the
-       netlist), both outside CI
+   * - The netlist leaves reset with every control output known, and runs ray and hit
+       traffic
+     - ``make gate-reset`` (Icarus from X) and ``make gate-sim`` on the netlist, both
+       outside CI. ``GATE_TEST`` names the top-level tests to run on one build, the
+       smoke test by default. ``random_traffic`` sends no hits, so the hit path takes
+       ``hit_one_key``, ``hit_stream``, ``hit_disable``, ``hit_abort_save``,
+       ``hit_state_edge`` and ``hit_ray_mixed``
    * - No combinational path from an input port to an output port, ``i_rst_n``
        included
      - ``make elab`` checks the combinational cone of every input on the Yosys
@@ -943,8 +947,19 @@ Open items
   `Hit return path`_. The held-hit count is checked as an upper bound only while a drop
   state is near a resident hit of the context, because the model does not read the
   drain's drops from the count.
-* ``tb_gate_rsu.sv`` rebuilds every observation point from netlist nets, taking
-  ``hits_held`` and ``ctx_state`` to be packed like ``occupancy``. It was checked only
-  with ``verilator --lint-only`` against a stand-in module that declares the netlist's
-  net names. ``make gate-sim`` has not been run with the hit path or with the context
-  state, input head, key pipeline, bypass FIFO, slot free and hit store read nets.
+* ``tb_gate_rsu.sv`` rebuilds every observation point from netlist nets. Yosys splits
+  every vector into one net per bit and packs the per-context arrays ``occupancy``,
+  ``hits_held`` and ``ctx_state`` with context 0 at the top (``hits_held[31:24]``,
+  ``ctx_state[7:6]``), the reverse of the HIT_HELD and STATUS layouts. The order was
+  checked on the netlist of this release with Yosys ``sat`` on the synthesized
+  ``ath_regs`` (reads of HIT_HELD, STATUS, CTX_OCC and CTX_CFG) and ``ath_hit_gather``
+  (a hit of context 1 is admitted only with ``ctx_state[5:4]`` at ACTIVE, and counts in
+  ``hits_held[23:16]``). These runs belong to no make target, so a new netlist needs
+  them again.
+* On seed 1 the netlist of this release passes smoke, dirkey_corners, random_traffic,
+  hit_one_key, hit_stream, hit_disable, hit_abort_save, hit_state_edge and hit_ray_mixed
+  in ``make gate-sim``. With the contexts of ``hits_held`` or ``ctx_state`` reversed in
+  a copy of the wrapper, or the two context bits of ``hit_rd_data`` swapped,
+  hit_one_key, hit_stream and hit_state_edge each stop in the scoreboard, so these tests
+  do see the order of the probe nets. No other top-level test has run on the netlist,
+  and no other seed.

@@ -201,7 +201,8 @@ module tb_gate_rsu
       u_netlist.\hit_drain_entries[1] , u_netlist.\hit_drain_entries[0] 
   };
 
-  // Context 0 of hits_held is at the top, as for occupancy
+  // Context 0 of hits_held is at the top, as for occupancy. HIT_HELD and STATUS put
+  // context 0 at the bottom, so the register layout is no guide to the net order.
   assign hits_held[0] = {
       u_netlist.\hits_held[31] , u_netlist.\hits_held[30] ,
       u_netlist.\hits_held[29] , u_netlist.\hits_held[28] ,
@@ -235,7 +236,7 @@ module tb_gate_rsu
       u_netlist.\ev_hit_close_cause[0] 
   });
 
-  // Context 0 of ctx_state is at the top, as for occupancy
+  // Context 0 of ctx_state is at the top too
   assign ctx_state[0] = ctx_state_e'({
       u_netlist.\ctx_state[7] , u_netlist.\ctx_state[6] 
   });
