@@ -11,6 +11,9 @@ row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' dv/mutants/mutants.tsv)
 [[ -n $row ]] || { echo "equiv: no row $id"; exit 1; }
 IFS=$'\t' read -r _ unit file line _ old new _ <<<"$row"
 command -v eqy >/dev/null || { echo "equiv: eqy not found"; exit 1; }
+for list in dv/mutants/nomatch.txt dv/mutants/pdr.txt; do
+  [[ -f $list ]] || { echo "equiv: $list missing"; exit 1; }
+done
 
 # Gate copy
 dir=build/mutants/equiv/$id
@@ -24,6 +27,9 @@ python3 dv/mutants/apply.py "$dir/gate/$file" "$line" "$old" "$new" || { echo "e
 # -set-def-formal on the gate's $anyinit flops, and any partition holding a flop passes vacuously.
 # Nets listed for the row in nomatch.txt are no match points, for a mutant whose changed net is
 # masked further down.
+# Partitions listed for the row in pdr.txt go to abc pdr instead of sat. Unmatched registers make
+# them sequential, and k-induction fails there because a stalled stage can hold an unreachable
+# value for any number of cycles.
 mapfile -t sources < <(grep '^rtl/' "dv/unit/$unit/tb.f")
 cat >"$dir/equiv.eqy" <<CFG
 [gold]
@@ -45,6 +51,15 @@ $(awk -v id="$id" '$1 == id { for (i = 2; i <= NF; i++) print "gold-nomatch " $i
 use sat
 depth 10
 CFG
+
+mapfile -t pinned < <(awk -v id="$id" '$1 == id { for (i = 2; i <= NF; i++) print $i }' dv/mutants/pdr.txt)
+if ((${#pinned[@]})); then
+  {
+    printf '\n[strategy pdr]\nuse sby\nengine abc pdr\n'
+    printf 'pin %s\n' "${pinned[@]}"
+    printf 'apply %s\n' "${pinned[@]}"
+  } >>"$dir/equiv.eqy"
+fi
 
 # A time-out or any eqy error leaves no PASS status
 status=0

@@ -57,7 +57,7 @@ while IFS=$'\t' read -r id unit file line kind old new test waiver; do
   ran=$((ran + 1))
   result=$(cat "$work/$id/result" 2>/dev/null || echo NO-RESULT)
   # Stdin comes from /dev/null so that eqy cannot read the table
-  if [[ $result == SURVIVED && ${waiver:-} == equivalent ]]; then
+  if [[ $result == SURVIVED && (${waiver:-} == equivalent || ${waiver:-} == "equivalent "*) ]]; then
     if dv/mutants/equiv.sh "$id" </dev/null >"$work/$id/equiv.log" 2>&1; then
       result=PROVED-EQUIVALENT
     else
