@@ -136,7 +136,7 @@ named test.
 | Netlist passes a top-level test | the smoke test | passes on the netlist of this release, and so do `dirkey_corners` and `random_traffic` (`GATE_TEST=...`) | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlist of this release (ID 0x4154_0102) | `make gate-reset` |
 | RTL line and branch coverage | 90% | 99.8% of lines (2,276 of 2,281), 99.2% of branches (926 of 933), no exclusions, every cover point hit, ath_keygen at 100% of both | `make coverage` |
-| Mutants | every row killed or proved equivalent | 64 rows, 14 of them drawn on the changed lines of ath_keygen and the register file: 59 killed, 3 proved equivalent by eqy (sat strategy, depth 10), 2 waived with their reasons (rows 64 and 66, see Known issues) | `make mutants` |
+| Mutants | every row killed or proved equivalent | 64 rows, 14 of them drawn on the changed lines of ath_keygen and the register file: 59 killed, 4 proved equivalent by eqy (sat strategy at depth 10, and abc pdr on the direction key of row 64), 1 waived with its reason (row 66, see Known issues) | `make mutants` |
 | Merge cell proofs at 4-bit keys | | sortedness, counted permutation and progress unbounded | `make formal` |
 | Merge tree proofs at 4-bit keys | | sortedness unbounded; counts, tokens and ties bounded at depth 10; progress within 6 cycles, bounded at depth 20 | `make formal` |
 | Free-list conservation | | unbounded from reset at 16 slots; 2,048 slots bounded at depth 16 from a reachable state | `make formal` |
@@ -262,14 +262,11 @@ top-level test was run on the netlist.
   `ctx_state` on the assumption that the netlist packs them like `occupancy`, and the hit
   store's read nets by name. The ray-path nets were exercised by those tests, the hit
   nets were not.
-- Mutant rows 64 and 66, drawn on the key generator, survive and are waived with their
-  reasons in `dv/mutants/mutants.tsv`, so not every row is killed or proved equivalent.
-  Row 64 sets the low bit of a doubled remainder, which within five steps only reaches
-  the five remainder bits below the compared field, so no quotient bit changes. eqy did
-  not prove it in 17 minutes, because the remainder registers of the two designs differ.
-  Row 66 sets padding bits that the mask removes for every DIR_BITS from 1 to 5. It
-  differs only for DIR_BITS 6 and 7, which the register file refuses, so eqy on the unit
-  alone finds the difference.
+- Mutant row 66, drawn on the key generator, survives and is waived with its reason in
+  `dv/mutants/mutants.tsv`, so not every row is killed or proved equivalent. It sets
+  padding bits that the mask removes for every DIR_BITS from 1 to 5. It differs only for
+  DIR_BITS 6 and 7, which the register file refuses, so eqy on the unit alone finds the
+  difference.
 - The key generator always runs five division steps and keeps the top b bits of the
   quotient, which gives the same bin as b steps. The two-step stage was timed on its own
   at 1,097 ps at WC after synthesis (`doc/design/keygen.rst`).
