@@ -133,7 +133,7 @@ named test.
 | Clock at the ASAP7 slow corner | 384 MHz | 444.4 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +353.9 ps, on the path from `i_apb_paddr` through the context register decode to CTX_QUOTA | `make synth` |
 | Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file | `make synth` |
 | Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | 9 of 13 pass on this release's RTL (ath_ctx, ath_store, ath_ingest, ath_regs, ath_keygen, ath_batch, ath_hit_gather, ath_hit_store, ath_hit_drain). ath_runmem, ath_merge, ath_rungen and ath_dispatch passed in the previous round on the same RTL and were not finished in this one (see Known issues) | `make pnr` |
-| Netlist passes a top-level test | the smoke test | passes on the netlist of this release, and so do `dirkey_corners` and `random_traffic` (`GATE_TEST=...`) | `make gate-sim` |
+| Netlist passes a top-level test | the smoke test | passes on the netlist of this release, and so do `dirkey_corners`, `random_traffic` and six hit-path tests (`GATE_TEST="..."`, seed 1) | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlist of this release (ID 0x4154_0102) | `make gate-reset` |
 | RTL line and branch coverage | 90% | 99.8% of lines (2,276 of 2,281), 99.2% of branches (926 of 933), no exclusions, every cover point hit, ath_keygen at 100% of both | `make coverage` |
 | Mutants | every row killed or proved equivalent | 64 rows, 14 of them drawn on the changed lines of ath_keygen and the register file: 59 killed, 4 proved equivalent by eqy (sat strategy at depth 10, and abc pdr on the direction key of row 64), 1 waived with its reason (row 66, see Known issues) | `make mutants` |
@@ -217,8 +217,12 @@ flip-flop starting at X) passes: every control output is low from the first edge
 register reads 0x4154_0102. `make gate-sim` builds the top-level testbench around the
 flattened netlist, with every observation point rebuilt from netlist nets, in 6 minutes on
 a busy machine. The smoke test, `dirkey_corners` and `random_traffic` pass on it with the
-scoreboard on, each finishing in the same simulated time as on the RTL. No other
-top-level test was run on the netlist.
+scoreboard on, each finishing in the same simulated time as on the RTL. So do the hit-path
+tests `hit_one_key`, `hit_stream`, `hit_disable`, `hit_abort_save`, `hit_state_edge` and
+`hit_ray_mixed` (seed 1, one build). The order of the rebuilt `hits_held`, `ctx_state` and
+hit store read nets was checked on the synthesized units with Yosys `sat`, and a copy of
+the wrapper with any of them reversed fails those hit tests. No other top-level test was
+run on the netlist.
 
 ## Known issues
 
@@ -257,11 +261,10 @@ top-level test was run on the netlist.
   entry, so when no entry is free at a hand-over the batch holds 224 hits and FILL ranks
   first. The gather's own testbench reaches the cause with a drain model that breaks that
   rule, and the specification says so.
-- `make gate-sim` ran the smoke test, `dirkey_corners` and `random_traffic` on this
-  release's netlist, none of them with hit traffic. Its wrapper rebuilds `hits_held` and
-  `ctx_state` on the assumption that the netlist packs them like `occupancy`, and the hit
-  store's read nets by name. The ray-path nets were exercised by those tests, the hit
-  nets were not.
+- `make gate-sim` has run nine of the top-level tests on this release's netlist, six of
+  them with hit traffic, on seed 1 only. The net order its wrapper assumes for the
+  rebuilt probes was checked by hand with Yosys `sat` and is not checked by a make
+  target, so a new netlist needs that check again.
 - Mutant row 66, drawn on the key generator, survives and is waived with its reason in
   `dv/mutants/mutants.tsv`, so not every row is killed or proved equivalent. It sets
   padding bits that the mask removes for every DIR_BITS from 1 to 5. It differs only for
