@@ -59,7 +59,8 @@ function automatic void model_selftest();
     for (int axis = 0; axis < 3; axis++) ray.data[32*(LANE_DIR_X+axis)+:32] = axes[axis];
     field = direction_of(ray.data, bits);
     if (face != DIRECTION_EXAMPLES[i][4] || u_bin != DIRECTION_EXAMPLES[i][5] ||
-        v_bin != DIRECTION_EXAMPLES[i][6] || field != (face << (2 * bits) | DIRECTION_EXAMPLES[i][7]))
+        v_bin != DIRECTION_EXAMPLES[i][6] ||
+        field != (face << (2 * bits) | DIRECTION_EXAMPLES[i][7]))
       $fatal(1, "model: direction example %0d gives face %0d, bins %0d and %0d, field 0x%03h", i,
              face, u_bin, v_bin, field);
   end

@@ -7,7 +7,6 @@ payload_t key_sent[$];
 
 // Sorted-stream takes and output beats, in order
 key_t key_takes[$];
-bit key_take_last[$];
 payload_t key_beats[$];
 bit key_beat_last[$];
 bit key_log_on = 0;
@@ -18,7 +17,6 @@ initial begin
     if (rst_n === 1'b1 && key_log_on) begin
       if (u_dut.sorted_valid === 1'b1 && u_dut.sorted_ready === 1'b1) begin
         key_takes.push_back(u_dut.sorted_data.pair.key);
-        key_take_last.push_back(u_dut.sorted_data.batch_last);
       end
       if (pkt_tvalid === 1'b1 && pkt_tready === 1'b1) begin
         key_beats.push_back({pkt_tuser, pkt_tdata});
@@ -30,7 +28,6 @@ end
 
 function automatic void clear_key_log();
   key_takes.delete();
-  key_take_last.delete();
   key_beats.delete();
   key_beat_last.delete();
   key_sent.delete();
@@ -55,14 +52,14 @@ function automatic logic [95:0] direction(input logic [31:0] x, input logic [31:
   return {z, y, x};
 endfunction
 
-localparam logic [31:0] F_ZERO = 32'h0000_0000;
-localparam logic [31:0] F_NEG_ZERO = 32'h8000_0000;
-localparam logic [31:0] F_ONE = 32'h3F80_0000;
-localparam logic [31:0] F_INF = 32'h7F80_0000;
-localparam logic [31:0] F_NEG_INF = 32'hFF80_0000;
-localparam logic [31:0] F_MAX = 32'h7F7F_FFFF;
-localparam logic [31:0] F_MIN_NORMAL = 32'h0080_0000;
-localparam logic [31:0] F_SIGN = 32'h8000_0000;
+localparam logic [31:0] FLOAT_ZERO = 32'h0000_0000;
+localparam logic [31:0] FLOAT_NEG_ZERO = 32'h8000_0000;
+localparam logic [31:0] FLOAT_ONE = 32'h3F80_0000;
+localparam logic [31:0] FLOAT_INF = 32'h7F80_0000;
+localparam logic [31:0] FLOAT_NEG_INF = 32'hFF80_0000;
+localparam logic [31:0] FLOAT_MAX = 32'h7F7F_FFFF;
+localparam logic [31:0] FLOAT_MIN_NORMAL = 32'h0080_0000;
+localparam logic [31:0] FLOAT_SIGN = 32'h8000_0000;
 
 // Directions at the edges of the face and bin rules for DIR_BITS bits
 function automatic void corner_directions(input int unsigned bits, output logic [95:0] list[$]);
@@ -87,10 +84,10 @@ function automatic void corner_directions(input int unsigned bits, output logic 
   // Ties: x with y, y with z, x with z, all three, and a tie below the major
   list.push_back(direction(32'h3F00_0000, 32'h4000_0000, 32'hC000_0000));
   list.push_back(direction(32'hC000_0000, 32'h3F00_0000, 32'h4000_0000));
-  list.push_back(direction(F_ONE, F_ONE, F_ONE));
-  list.push_back(direction(F_ONE | F_SIGN, F_ONE | F_SIGN, F_ONE | F_SIGN));
-  list.push_back(direction(32'h4040_0000, 32'hC040_0000, F_ZERO));
-  list.push_back(direction(F_ZERO, 32'h4040_0000, 32'h4040_0000));
+  list.push_back(direction(FLOAT_ONE, FLOAT_ONE, FLOAT_ONE));
+  list.push_back(direction(FLOAT_ONE | FLOAT_SIGN, FLOAT_ONE | FLOAT_SIGN, FLOAT_ONE | FLOAT_SIGN));
+  list.push_back(direction(32'h4040_0000, 32'hC040_0000, FLOAT_ZERO));
+  list.push_back(direction(FLOAT_ZERO, 32'h4040_0000, 32'h4040_0000));
   list.push_back(direction(32'h3F00_0000, 32'h4000_0000, 32'h3F00_0000));
 
   // Bin edges at b and between them at b + 1: each exact, then one ulp below
@@ -101,52 +98,52 @@ function automatic void corner_directions(input int unsigned bits, output logic 
     if (k != 0) begin
       minor = exact_float(k, -int'(bits));
       below = minor - 1;
-      list.push_back(direction(F_ONE, minor, below));
-      list.push_back(direction(minor | F_SIGN, F_ONE | F_SIGN, below));
-      list.push_back(direction(below, minor, F_ONE));
+      list.push_back(direction(FLOAT_ONE, minor, below));
+      list.push_back(direction(minor | FLOAT_SIGN, FLOAT_ONE | FLOAT_SIGN, below));
+      list.push_back(direction(below, minor, FLOAT_ONE));
       minor = exact_float(3 * k, -int'(bits));
       list.push_back(direction(32'h4040_0000, minor, minor - 1));
     end
     minor = exact_float(2 * k + 1, -int'(bits) - 1);
     below = minor - 1;
-    list.push_back(direction(F_ONE, minor, below));
-    list.push_back(direction(below | F_SIGN, minor, F_ONE | F_SIGN));
+    list.push_back(direction(FLOAT_ONE, minor, below));
+    list.push_back(direction(below | FLOAT_SIGN, minor, FLOAT_ONE | FLOAT_SIGN));
   end
 
   // Denormal majors and minors
   list.push_back(direction(32'h0000_0003, 32'h0000_0001, 32'h0000_0002));
   list.push_back(direction(32'h007F_FFFF, 32'h0000_0001, 32'h003F_FFFF));
-  list.push_back(direction(F_MIN_NORMAL, 32'h007F_FFFF, 32'h0040_0000));
+  list.push_back(direction(FLOAT_MIN_NORMAL, 32'h007F_FFFF, 32'h0040_0000));
   list.push_back(direction(32'h0000_0005, 32'h8000_0005, 32'h0000_0004));
-  list.push_back(direction(32'h8000_0001, F_ZERO, 32'h0000_0001));
-  list.push_back(direction(F_ONE, 32'h0000_0001, 32'h807F_FFFF));
+  list.push_back(direction(32'h8000_0001, FLOAT_ZERO, 32'h0000_0001));
+  list.push_back(direction(FLOAT_ONE, 32'h0000_0001, 32'h807F_FFFF));
   list.push_back(direction(32'h0000_0040, 32'h0000_0040 >> bits, (32'h0000_0040 >> bits) - 1));
 
   // Zeros and infinities
-  list.push_back(direction(F_INF, F_ONE, F_ONE));
-  list.push_back(direction(F_NEG_INF, F_NEG_INF, F_NEG_INF));
-  list.push_back(direction(F_INF, F_INF, F_INF));
-  list.push_back(direction(F_ZERO, F_INF, F_NEG_ZERO));
-  list.push_back(direction(F_ONE, F_NEG_ZERO, F_ZERO));
-  list.push_back(direction(F_ZERO, F_NEG_ZERO, F_NEG_INF));
-  list.push_back(direction(F_MAX, F_INF, F_NEG_ZERO));
-  list.push_back(direction(F_NEG_ZERO, F_NEG_ZERO, F_NEG_ZERO));
-  list.push_back(direction(F_NEG_ZERO, F_ZERO, F_NEG_ZERO));
+  list.push_back(direction(FLOAT_INF, FLOAT_ONE, FLOAT_ONE));
+  list.push_back(direction(FLOAT_NEG_INF, FLOAT_NEG_INF, FLOAT_NEG_INF));
+  list.push_back(direction(FLOAT_INF, FLOAT_INF, FLOAT_INF));
+  list.push_back(direction(FLOAT_ZERO, FLOAT_INF, FLOAT_NEG_ZERO));
+  list.push_back(direction(FLOAT_ONE, FLOAT_NEG_ZERO, FLOAT_ZERO));
+  list.push_back(direction(FLOAT_ZERO, FLOAT_NEG_ZERO, FLOAT_NEG_INF));
+  list.push_back(direction(FLOAT_MAX, FLOAT_INF, FLOAT_NEG_ZERO));
+  list.push_back(direction(FLOAT_NEG_ZERO, FLOAT_NEG_ZERO, FLOAT_NEG_ZERO));
+  list.push_back(direction(FLOAT_NEG_ZERO, FLOAT_ZERO, FLOAT_NEG_ZERO));
 
   // Infinite majors with minors of 2^(128-b) and their neighbours, where 2^b times the
   // minor is no longer a float
   edge_power = {1'b0, 8'(255 - bits), 23'd0};
-  list.push_back(direction(F_INF, edge_power, edge_power - 1));
-  list.push_back(direction(edge_power | F_SIGN, F_NEG_INF, edge_power + 1));
-  list.push_back(direction(edge_power, F_MAX, F_INF));
-  list.push_back(direction(F_INF, F_MAX, edge_power - 32'h0080_0000));
+  list.push_back(direction(FLOAT_INF, edge_power, edge_power - 1));
+  list.push_back(direction(edge_power | FLOAT_SIGN, FLOAT_NEG_INF, edge_power + 1));
+  list.push_back(direction(edge_power, FLOAT_MAX, FLOAT_INF));
+  list.push_back(direction(FLOAT_INF, FLOAT_MAX, edge_power - 32'h0080_0000));
 
   // FLT_MAX majors. 2^b times the float below 2^(128-b) is FLT_MAX exactly, so it gives bin 1.
-  list.push_back(direction(F_MAX, F_MAX, F_ONE));
-  list.push_back(direction(F_MAX | F_SIGN, 32'h7EFF_FFFF, 32'h0000_0001));
-  list.push_back(direction(F_MAX, edge_power, edge_power - 1));
-  list.push_back(direction(edge_power - 1, F_MAX, edge_power | F_SIGN));
-  list.push_back(direction(F_MAX, {1'b0, 8'(254 - bits), 23'h7F_FFFF},
+  list.push_back(direction(FLOAT_MAX, FLOAT_MAX, FLOAT_ONE));
+  list.push_back(direction(FLOAT_MAX | FLOAT_SIGN, 32'h7EFF_FFFF, 32'h0000_0001));
+  list.push_back(direction(FLOAT_MAX, edge_power, edge_power - 1));
+  list.push_back(direction(edge_power - 1, FLOAT_MAX, edge_power | FLOAT_SIGN));
+  list.push_back(direction(FLOAT_MAX, {1'b0, 8'(254 - bits), 23'h7F_FFFF},
                            {1'b0, 8'(254 - bits), 23'h7F_FFFE}));
 endfunction
 
@@ -199,8 +196,10 @@ endtask
 task automatic send_key_mix(input int count, input int context_mask);
   logic [95:0] corners[DIR_BITS_MAX + 1][$];
   payload_t ray;
-  for (int bits = DIR_BITS_MIN; bits <= DIR_BITS_MAX; bits++)
+  for (int bits = DIR_BITS_MIN; bits <= DIR_BITS_MAX; bits++) begin
     corner_directions(bits, corners[bits]);
+    if (corners[bits].size() == 0) $fatal(1, "testbench: no corner directions for b = %0d", bits);
+  end
   for (int i = 0; i < count; i++) begin
     int c, pick, bits;
     do c = $urandom % N_CTX; while (!context_mask[c]);
@@ -250,9 +249,8 @@ task automatic check_output_keys(input string name, input int context_mask);
       seen[id] = 1;
       expected = expected_key[id];
       if (takes[i] !== expected)
-        $fatal(1, "%s: ray ID 0x%04h (context %0d, direction 0x%08h 0x%08h 0x%08h) has key 0x%09h on the sorted stream, the model gives 0x%09h",
-               name, id, c, lane(beats[i].data, LANE_DIR_X), lane(beats[i].data, LANE_DIR_Y),
-               lane(beats[i].data, LANE_DIR_Z), takes[i], expected);
+        $fatal(1, "%s: ray ID 0x%04h of context %0d has key 0x%09h, the model gives 0x%09h",
+               name, id, c, takes[i], expected);
       if (beats[i].user.flags[7:5] !== expected.octant ||
           beats[i].user.flags[FLAG_NAN] !== ray_has_nan(beats[i].data))
         $fatal(1, "%s: ray ID 0x%04h left with flags %08b, octant %03b expected", name, id,
@@ -358,11 +356,10 @@ task automatic test_dirkey_corners();
     for (int c = 0; c < N_CTX; c++) begin
       logic [95:0] list[$];
       corner_directions(key_grid[c].dir_bits, list);
-      for (int copy = 0; copy < 2; copy++)
-        foreach (list[i]) begin
-          send_direction(c, list[i]);
-          count++;
-        end
+      for (int copy = 0; copy < 2; copy++) begin
+        foreach (list[i]) send_direction(c, list[i]);
+        count += list.size();
+      end
 
       // NaN in a direction, an origin and tmax
       for (int i = 0; i < 3; i++) begin
@@ -414,9 +411,9 @@ task automatic test_dirkey_mixed_batch();
   // A packet of a direction context stays in one face and direction bin
   start_beat = 0;
   foreach (key_beats[i]) begin
-    if (key_takes[i].ctx == key_takes[start_beat].ctx && key_grid[key_takes[i].ctx].mode ==
-        KEY_DIRECTION && key_takes[i].morton[29:22] != key_takes[start_beat].morton[29:22])
-      $fatal(1, "%s: output ray %0d (key 0x%09h) shares a packet with ray %0d (key 0x%09h) from another direction bin",
+    if (key_grid[key_takes[i].ctx].mode == KEY_DIRECTION &&
+        key_takes[i].morton[29:22] != key_takes[start_beat].morton[29:22])
+      $fatal(1, "%s: output ray %0d (key 0x%09h) shares a packet with ray %0d (key 0x%09h)",
              name, i, key_takes[i], start_beat, key_takes[start_beat]);
     if (key_beat_last[i]) start_beat = i + 1;
   end
