@@ -312,6 +312,7 @@ module tb_top;
   `include "tb_top_tests_hit.svh"
   `include "tb_top_tests_dirkey.svh"
   `include "tb_top_tests_workload.svh"
+  `include "tb_top_tests_spec.svh"
 
   initial begin
     u_memory.expect_idle = 1;
@@ -384,6 +385,12 @@ module tb_top;
       "dirkey_save_restore": fork test_dirkey_save_restore(); join
       "bypass_state_change": fork test_bypass_state_change(); join
       "config_window": fork test_config_window(); join
+      "bypass_nan_packets": fork test_bypass_nan_packets(); join
+      "save_error_held_hits": fork test_save_error_held_hits(); join
+      "command_meets_end": fork test_command_meets_end(); join
+      "markers_held": fork test_markers_held(); join
+      "save_restore_rekey": fork test_save_restore_rekey(); join
+      "irq_set_meets_clear": fork test_irq_set_meets_clear(); join
       default: run_hit_test(test_name);
     endcase
     finish(test_name);

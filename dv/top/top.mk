@@ -21,7 +21,9 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 	hit_abort_save hit_disable hit_state_edge hit_reset_mid hit_registers hit_ray_mixed \
 	hit_throughput \
 	throughput_hits throughput_direction glossy \
-	dirkey_corners dirkey_mixed_batch dirkey_random dirkey_write_rules dirkey_save_restore
+	dirkey_corners dirkey_mixed_batch dirkey_random dirkey_write_rules dirkey_save_restore \
+	bypass_nan_packets save_error_held_hits command_meets_end markers_held save_restore_rekey \
+	irq_set_meets_clear
 
 # Make targets (top-test-NAME) whose failure is reported but does not fail the run
 KNOWN_FAIL_TESTS ?=
