@@ -131,6 +131,16 @@ Sorting and packets
        streaming batch gives bypass at most one packet per 48 sorted rays
      - Scoreboard, ``test-ath_dispatch`` (bypass_share_full_batches), ``test-ath_batch``
        (bypass), ``random_traffic``, ``throughput_bypass``
+   * - A NaN ray takes octant 3'b111 from its key in a bypass context too, so it ends a
+       bypass packet of another octant, joins one of octant 7, and leaves with flags
+       [7:5] at 3'b111 and the NaN flag set
+     - ``bypass_nan_packets``: 15 rounds of up to 22 bypass rays held behind the stalled
+       output, so that every ray waits in the bypass FIFO before the first packet
+       decision. Eleven filler rays of another context fill dispatch first, because it
+       holds at most ten. The test predicts every TLAST from the end rules and the
+       octants (NaN rays with the sign bits of other octants, in every lane, a NaN ray
+       behind a full packet, seventeen NaN rays in a row, -0.0 directions, a context in
+       direction mode and random runs of two contexts)
    * - A store read returns the newest payload, also when its write still waits or is
        accepted in the same cycle
      - ``test-ath_store`` (read after write via skid, follow every write)
@@ -244,6 +254,25 @@ Contexts, quotas and registers
        absorbs the next one
      - ``test-ath_ctx`` (marker_order), ``test-ath_ingest`` (marker_ordering),
        ``flush_after_last``, ``abort_after_last``, ``save_after_last``
+   * - Markers that the input holds off wait in command order and none is lost. A FLUSH
+       issued while a flush marker waits merges with it
+     - ``markers_held``: with the output stalled the sort memory backs up and the input
+       buffer stays full of rays of context 0, which lead every batch. ABORT 1, FLUSH,
+       SAVE 2, FLUSH, ABORT 3 and FLUSH are issued. For 300 cycles no marker passes, no ray
+       is taken, STATUS shows both aborts and the save and no end bit is set. After the
+       output is released the key pipeline must receive exactly the markers ABORT 1,
+       FLUSH, SAVE 2 and ABORT 3 in that order, and both aborts and the save must end
+   * - A command that reaches the context unit in the cycle an abort or a save completes
+       is decided on the state before the completion
+     - ``command_meets_end``: an abort and a save of an empty context are first run alone
+       to find the cycle e from which STATUS shows DISABLED. The same command is then
+       repeated with ENABLE, DISABLE or ABORT decoded in e - 3, e - 2 (the meeting
+       cycle) and e, and the test checks CMD_ERROR, the state and the end bit against
+       the command table. The block must show its end in the same cycle as when alone.
+       A command decoded in e - 1 is not tried, because the scoreboard decides commands
+       from the state it has observed and cannot model that cycle. ENABLE in e after a
+       save is left out too, because the scoreboard ends a save only on a SAVE_DONE read
+       while the context is still DISABLED
    * - An abort completes only when its marker has passed the input, its context holds
        no slot, dispatch holds none of its rays, no restore into it drains and it holds
        no hit, in the first cycle all of these hold. A save waits for held hits the
@@ -308,6 +337,14 @@ Contexts, quotas and registers
    * - RAY_DROPPED is set by a drop at dispatch, and a discarded NaN ray sets RAY_DROPPED
        but neither NAN_RAY nor CNT_NAN_RAYS
      - ``drop_flags``, ``disable_inside``
+   * - A hardware event that sets an IRQ_STATUS bit in the cycle software clears it
+       leaves the bit set
+     - ``irq_set_meets_clear``: a discard at the input head placed from 8 cycles before
+       to 2 cycles after the decode cycle of a RAY_DROPPED clear, with the bit set and
+       enabled before. The specification does not give the cycles from the discard to
+       the bit, so the test requires the offsets that leave the bit set to be every
+       offset from some lowest one up, 0 included, and at that lowest offset ``o_irq``
+       must stay high through the clear. On seeds 1 to 5 the lowest offset was 0
    * - Every ray accepted up to d + 1 is ahead of the marker of a FLUSH, ABORT or SAVE
        decoded in d, the input takes the marker in d + 2 with TREADY low, and later rays
        are behind it
@@ -392,7 +429,15 @@ Save and restore
        ``save_records_resume``, ``test-ath_ctx_restore``, ``test-ath_ctx`` (restore,
        round_trip)
    * - A RESTORE with RESTORE_COUNT 0 completes in the cycle after the command
-     - ``test-ath_ctx_restore`` (counts 0, 1 and 2). Not covered at the top level
+     - ``test-ath_ctx_restore`` (counts 0, 1 and 2), ``irq_causes`` (RESTORE_DONE read
+       in the access right after the command)
+   * - RESTORE_DONE means the input has taken every record. Records that still wait at
+       the input for a slot are then discarded by a DISABLE or saved by a SAVE
+     - ``restore_done_waiting``: ten records into a context limited to eight slots,
+       behind rays of context 0 that hold the stalled output. After RESTORE_DONE two
+       records must still wait, CNT_RAYS_RESTORED must have grown by 8, RESTORE_RECORDS
+       read 10 and the restore engine read free. A DISABLE is then accepted and discards
+       both, and in a second round a SAVE is accepted and writes all ten
    * - Stream and restore share the input round robin
      - ``test-ath_ingest`` (round_robin_arbitration) with the restore port driven by the
        testbench. At the top level, ``round_trip`` restores under stream traffic and
@@ -484,6 +529,15 @@ Save and restore
        origin-mode context, then the reverse. The records must be in the saved context's
        key order and the restored batch in the target's, with every key on the sorted
        stream checked against the model
+   * - A bypass context is saved from the bypass FIFO and the sort, and a restore into
+       the same context takes the CTX_KEY, grid and BYPASS written after the save
+     - ``save_restore_rekey``: context 1 in origin mode holds 24 bypass rays behind the
+       stalled output and 50 sorted rays, a sixth of them NaN rays. At least 14 bypass
+       rays and all 50 sorted ones must be saved, and the rest leave on the output. The
+       context is then set to direction mode at b = 4 with another grid, and the records
+       are restored into it under stream traffic of contexts 0 and 1, then restored
+       once more with BYPASS set. The scoreboard keys every restored ray with the
+       configuration of its cycle in the key pipeline
    * - A FLUSH in the cycle in which a waiting flush leaves a full marker queue
      - ``test-ath_ctx`` (flush_meets_full_queue)
    * - The restore reader never has more than four read bursts outstanding
@@ -575,6 +629,15 @@ hit counter are read and compared with the model.
        the output stalled: STATUS keeps ABORTING or SAVING over 20 reads in about 500
        cycles and the done bits stay clear, HIT_HELD reads 0 once the state reads
        DISABLED, then the context is enabled again and only its new hits leave), ``hit_causes`` (STANDING save)
+   * - A save that fails on a write error ends with SAVE_ERROR only once the context
+       holds no hit
+     - ``save_error_held_hits``: SLVERR on the first write burst while hits of the
+       context sit in the drain in front of the stalled hit output and in the open hit
+       batch. Once the rays have drained and every response is in, 15 reads over about
+       450 cycles must show the context ABORTING with hits held and no SAVE_ERROR,
+       SAVE_DONE or ABORT_DONE. After the hit output is released the context must read
+       DISABLED with no hit held, SAVE_ERROR alone is set, SAVE_RECORDS reads 0 and no
+       hit from before the error leaves once the context is enabled again
    * - DISABLE does not wait for hits. Hits inside are dropped at the drain, or output
        if the context is enabled again before the drain takes them
      - ``hit_disable``, which lets at most the drain's reach of four hits of the

@@ -391,6 +391,7 @@ module tb_top;
       "markers_held": fork test_markers_held(); join
       "save_restore_rekey": fork test_save_restore_rekey(); join
       "irq_set_meets_clear": fork test_irq_set_meets_clear(); join
+      "restore_done_waiting": fork test_restore_done_waiting(); join
       default: run_hit_test(test_name);
     endcase
     finish(test_name);

@@ -36,7 +36,7 @@ initial begin
   end
 end
 
-// First cycle from cycle from on in which context c shows state, or -1
+// First cycle at or after from in which context c shows state, or -1
 function automatic longint state_seen_from(input int c, input ctx_state_e state,
                                            input longint from);
   foreach (spec_states[i])
@@ -469,9 +469,9 @@ endtask
 
 // Context 0 leads every batch with the lowest keys, so with the output stalled dispatch
 // stops on its rays and the input stalls with rays of context 0 in its buffer, which then
-// takes no marker. An ABORT, a SAVE and a second ABORT wait
-// with FLUSHes between them, which merge with the first. Once the output moves, the markers
-// must reach the key pipeline in command order and every command must complete.
+// takes no marker. An ABORT, a SAVE and a second ABORT wait with FLUSHes between them, which
+// merge with the first. Once the output moves, the markers must reach the key pipeline in
+// command order and every command must complete.
 task automatic test_markers_held();
   string name;
   int accepted_before;
@@ -731,4 +731,84 @@ task automatic test_irq_set_meets_clear();
            name, lowest_set);
   reg_write(REG_IRQ_ENABLE, 0);
   port_log_on = 0;
+endtask
+
+// Restored records still at the input after RESTORE_DONE
+
+// Ten records are restored into a context whose quota allows eight slots, behind rays of
+// context 0 that hold the stalled output. Eight are admitted, the ninth waits at the input
+// head and the tenth behind it, so the input has taken every record and RESTORE_DONE is set
+// with two records still waiting. With disable_target set the target is then disabled, which
+// discards both, and otherwise it is saved, which saves all ten.
+task automatic restore_with_waiting(input string name, input int target, input bit disable_target,
+                                    input logic [31:0] area, input logic [31:0] save_area);
+  payload_t records[$];
+  payload_t sent[$];
+  logic [31:0] value;
+  int count;
+  bit error;
+  longint start;
+  reg_write(ctx_reg(target, REG_CTX_QUOTA), quota(0, 8));
+  reg_read(REG_CNT_RAYS_RESTORED, value);
+  u_sink.set_never();
+  send_context_rays(0, 20, sent);
+  fill_area(area, 10, records);
+  start_restore(target, area, 10);
+  wait_restore_end(20_000, error);
+  if (error) $fatal(1, "%s: RESTORE_ERROR with a memory that answers OKAY", name);
+
+  // Done with records still at the input, and the engine free
+  repeat (20) @(posedge clk);
+  if (u_scoreboard.waiting_restore.size() != 2)
+    $fatal(1, "%s: %0d records wait at the input after RESTORE_DONE, the setup needs 2", name,
+           u_scoreboard.waiting_restore.size());
+  expect_count(name, REG_CNT_RAYS_RESTORED, "CNT_RAYS_RESTORED", longint'(value) + 8);
+  expect_count(name, REG_RESTORE_RECORDS, "RESTORE_RECORDS", 10);
+  expect_busy(name, 9, 0, "after RESTORE_DONE");
+
+  if (disable_target) begin
+    expect_command(name, "DISABLE after RESTORE_DONE", OP_DISABLE, target, 0, 0, 0);
+    repeat (20) @(posedge clk);
+    if (u_scoreboard.waiting_restore.size() != 0)
+      $fatal(1, "%s: records still wait at the input of the disabled context", name);
+    u_sink.set_always();
+    flush_and_drain(20_000);
+    check_record_output(name, records, target, 0, 0);
+  end else begin
+    expect_command(name, "SAVE after RESTORE_DONE", OP_SAVE, target, save_area, 0, 0);
+    u_sink.set_always();
+    wait_save_end(target, 20_000, error);
+    if (error) $fatal(1, "%s: SAVE_ERROR with a memory that answers OKAY", name);
+    read_field(REG_SAVE_RECORDS, count);
+    if (count != 10) $fatal(1, "%s: the save wrote %0d records, expected all 10 restored", name, count);
+    for (int n = 0; n < 10; n++) begin
+      payload_t record;
+      bit found;
+      record = read_record(save_area, n);
+      found = 0;
+      foreach (records[i])
+        if (records[i].user.ray_id == record.user.ray_id && records[i].data == record.data &&
+            record.user.ctx == CTX_W'(target))
+          found = 1;
+      if (!found)
+        $fatal(1, "%s: save record %0d (ID 0x%04h, context %0d) is not one of the restored records",
+               name, n, record.user.ray_id, record.user.ctx);
+    end
+    flush_and_drain(20_000);
+    check_record_output(name, records, target, 0, 0);
+  end
+  reg_write(ctx_reg(target, REG_CTX_QUOTA), quota(0, N_SLOTS));
+endtask
+
+task automatic test_restore_done_waiting();
+  string name;
+  name = "restore_done_waiting";
+  start_test(100_000);
+  memory_setup(5, 20, 100, 0);
+  for (int c = 0; c < 3; c++) begin
+    random_configuration(c);
+    enable(c);
+  end
+  restore_with_waiting(name, 1, 1, 32'h000A_0000, 0);
+  restore_with_waiting(name, 2, 0, 32'h000A_1000, 32'h000B_0000);
 endtask

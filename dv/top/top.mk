@@ -23,7 +23,7 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 	throughput_hits throughput_direction glossy \
 	dirkey_corners dirkey_mixed_batch dirkey_random dirkey_write_rules dirkey_save_restore \
 	bypass_nan_packets save_error_held_hits command_meets_end markers_held save_restore_rekey \
-	irq_set_meets_clear
+	irq_set_meets_clear restore_done_waiting
 
 # Make targets (top-test-NAME) whose failure is reported but does not fail the run
 KNOWN_FAIL_TESTS ?=
