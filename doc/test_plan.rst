@@ -263,6 +263,13 @@ Contexts, quotas and registers
        scoreboard's maximum and reservation checks, ``quota_lowered`` (MAX written
        below the occupancy, then raised and lowered again under traffic),
        ``test-ath_regs`` (refused writes)
+   * - A context that turns ACTIVE reserves its minimum from the first cycle STATUS shows
+       it ACTIVE, so a busy context past the free slots above that reservation gets no
+       slot in that cycle
+     - ``test-ath_ingest`` (reservation_by_state, with MIN 1024 on context 1 while
+       context 0 holds 1,100 slots). It fails on this RTL, which grants context 0 one more
+       slot in that cycle, so it is left out of the default list and runs with
+       ``+case=reservation_by_state`` on the testbench binary
    * - Free plus occupied slots equal 2,048 in every cycle
      - Scoreboard in every top-level test
    * - Registers: reset values, access kinds, byte strobes, legal ranges, PSLVERR, RW1C,
@@ -612,6 +619,18 @@ hit counter are read and compared with the model.
      - ``throughput_hits`` runs the ray throughput traffic with 16,384 hits at full
        rate, fails below 0.45 rays per cycle or above 3,500 cycles from close to
        dispatch, and prints ``MEASURE throughput_hits``
+   * - A drop at the drain counts in CNT_HITS_DROPPED in the cycle the drain takes the
+       hit, so a COUNTER_CLEAR decoded in that cycle loses it and counts every later drop,
+       and HIT_HELD goes down in the next cycle. Hits that leave on the output follow the
+       same rules
+     - ``review_hit_drop_clear`` and ``review_hit_held_drop``: 120 hits of one key wait in
+       the open batch, their context is disabled and a HIT_FLUSH sends them to the drain,
+       which drops one in every cycle. The first decodes a COUNTER_CLEAR among the drops
+       and compares CNT_HITS_DROPPED with the drops after it, the second compares
+       ``hits_held[2]`` with the drops of the cycles before, in every cycle. Both are
+       listed known failures, because the drain reports its drops a cycle late.
+       ``review_hit_out_clear`` and ``review_hit_held_out`` run the same batch with the
+       context active, against CNT_HITS_OUT and the output handshakes, and pass
    * - Hit path storage at most 56,000 bits
      - Not covered by simulation. It needs ``make synth``
 

@@ -312,6 +312,7 @@ module tb_top;
   `include "tb_top_tests_hit.svh"
   `include "tb_top_tests_dirkey.svh"
   `include "tb_top_tests_workload.svh"
+  `include "tb_top_tests_review.svh"
 
   initial begin
     u_memory.expect_idle = 1;
@@ -384,6 +385,10 @@ module tb_top;
       "dirkey_save_restore": fork test_dirkey_save_restore(); join
       "bypass_state_change": fork test_bypass_state_change(); join
       "config_window": fork test_config_window(); join
+      "review_hit_drop_clear": fork test_review_hit_drop_clear(); join
+      "review_hit_held_drop": fork test_review_hit_held_drop(); join
+      "review_hit_out_clear": fork test_review_hit_out_clear(); join
+      "review_hit_held_out": fork test_review_hit_held_out(); join
       default: run_hit_test(test_name);
     endcase
     finish(test_name);

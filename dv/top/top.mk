@@ -21,10 +21,13 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 	hit_abort_save hit_disable hit_state_edge hit_reset_mid hit_registers hit_ray_mixed \
 	hit_throughput \
 	throughput_hits throughput_direction glossy \
-	dirkey_corners dirkey_mixed_batch dirkey_random dirkey_write_rules dirkey_save_restore
+	dirkey_corners dirkey_mixed_batch dirkey_random dirkey_write_rules dirkey_save_restore \
+	review_hit_drop_clear review_hit_held_drop review_hit_out_clear review_hit_held_out
 
 # Make targets (top-test-NAME) whose failure is reported but does not fail the run
-KNOWN_FAIL_TESTS ?=
+# review_hit_drop_clear: a drop at the drain in a clear's decode cycle is still counted after the clear
+# review_hit_held_drop: HIT_HELD goes down two cycles after a drop at the drain, not one
+KNOWN_FAIL_TESTS ?= top-test-review_hit_drop_clear top-test-review_hit_held_drop
 
 # Verilator's gate optimization took about 100 of the 110 seconds that Verilator itself spends
 # on this testbench, in one thread, and the simulation does not need it
