@@ -389,6 +389,7 @@ module tb_top;
       "review_hit_held_drop": fork test_review_hit_held_drop(); join
       "review_hit_out_clear": fork test_review_hit_out_clear(); join
       "review_hit_held_out": fork test_review_hit_held_out(); join
+      "review_hit_threshold_raise": fork test_review_hit_threshold_raise(); join
       default: run_hit_test(test_name);
     endcase
     finish(test_name);

@@ -80,6 +80,12 @@ task automatic test_review_hit_drop_clear();
   if (value != 32'(expected))
     $fatal(1, "review_hit_drop_clear: CNT_HITS_DROPPED reads %0d, expected %0d drops after the clear",
            value, expected);
+
+  // The hit scoreboard counts a drain drop once the output passes it, so one more hit goes
+  // out before a quiet clear, and its end-of-test counter check starts from zero as ours does
+  u_hit_source.send_random(1, 4'b0001);
+  hit_flush_and_drain(10_000);
+  reg_write(REG_CTRL, 32'd1);
 endtask
 
 // HIT_HELD goes down in the cycle after each drop at the drain
@@ -158,4 +164,54 @@ task automatic test_review_hit_held_out();
   end
   if (mismatches != 0)
     $fatal(1, "review_hit_held_out: the held-hit count was wrong in %0d cycles", mismatches);
+endtask
+
+// HIT_THRESHOLD raised in the cycle in which the batch's 16th hit joins it. The decisions of
+// the cycles after the write use 224, and up to the write cycle the batch held 15 hits, so
+// no decision ever finds it at the threshold and the batch stays open until a flush.
+task automatic test_review_hit_threshold_raise();
+  longint handshake;
+  longint decode;
+  int closes;
+  start_test(60_000);
+  enable(0);
+  hit_setup(16);
+  u_hit_source.new_shader_ids(1);
+  u_hit_sink.set_always();
+  u_hit_source.send_random(15, 4'b0001);
+  u_hit_source.wait_idle();
+  repeat (20) @(posedge clk);
+  u_apb.read_check(REG_HIT_STATUS, 32'd15, 32'h0001_00FF);
+
+  // The 16th hit joins two cycles after its handshake, which is when the write is decoded
+  u_hit_source.send_random(1, 4'b0001);
+  forever begin
+    @(negedge clk);
+    if (hit_tvalid === 1'b1 && hit_tready === 1'b1) break;
+  end
+  handshake = cycle + 1;
+  @(negedge clk);
+  u_apb.write(REG_HIT_THRESHOLD, 32'd224, 0, 4'hF, 1);
+  decode = u_apb.first_access_cycle;
+  if (decode != handshake + 2)
+    $fatal(1, "testbench: HIT_THRESHOLD decoded at cycle %0d, hit accepted at %0d", decode,
+           handshake);
+
+  closes = 0;
+  repeat (300) begin
+    @(negedge clk);
+    if (cycle + 1 == decode && u_dut.hit_open_count != 15)
+      $fatal(1, "testbench: %0d hits open in the decode cycle %0d", u_dut.hit_open_count, decode);
+    if (cycle + 1 == decode + 1 && u_dut.hit_open_count != 16 && !u_dut.ev_hit_close)
+      $fatal(1, "testbench: %0d hits open after the decode cycle", u_dut.hit_open_count);
+    if (u_dut.ev_hit_close) begin
+      $display("review_hit_threshold_raise: hand-over of %0d hits by cause %0d at cycle %0d",
+               u_dut.hit_open_count, u_dut.ev_hit_close_cause, cycle + 1);
+      closes++;
+    end
+  end
+  if (closes != 0)
+    $fatal(1, "review_hit_threshold_raise: the batch of 16 hits was handed over with HIT_THRESHOLD 224 from cycle %0d",
+           decode + 1);
+  hit_flush_and_drain(10_000);
 endtask
