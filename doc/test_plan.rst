@@ -631,6 +631,13 @@ hit counter are read and compared with the model.
        listed known failures, because the drain reports its drops a cycle late.
        ``review_hit_out_clear`` and ``review_hit_held_out`` run the same batch with the
        context active, against CNT_HITS_OUT and the output handshakes, and pass
+   * - A HIT_THRESHOLD write decoded in cycle d governs the hand-over decisions from
+       cycle d+1
+     - ``review_hit_threshold_raise``: with HIT_THRESHOLD 16 and 15 hits of one key in the
+       open batch, the 16th hit joins in the decode cycle of a write of 224. The batch
+       never holds 16 hits in a cycle whose threshold is 16, so no hand-over may follow
+       within 300 cycles. Listed known failure, because the gather compares its FILL
+       cause a cycle ahead against the threshold of that cycle
    * - Hit path storage at most 56,000 bits
      - Not covered by simulation. It needs ``make synth``
 
