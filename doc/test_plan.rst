@@ -268,8 +268,8 @@ Contexts, quotas and registers
        slot in that cycle
      - ``test-ath_ingest`` (reservation_by_state, with MIN 1024 on context 1 while
        context 0 holds 1,100 slots). It fails on this RTL, which grants context 0 one more
-       slot in that cycle, so it is left out of the default list and runs with
-       ``+case=reservation_by_state`` on the testbench binary
+       slot in that cycle, so it is left out of the default list. It runs alone with
+       ``make test-ath_ingest RUN_FLAGS="+seed=1 +case=reservation_by_state"``
    * - Free plus occupied slots equal 2,048 in every cycle
      - Scoreboard in every top-level test
    * - Registers: reset values, access kinds, byte strobes, legal ranges, PSLVERR, RW1C,
@@ -623,17 +623,17 @@ hit counter are read and compared with the model.
        hit, so a COUNTER_CLEAR decoded in that cycle loses it and counts every later drop,
        and HIT_HELD goes down in the next cycle. Hits that leave on the output follow the
        same rules
-     - ``review_hit_drop_clear`` and ``review_hit_held_drop``: 120 hits of one key wait in
-       the open batch, their context is disabled and a HIT_FLUSH sends them to the drain,
-       which drops one in every cycle. The first decodes a COUNTER_CLEAR among the drops
-       and compares CNT_HITS_DROPPED with the drops after it, the second compares
+     - ``hit_drop_clear`` and ``hit_held_drop``: 120 hits of one key wait in the open
+       batch, their context is disabled and a HIT_FLUSH sends them to the drain, which
+       drops one in every cycle. The first decodes a COUNTER_CLEAR among the drops and
+       compares CNT_HITS_DROPPED with the drops after it, the second compares
        ``hits_held[2]`` with the drops of the cycles before, in every cycle. Both are
        listed known failures, because the drain reports its drops a cycle late.
-       ``review_hit_out_clear`` and ``review_hit_held_out`` run the same batch with the
-       context active, against CNT_HITS_OUT and the output handshakes, and pass
+       ``hit_out_clear`` and ``hit_held_out`` run the same batch with the context active,
+       against CNT_HITS_OUT and the output handshakes, and pass
    * - A HIT_THRESHOLD write decoded in cycle d governs the hand-over decisions from
        cycle d+1
-     - ``review_hit_threshold_raise``: with HIT_THRESHOLD 16 and 15 hits of one key in the
+     - ``hit_threshold_raise``: with HIT_THRESHOLD 16 and 15 hits of one key in the
        open batch, the 16th hit joins in the decode cycle of a write of 224. The batch
        never holds 16 hits in a cycle whose threshold is 16, so no hand-over may follow
        within 300 cycles. Listed known failure, because the gather compares its FILL

@@ -385,11 +385,11 @@ module tb_top;
       "dirkey_save_restore": fork test_dirkey_save_restore(); join
       "bypass_state_change": fork test_bypass_state_change(); join
       "config_window": fork test_config_window(); join
-      "review_hit_drop_clear": fork test_review_hit_drop_clear(); join
-      "review_hit_held_drop": fork test_review_hit_held_drop(); join
-      "review_hit_out_clear": fork test_review_hit_out_clear(); join
-      "review_hit_held_out": fork test_review_hit_held_out(); join
-      "review_hit_threshold_raise": fork test_review_hit_threshold_raise(); join
+      "hit_drop_clear": fork test_hit_drop_clear(); join
+      "hit_held_drop": fork test_hit_held_drop(); join
+      "hit_out_clear": fork test_hit_out_clear(); join
+      "hit_held_out": fork test_hit_held_out(); join
+      "hit_threshold_raise": fork test_hit_threshold_raise(); join
       default: run_hit_test(test_name);
     endcase
     finish(test_name);
