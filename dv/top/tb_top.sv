@@ -313,6 +313,7 @@ module tb_top;
   `include "tb_top_tests_dirkey.svh"
   `include "tb_top_tests_workload.svh"
   `include "tb_top_tests_spec.svh"
+  `include "tb_top_tests_review.svh"
 
   initial begin
     u_memory.expect_idle = 1;
@@ -392,6 +393,11 @@ module tb_top;
       "save_restore_rekey": fork test_save_restore_rekey(); join
       "irq_set_meets_clear": fork test_irq_set_meets_clear(); join
       "restore_done_waiting": fork test_restore_done_waiting(); join
+      "hit_drop_clear": fork test_hit_drop_clear(); join
+      "hit_held_drop": fork test_hit_held_drop(); join
+      "hit_out_clear": fork test_hit_out_clear(); join
+      "hit_held_out": fork test_hit_held_out(); join
+      "hit_threshold_raise": fork test_hit_threshold_raise(); join
       default: run_hit_test(test_name);
     endcase
     finish(test_name);
