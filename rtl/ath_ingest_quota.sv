@@ -54,12 +54,18 @@ module ath_ingest_quota
   logic changed;
   logic [HOLD_W-1:0] hold_r;
 
+  // Admitting contexts
+  always_comb begin
+    for (int ctx = 0; ctx < N_CTX; ctx++) begin
+      admitting[ctx] = admits(i_ctx_state[ctx]);
+    end
+  end
+
   // Occupancy step
   always_comb begin
     for (int ctx = 0; ctx < N_CTX; ctx++) begin
       logic [COUNT_W-1:0] occ_up;
       logic [COUNT_W-1:0] occ_down;
-      admitting[ctx] = admits(i_ctx_state[ctx]);
       inc[ctx] = i_alloc && (i_alloc_ctx == CTX_W'(ctx));
       dec[ctx] = i_free && (i_free_ctx == CTX_W'(ctx));
       occ_up = occ_r[ctx] + 1'b1;
@@ -155,9 +161,12 @@ module ath_ingest_quota
     for (int i = 0; i < LAG; i++) begin
       recent_cnt += LAG_CNT_W'(recent_r[i]);
     end
+    // A new state counts in its own cycle, so a change of the admitting set also blocks
+    // headroom grants in that cycle. A new minimum does not, because a grant in its first
+    // cycle is still judged by the old quota.
     for (int ctx = 0; ctx < N_CTX; ctx++) begin
-      o_grant[ctx] = below_max_r[ctx]
-          && (below_min_r[ctx] || ((hold_r == '0) && headroom_r[ctx][recent_cnt]));
+      o_grant[ctx] = below_max_r[ctx] && (below_min_r[ctx] || ((hold_r == '0)
+          && (admitting == admitting_prev_r) && headroom_r[ctx][recent_cnt]));
     end
   end
 
