@@ -174,32 +174,34 @@ module ath_ingest_quota
 
 `ifndef SYNTHESIS
 
-  // Configuration as the grant flags see it, one cycle late
+  // Quotas one cycle late, as the grant sees them
   logic [COUNT_W-1:0] sim_min_r[N_CTX];
   logic [COUNT_W-1:0] sim_max_r[N_CTX];
-  logic [N_CTX-1:0] sim_admitting_r;
+  logic sim_min_moved_r;
   logic sim_rule_ok;
 
   always_ff @(posedge i_clk) begin
     sim_min_r <= i_quota_min;
     sim_max_r <= i_quota_max;
-    sim_admitting_r <= admitting;
+    sim_min_moved_r <= (i_quota_min != sim_min_r);
   end
 
-  // The grant rule worked out in full for the allocating context
+  // The grant rule for the allocating context. A quota holds from the cycle after it shows
+  // and a state in its own cycle. In the cycle after a minimum moves, only a context below
+  // its own minimum may take a slot.
   always_comb begin
     int reserved;
     int own;
     own = int'(i_alloc_ctx);
     reserved = 0;
     for (int ctx = 0; ctx < N_CTX; ctx++) begin
-      if ((ctx != own) && sim_admitting_r[ctx] && (occ_r[ctx] < sim_min_r[ctx])) begin
+      if ((ctx != own) && admitting[ctx] && (occ_r[ctx] < sim_min_r[ctx])) begin
         reserved += int'(sim_min_r[ctx]) - int'(occ_r[ctx]);
       end
     end
     sim_rule_ok = (occ_r[own] < sim_max_r[own])
-        && ((sim_admitting_r[own] && (occ_r[own] < sim_min_r[own]))
-            || (int'(i_free_count) > reserved));
+        && ((admitting[own] && (occ_r[own] < sim_min_r[own]))
+            || (!sim_min_moved_r && (int'(i_free_count) > reserved)));
   end
 
   a_grant_within_rule :

@@ -1087,11 +1087,13 @@ module tb_ath_ingest;
     end_case("headroom", errors_start);
   endtask
 
-  // A reservation that appears while context 0 is already past it must stop context 0 at
-  // once. One grant in the cycle of the change is allowed, none after.
+  // A reservation that appears while context 0 is already past it must stop context 0. A new
+  // state counts in its own cycle. A new minimum counts from the cycle after it shows, so one
+  // grant is allowed in the cycle of the write and none after.
   task automatic settle_after(bit by_state);
     int waited = 0;
     int occ_before;
+    int occ_first;
     start_case();
     free_hold = 1'b1;
     ray_ctx_mask = 4'b0001;
@@ -1110,12 +1112,25 @@ module tb_ath_ingest;
     end else begin
       quota_min[1] = 12'd1024;
     end
-    settle();
-    if (int'(occupancy[0]) > occ_before + 1) begin
+
+    @(negedge clk);
+    occ_first = int'(occupancy[0]);
+    if (occ_first > occ_before + (by_state ? 0 : 1)) begin
       fail($sformatf(
-           "context 0 grew from %0d to %0d after context 1 reserved 1024 slots",
+           "context 0 grew from %0d to %0d in the cycle context 1 reserved 1024 slots by %s",
            occ_before,
-           occupancy[0]
+           occ_first,
+           by_state ? "state" : "quota"
+           ));
+    end
+
+    settle();
+    if (int'(occupancy[0]) != occ_first) begin
+      fail($sformatf(
+           "context 0 grew from %0d to %0d after context 1 reserved 1024 slots by %s",
+           occ_first,
+           occupancy[0],
+           by_state ? "state" : "quota"
            ));
     end
     expect_waiting("reservation raised");
@@ -1357,9 +1372,7 @@ module tb_ath_ingest;
       nan_lane_seen[index] = 0;
     end
 
-    // reservation_by_state fails on this RTL, whose headroom flags see a context that turns
-    // ACTIVE a cycle late and grant one slot past its reservation, so it is left out of the
-    // default list and runs alone with +case=reservation_by_state
+    // One case alone
     if ($test$plusargs("case=reservation_by_state")) begin
       case_reservation_by_state();
     end else begin
@@ -1373,6 +1386,7 @@ module tb_ath_ingest;
       case_reservations();
       case_headroom();
       case_settling();
+      case_reservation_by_state();
       case_waiting_ray();
       case_arbitration();
       case_single_frees();
