@@ -6,7 +6,7 @@ worked concrete cases through it. A second review of the plan added three cases 
 save and restore. Rows 15 and 16 came later, one from working a save through the
 input buffer while the engines were designed and one from the synthesis timing report.
 Rows 17 and 18 came from directed cases added to the context unit's testbench after
-the design was complete.
+the design was complete. Row 21 came from a read of the RTL against the specification.
 Every fault is listed below with its fix and the test or run that covers it. Test names are the ``+test=`` names of the top-level
 testbench (``make test``) or unit tests (``make test-<unit>``).
 
@@ -195,6 +195,17 @@ testbench (``make test``) or unit tests (``make test-<unit>``).
        flip-flop behind a clock tree like the unit's own, and ``make pnr-sta`` times
        the paths between units with the real trees.
      - ``make pnr``, ``make pnr-sta`` (outside CI)
+   * - 21
+     - Context 1 is DISABLED with minimum 1,024 while context 0 streams and holds 1,100
+       slots, 948 of them free. Context 1 turns ACTIVE, but in that cycle the headroom
+       flags still count the old admitting set, so context 0 takes a slot out of the
+       1,024 that context 1 now reserves.
+     - Low
+     - In the cycle the set of ACTIVE and SAVING contexts changes, no slot is granted
+       from headroom, only below a context's own minimum. A new minimum is not held in
+       its own cycle, because the grant of that cycle is judged by the old quota.
+     - ``test-ath_ingest`` (reservation_by_state, reservation_change_settling, assertion
+       ``a_grant_within_rule``)
 
 Hit return path
 ---------------

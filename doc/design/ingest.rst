@@ -54,8 +54,9 @@ Quota flags
 -----------
 
 A ray of context c may take a slot when ``below_max[c]`` and either ``below_min[c]`` or
-``headroom[c]``. All three are registered, so the grant is a mux and two gates after the
-flops.
+``headroom[c]``. All three are registered, so the grant is a mux and a few gates after
+the flops. Its one other input is the check for a state change described below, which
+starts at the context state registers.
 
 ``below_max`` and ``below_min`` are computed every cycle from the next occupancy, which is
 the current one moved by at most one allocation and one free. We compare all three
@@ -78,11 +79,23 @@ matches the number of allocations in the last two cycles (a two-bit history). Fr
 the pipeline has not seen only make the flags more cautious. For a context running alone
 the correction is exact, so it stops at exactly the headroom limit.
 
-A change of any minimum, or of the set of admitting contexts, reaches the headroom
-flags one cycle later than the other two flags. We keep last cycle's minimums and
-admitting set, and for one cycle after a change no headroom grant is made. The flags are
-held off for two cycles after reset for the same reason. During these cycles a context
-can still take slots below its minimum or wait, and it is never granted too much.
+A change of any minimum, or of the set of admitting contexts, reaches ``below_min`` one
+cycle later and the headroom flags two cycles later. We keep last cycle's minimums and
+admitting set, and for one cycle after a change no headroom grant is made.
+
+The two kinds of change differ in the cycle they first show. A new minimum governs grants
+only from the cycle after it shows, because the grant in its first cycle is judged by the
+old quota, so the stale flags are right in that cycle. A new state counts in the cycle it
+shows. For example, context 1 with minimum 1,024 turns ACTIVE while context 0 holds 1,100
+slots and 948 are free. In that cycle the flags still see context 1 as disabled and would
+let context 0 take a slot from context 1's reservation. So the grant also compares the
+admitting set with last cycle's, and when they differ no headroom grant is made in that
+cycle either. The compare is a few gates behind the state registers and needs no flop of
+its own.
+
+The flags are held off for two cycles after reset for the same reason. During all these
+cycles a context can still take slots below its minimum or wait, and it is never granted
+too much.
 
 Example: with minimums {0, 340, 340, 344}, all four contexts ACTIVE and only context 0
 sending, the others reserve 1,024 slots. Context 0 takes slots while the free count is
@@ -194,6 +207,11 @@ context check at each admission and discard, and the occupancy bounds. In every 
 checks conservation, that no slot is handed out twice, and ``o_admit`` against the oldest
 waiting ray and the slot that its context takes by the next cycle.
 
+The assertion ``a_grant_within_rule`` in ``ath_ingest_quota`` checks every allocation
+against the quota rule. It takes each quota from the cycle after it shows and each state
+from the cycle it shows, and in the cycle after a minimum moves it accepts a grant only
+below the context's own minimum.
+
 .. list-table::
    :header-rows: 1
    :widths: 35 65
@@ -220,7 +238,12 @@ waiting ray and the slot that its context takes by the next cycle.
    * - headroom
      - Grants below the minimum with no headroom left, then headroom freed by a disable
    * - reservation_change_settling
-     - A new reservation, by quota or by enabling a context, stops a busy context at once
+     - A new reservation stops a busy context. After an enable the busy context gets
+       no slot from the cycle the new state shows, and after a raised minimum at most
+       one, in the cycle the new minimum shows
+   * - reservation_by_state
+     - Context 1 with minimum 1,024 turns ACTIVE while context 0 holds 1,100 slots and
+       948 are free, and context 0 gets no slot in that cycle or later
    * - waiting_ray_save_and_abort
      - A ray waiting for a slot stays through SAVE and is discarded by an abort
    * - round_robin_arbitration
@@ -236,12 +259,15 @@ waiting ray and the slot that its context takes by the next cycle.
      - Eight resets of one to three cycles in mid-traffic, each followed by a ray in
        the first cycle
 
-All 15 cases pass (``ath_ingest: 15 passed, 0 failed``) in about 25 seconds with the
+All 17 cases pass (``ath_ingest: 17 passed, 0 failed``) in about 25 seconds with the
 build. To check the testbench, we
 built copies of the RTL with one planted fault each, with assertions off. The faults
 were no settling hold, no allocation-history correction, a word write that ignores a
 read on its macro, a pop-cache overfill, early keygen valid, a marker taken together with
 a ray, a skipped seed slot, a discarded ray loaded into the output stage, an admitted
 aborting context, no bypass, a restore starved or passed over, and wrong event sources.
-The testbench's own checks caught every one. These copies are not part of the repository. No synthesis timing run was made
+The testbench's own checks caught every one. A copy without the grant's state-change
+check fails reservation_change_settling and reservation_by_state with the assertion
+off, and ``a_grant_within_rule`` with it on, and a copy without the settling hold fails
+``a_grant_within_rule`` (seed 1). These copies are not part of the repository. No synthesis timing run was made
 for this unit.
