@@ -296,9 +296,8 @@ Contexts, quotas and registers
        it ACTIVE, so a busy context past the free slots above that reservation gets no
        slot in that cycle
      - ``test-ath_ingest`` (reservation_by_state, with MIN 1024 on context 1 while
-       context 0 holds 1,100 slots). It fails on this RTL, which grants context 0 one more
-       slot in that cycle, so it is left out of the default list. It runs alone with
-       ``make test-ath_ingest RUN_FLAGS="+seed=1 +case=reservation_by_state"``
+       context 0 holds 1,100 slots), and the quota assertion in every ingest case, which
+       judges each grant against the admitting set of its own cycle
    * - Free plus occupied slots equal 2,048 in every cycle
      - Scoreboard in every top-level test
    * - Registers: reset values, access kinds, byte strobes, legal ranges, PSLVERR, RW1C,
