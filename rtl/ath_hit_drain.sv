@@ -145,7 +145,7 @@ module ath_hit_drain
   logic rd_pend_r;
   logic rd_bin_end_r;
   hit_entry_t rd_entry_r;
-  ctx_state_e rd_state;
+  logic [N_CTX-1:0] ctx_drops;
   logic rd_out;
   logic rd_drop;
 
@@ -164,9 +164,16 @@ module ath_hit_drain
     end
   end
 
-  assign rd_state = i_ctx_state[i_rd_data.user.ctx];
-  assign rd_out = rd_pend_r && ((rd_state == CTX_ACTIVE) || (rd_state == CTX_SAVING));
-  assign rd_drop = rd_pend_r && !rd_out;
+  // The fates are decoded from the context states first, so the read data only selects one
+  // bit. The drop leaves the drain in this cycle and reaches other units' counters.
+  always_comb begin
+    for (int c = 0; c < N_CTX; c++) begin
+      ctx_drops[c] = (i_ctx_state[c] != CTX_ACTIVE) && (i_ctx_state[c] != CTX_SAVING);
+    end
+  end
+
+  assign rd_drop = rd_pend_r && ctx_drops[i_rd_data.user.ctx];
+  assign rd_out = rd_pend_r && !rd_drop;
 
   // The record is in the hold register or discarded by the end of this cycle, so the entry
   // can go back to the gather now
@@ -285,29 +292,11 @@ module ath_hit_drain
 
   assign o_entries = entries_r;
 
-  // Events. A drop is reported one cycle late to keep the store's read data out of the
-  // other units' counter logic.
-  logic ev_drop_r;
-  logic [CTX_W-1:0] drop_ctx_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ev_drop_r <= 1'b0;
-    end else begin
-      ev_drop_r <= rd_drop;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rd_drop) begin
-      drop_ctx_r <= i_rd_data.user.ctx;
-    end
-  end
-
+  // Events
   assign o_ev_hit_out = pkt_take;
   assign o_ev_packet = pkt_take && beat_head.last;
-  assign o_ev_drop = ev_drop_r;
-  assign o_drop_ctx = drop_ctx_r;
+  assign o_ev_drop = rd_drop;
+  assign o_drop_ctx = i_rd_data.user.ctx;
   assign o_ev_out_stall = beat_valid && !i_pkt_ready;
 
 `ifndef SYNTHESIS

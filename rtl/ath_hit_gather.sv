@@ -134,9 +134,7 @@ module ath_hit_gather
   logic cause_bins;
   logic cause_entries;
   logic cause_timeout;
-  logic fill_r;
   logic standing_r;
-  logic timeout_r;
   logic close_now;
   hit_close_e close_cause;
   hit_close_e cause_r;
@@ -419,15 +417,15 @@ module ath_hit_gather
     end
   end
 
-  // The causes that read a threshold, timeout or context state are compared a cycle ahead on
-  // the next state and registered, so those inputs meet one compare before a register. A new
-  // value of one of them counts from the cycle after it arrives.
-  assign cause_fill = fill_r;
+  // FILL and TIMEOUT compare with the threshold and timeout of this cycle, not a cycle ahead,
+  // because a write decoded in the cycle before already counts for this decision. Both sides
+  // of each compare are flip-flops.
+  assign cause_fill = (table_count_r >= i_threshold);
   assign cause_flush = (flush_hits_r != '0) && (flush_hits_r <= PENDING_W'(table_count_r));
   assign cause_standing = standing_r;
   assign cause_bins = up_valid_r && (up_match_r == '0) && row_used_r[BINS-1];
   assign cause_entries = up_valid_r && (free_count_r == '0);
-  assign cause_timeout = timeout_r;
+  assign cause_timeout = (i_timeout != '0) && (batch_age_r >= i_timeout);
   assign close_now = !hand_valid_r && i_hand_ready && (table_count_r != '0) &&
       (cause_fill || cause_flush || cause_standing || cause_bins || cause_entries ||
        cause_timeout);
@@ -494,16 +492,12 @@ module ath_hit_gather
       pending_r <= '0;
       flush_hits_r <= '0;
       batch_age_r <= '0;
-      fill_r <= 1'b0;
       standing_r <= 1'b0;
-      timeout_r <= 1'b0;
     end else begin
       pending_r <= pending_nxt;
       flush_hits_r <= i_flush ? pending_nxt : flush_left;
       batch_age_r <= batch_age_nxt;
-      fill_r <= table_count_nxt >= i_threshold;
       standing_r <= (present_nxt & stopping) != '0;
-      timeout_r <= (i_timeout != '0) && (batch_age_nxt >= i_timeout);
     end
   end
 

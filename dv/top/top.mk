@@ -28,11 +28,7 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 	hit_threshold_raise
 
 # Make targets (top-test-NAME) whose failure is reported but does not fail the run
-# hit_drop_clear: a drop at the drain in a clear's decode cycle is still counted after the clear
-# hit_held_drop: HIT_HELD goes down two cycles after a drop at the drain, not one
-# hit_threshold_raise: the gather decides FILL on the threshold of the cycle before
-KNOWN_FAIL_TESTS ?= top-test-hit_drop_clear top-test-hit_held_drop \
-	top-test-hit_threshold_raise
+KNOWN_FAIL_TESTS ?=
 
 # Verilator's gate optimization took about 100 of the 110 seconds that Verilator itself spends
 # on this testbench, in one thread, and the simulation does not need it

@@ -38,11 +38,6 @@ module tb_ath_hit_drain;
     bit decided;
   } beat_t;
 
-  typedef struct {
-    int ctx;
-    int due;
-  } drop_t;
-
   logic clk;
   logic rst_n;
   logic hand_valid;
@@ -111,7 +106,6 @@ module tb_ath_hit_drain;
   // Reference
   read_t exp_reads[$];
   beat_t exp_beats[$];
-  drop_t exp_drops[$];
   bit pending_valid;
   read_t pending;
   int ref_place;
@@ -328,7 +322,6 @@ module tb_ath_hit_drain;
   function automatic void forget_all();
     exp_reads.delete();
     exp_beats.delete();
-    exp_drops.delete();
     queued_reads.delete();
     pending_valid = 1'b0;
     queued_valid = 1'b0;
@@ -346,7 +339,6 @@ module tb_ath_hit_drain;
     end
   endfunction
 
-  // The drop event of the last hit may follow the end of busy by one cycle
   function automatic bit drain_empty();
     return exp_reads.size() == 0 && exp_beats.size() == 0 && !pending_valid && entries_model == 0;
   endfunction
@@ -402,31 +394,22 @@ module tb_ath_hit_drain;
       end
       if (!drain_empty()) empty_since = cycles;
 
-      // Drop events, one cycle after the fate
-      if (ev_drop) begin
-        if (exp_drops.size() == 0) begin
-          report_failure("drop event with no dropped hit");
-        end else begin
-          drop_t drop;
-          drop = exp_drops.pop_front();
-          check(drop.due == cycles && int'(drop_ctx) == drop.ctx, $sformatf(
-                "drop event of context %0d, expected context %0d due at cycle %0d",
-                drop_ctx,
-                drop.ctx,
-                drop.due
-                ));
-        end
-      end
-      if (exp_drops.size() > 0 && exp_drops[0].due < cycles) begin
-        report_failure("dropped hit with no drop event");
-        void'(exp_drops.pop_front());
-      end
-
-      // Fate of the hit whose read data is back in this cycle
+      // Fate of the hit whose read data is back in this cycle. A drop is an event of this
+      // cycle, with the hit's context.
       if (pending_valid) begin
         bit out;
         bit open;
-        out  = is_output(ctx_state[pending.rec.user.ctx]);
+        out = is_output(ctx_state[pending.rec.user.ctx]);
+        if (out) begin
+          check(!ev_drop, "drop event for a hit that is output");
+        end else begin
+          check(ev_drop && int'(drop_ctx) == int'(pending.rec.user.ctx), $sformatf(
+                "drop event %0b of context %0d, expected a drop of context %0d",
+                ev_drop,
+                drop_ctx,
+                pending.rec.user.ctx
+                ));
+        end
         open = exp_beats.size() > 0 && !exp_beats[exp_beats.size()-1].decided;
         if (open) begin
           exp_beats[exp_beats.size()-1].decided = 1'b1;
@@ -445,14 +428,12 @@ module tb_ath_hit_drain;
           ref_place = place;
           exp_beats.push_back(beat);
         end else begin
-          drop_t drop;
-          drop.ctx = int'(pending.rec.user.ctx);
-          drop.due = cycles + 1;
-          exp_drops.push_back(drop);
           drops++;
           hit_gone();
         end
         pending_valid = 1'b0;
+      end else begin
+        check(!ev_drop, "drop event with no hit read back");
       end
 
       // Read in this cycle: the next entry of the walk, key order then list order

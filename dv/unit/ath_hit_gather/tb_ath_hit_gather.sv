@@ -129,8 +129,6 @@ module tb_ath_hit_gather;
   int unsigned causes_at_close[N_CAUSES];
   int unsigned batches;
   int unsigned max_batch;
-  logic [HIT_COUNT_W-1:0] threshold_prev;
-  logic [HIT_TIMEOUT_W-1:0] timeout_prev;
   ctx_state_e ctx_state_prev[N_CTX];
 
   // Store model
@@ -191,14 +189,14 @@ module tb_ath_hit_gather;
     return 1'b0;
   endfunction
 
-  // Hand-over causes on the model state at the start of the cycle. A new threshold, timeout or
-  // context state counts from the cycle after it arrives.
-  function automatic bit [N_CAUSES-1:0] causes_now();
+  // Hand-over causes on the model state at the start of the cycle. The threshold and timeout
+  // are those of this cycle, and a new context state counts from the cycle after it arrives.
+  function automatic bit [N_CAUSES-1:0] causes_now(int unsigned fill_at, int unsigned time_limit);
     bit [N_CAUSES-1:0] causes;
     bit waiting;
     causes = '0;
     if (open_q.size() == 0) return causes;
-    causes[HIT_CLOSE_FILL]  = open_q.size() >= threshold_prev;
+    causes[HIT_CLOSE_FILL]  = open_q.size() >= fill_at;
     causes[HIT_CLOSE_FLUSH] = (flush_cover != 0) && (flush_cover <= open_q.size());
     foreach (open_q[i]) begin
       if (ctx_state_prev[open_q[i].rec.user.ctx] inside {CTX_ABORTING, CTX_SAVING}) begin
@@ -210,7 +208,7 @@ module tb_ath_hit_gather;
     causes[HIT_CLOSE_BINS] = waiting && (open_key_count() == HIT_BINS) &&
         !key_in_open(key_of(admitted_q[0].rec));
     causes[HIT_CLOSE_ENTRIES] = waiting && (free_model == 0);
-    causes[HIT_CLOSE_TIMEOUT] = (timeout_prev != 0) && (cycle - open_q[0].cycle >= timeout_prev);
+    causes[HIT_CLOSE_TIMEOUT] = (time_limit != 0) && (cycle - open_q[0].cycle >= time_limit);
     return causes;
   endfunction
 
@@ -353,9 +351,7 @@ module tb_ath_hit_gather;
       if (handshake) last_handshake = cycle;
 
       // hand-over decision on the state at the start of this cycle
-      causes = causes_now();
-      threshold_prev = threshold;
-      timeout_prev = timeout;
+      causes = causes_now(threshold, timeout);
       ctx_state_prev = ctx_state;
       close = !hand_valid && hand_ready && (causes != 0);
       first_cause = HIT_CLOSE_TIMEOUT;
