@@ -100,6 +100,8 @@ module tb_ath_hit_gather;
   int unsigned idle_delay_max;
   int unsigned ready_glitch_percent;
   int unsigned state_change_permille;
+  int unsigned config_write_percent;
+  bit config_write_timeout;
   bit driving;
   bit flush_request;
   int unsigned flush_after;
@@ -130,6 +132,10 @@ module tb_ath_hit_gather;
   int unsigned batches;
   int unsigned max_batch;
   ctx_state_e ctx_state_prev[N_CTX];
+  logic [HIT_COUNT_W-1:0] threshold_before;
+  logic [HIT_TIMEOUT_W-1:0] timeout_before;
+  int unsigned threshold_decisive;
+  int unsigned timeout_decisive;
 
   // Store model
   hit_rec_t mem_data[HIT_ENTRIES];
@@ -210,6 +216,13 @@ module tb_ath_hit_gather;
     causes[HIT_CLOSE_ENTRIES] = waiting && (free_model == 0);
     causes[HIT_CLOSE_TIMEOUT] = (time_limit != 0) && (cycle - open_q[0].cycle >= time_limit);
     return causes;
+  endfunction
+
+  function automatic hit_close_e first_cause_of(bit [N_CAUSES-1:0] causes);
+    for (int cause = 0; cause < N_CAUSES; cause++) begin
+      if (causes[cause]) return hit_close_e'(cause);
+    end
+    return HIT_CLOSE_TIMEOUT;
   endfunction
 
   // Compare a handed-over batch with the model: bins in key order, each list in arrival order
@@ -352,12 +365,29 @@ module tb_ath_hit_gather;
 
       // hand-over decision on the state at the start of this cycle
       causes = causes_now(threshold, timeout);
-      ctx_state_prev = ctx_state;
       close = !hand_valid && hand_ready && (causes != 0);
       first_cause = HIT_CLOSE_TIMEOUT;
       for (int cause = N_CAUSES - 1; cause >= 0; cause--) begin
         if (causes[cause]) first_cause = hit_close_e'(cause);
       end
+
+      // decisions that a threshold or timeout one cycle old would have got wrong
+      if (!hand_valid && hand_ready) begin
+        bit [N_CAUSES-1:0] causes_old;
+        causes_old = causes_now(threshold_before, timeout);
+        if (causes_old[HIT_CLOSE_FILL] != causes[HIT_CLOSE_FILL] &&
+            ((causes_old != 0) != close || first_cause_of(causes_old) != first_cause)) begin
+          threshold_decisive++;
+        end
+        causes_old = causes_now(threshold, timeout_before);
+        if (causes_old[HIT_CLOSE_TIMEOUT] != causes[HIT_CLOSE_TIMEOUT] &&
+            ((causes_old != 0) != close || first_cause_of(causes_old) != first_cause)) begin
+          timeout_decisive++;
+        end
+      end
+      ctx_state_prev = ctx_state;
+      threshold_before = threshold;
+      timeout_before = timeout;
 
       // transfer: the batch is what was written before this cycle
       transfer = hand_valid && hand_ready;
@@ -518,6 +548,22 @@ module tb_ath_hit_gather;
         flush_due_set = 1'b0;
       end
 
+      // threshold and timeout written near the count and age of the next decision
+      if (config_write_percent != 0 && $urandom_range(99) < config_write_percent) begin
+        int unsigned near;
+        if (!config_write_timeout) begin
+          near = open_q.size() + $urandom_range(1);
+          if (near < HIT_THRESHOLD_MIN) near = HIT_THRESHOLD_MIN;
+          if (near > HIT_THRESHOLD_MAX) near = HIT_THRESHOLD_MAX;
+          threshold <= HIT_COUNT_W'(near);
+        end else if (open_q.size() != 0 && $urandom_range(4) != 0) begin
+          near = cycle + 1 - open_q[0].cycle + $urandom_range(1);
+          timeout <= HIT_TIMEOUT_W'($urandom_range(near, (near > 1) ? near - 1 : 1));
+        end else begin
+          timeout <= HIT_TIMEOUT_W'($urandom_range(1) ? 0 : $urandom_range(60, 1));
+        end
+      end
+
       // random context states
       if (state_change_permille != 0 && $urandom_range(999) < state_change_permille) begin
         ctx_state[$urandom_range(N_CTX-1)] <= ctx_state_e'($urandom_range(3));
@@ -543,6 +589,7 @@ module tb_ath_hit_gather;
     idle_delay_max = 3;
     ready_glitch_percent = 0;
     state_change_permille = 0;
+    config_write_percent = 0;
     early_idle_frees = 0;
     threshold <= HIT_COUNT_W'(HIT_THRESHOLD_MAX);
     timeout   <= '0;
@@ -582,6 +629,19 @@ module tb_ath_hit_gather;
     end
     repeat (4) @(posedge clk);
     $display("case %s done at cycle %0d, %0d batches so far", name, cycle, batches);
+  endtask
+
+  // Until the given number of hits are in the open batch and none is on its way
+  task automatic wait_open(int unsigned count);
+    int unsigned waited;
+    waited = 0;
+    while ((open_q.size() != count || admitted_q.size() != 0 || stim_q.size() != 0 || hit_valid)
+           && waited < DRAIN_WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (open_q.size() != count) fail($sformatf("%0d hits open, expected %0d", open_q.size(), count));
+    repeat (10) @(posedge clk);
   endtask
 
   task automatic apply_reset(int unsigned cycles);
@@ -708,6 +768,76 @@ module tb_ath_hit_gather;
       timeout <= 16'($urandom_range(60, 1));
       add_hits(100, 4'b1111, 6);
       wait_drained("timeout");
+    end
+
+    // Threshold raised in the cycle the 16th hit joins. The decisions from the next cycle use
+    // 224, so the batch of 16 is never handed over by FILL.
+    set_defaults();
+    threshold <= 8'd16;
+    for (int i = 0; i < 15; i++) stim_q.push_back(make_hit(2, 16'h0345));
+    wait_open(15);
+    batches_before = batches;
+    stim_q.push_back(make_hit(2, 16'h0345));
+    do @(negedge clk); while (wr_valid !== 1'b1);
+    @(posedge clk);
+    threshold <= 8'd224;
+    repeat (100) @(posedge clk);
+    if (batches != batches_before || open_q.size() != 16) begin
+      fail($sformatf("threshold raised at the 16th hit: %0d hand-overs, %0d hits open",
+                     batches - batches_before, open_q.size()));
+    end
+    wait_drained("threshold_raise");
+
+    // Timeout lowered below the batch age: the hand-over is decided in the next cycle
+    set_defaults();
+    stim_q.push_back(make_hit(1, 16'h0200));
+    wait_open(1);
+    repeat (40) @(posedge clk);
+    batches_before = batches;
+    hits = close_by_cause[HIT_CLOSE_TIMEOUT];
+    @(negedge clk);
+    cycle_before = cycle + 1;
+    @(posedge clk);
+    timeout <= 16'd10;
+    repeat (10) @(posedge clk);
+    if (batches != batches_before + 1 || close_by_cause[HIT_CLOSE_TIMEOUT] != hits + 1 ||
+        decide_cycle != cycle_before + 1) begin
+      fail($sformatf("timeout lowered at cycle %0d: %0d hand-overs, decided at cycle %0d",
+                     cycle_before, batches - batches_before, decide_cycle));
+    end
+    wait_drained("timeout_lowered");
+
+    // Timeout written to 0 in the last cycle before the age reaches it, so it never fires
+    set_defaults();
+    timeout <= 16'd30;
+    stim_q.push_back(make_hit(3, 16'h0011));
+    wait_open(1);
+    batches_before = batches;
+    do @(negedge clk); while (cycle + 2 - open_q[0].cycle < 30);
+    @(posedge clk);
+    timeout <= '0;
+    repeat (60) @(posedge clk);
+    if (batches != batches_before || open_q.size() != 1) begin
+      fail($sformatf("timeout cleared as the age reached it: %0d hand-overs, %0d hits open",
+                     batches - batches_before, open_q.size()));
+    end
+    wait_drained("timeout_cleared");
+
+    // Threshold and timeout written in random cycles near the open count and age
+    for (int round = 0; round < 6; round++) begin
+      set_defaults();
+      threshold <= 8'($urandom_range(64, 16));
+      gap_percent = $urandom_range(70, 20);
+      idle_delay_max = $urandom_range(10);
+      config_write_percent = $urandom_range(20, 5);
+      config_write_timeout = round[0];
+      add_hits(600, 4'b1111, 6);
+      wait_drained("config_writes");
+    end
+    $display("decisions that a threshold or timeout one cycle old would change: %0d and %0d",
+             threshold_decisive, timeout_decisive);
+    if (threshold_decisive == 0 || timeout_decisive == 0) begin
+      fail("no decision depended on a threshold or timeout written in the cycle before");
     end
 
     // Context state changes: STANDING closes, drops at the input and at the drain
