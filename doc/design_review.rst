@@ -203,6 +203,8 @@ The plan of the hit return path had the same kind of review before its design be
 by a reviewer who had no part in it. Rows H1 to H5 are its findings. Row H6 came from
 reading the context unit against the hit gather while the two were integrated. Row H7 is
 the same hazard for rays at the input, found by the top-level test ``bypass_state_change``.
+Rows H8 to H10 came from a later read of the hit drain and gather against the cycle rules
+of the specification.
 
 .. list-table::
    :header-rows: 1
@@ -273,6 +275,34 @@ the same hazard for rays at the input, found by the top-level test ``bypass_stat
      - ``test-ath_ctx`` (a ray admitted as the last slot is freed and as the last held hit
        leaves, assertion ``a_no_done_on_ray_admit``), ``test-ath_ingest`` (each admission
        against the slot it takes), ``bypass_state_change``
+   * - H8
+     - 120 hits of a disabled context are dropped by the drain, one per cycle, and a
+       COUNTER_CLEAR is decoded in the middle of the drops. The drain reported each drop
+       a cycle after its read returned, so the drop of the clear's decode cycle was still
+       counted and CNT_HITS_DROPPED read 100 instead of 99.
+     - Low
+     - The drop event and its context come straight from the read-return cycle. Only the
+       context field of the read data selects one of four drop bits decoded from the
+       context states.
+     - ``hit_drop_clear``, ``test-ath_hit_drain`` (each drop event in the cycle of its
+       fate)
+   * - H9
+     - The same drops with HIT_HELD watched every cycle. The held count fell two cycles
+       after each drop instead of one, so an abort or save also completed a cycle late.
+     - Low
+     - As H8, since the gather's held count takes the drain's drop event.
+     - ``hit_held_drop``, ``hit_held_out`` (the same rule for hits that leave)
+   * - H10
+     - HIT_THRESHOLD is 16 with 15 hits of one key open, and the 16th hit joins in the
+       decode cycle of a write of 224. FILL was compared a cycle ahead and registered, so
+       the decision after the write still used 16 and handed the batch over. TIMEOUT had
+       the same structure.
+     - Medium
+     - FILL and TIMEOUT compare the open count and the batch age with the threshold and
+       timeout of the decision cycle. The compares now sit in front of the join fan-out.
+     - ``hit_threshold_raise``, ``test-ath_hit_gather`` (threshold raised as the 16th hit
+       joins, timeout lowered and cleared under an open batch, random writes near the
+       count and age)
 
 Direction-bin keys
 ------------------

@@ -690,17 +690,19 @@ hit counter are read and compared with the model.
        batch, their context is disabled and a HIT_FLUSH sends them to the drain, which
        drops one in every cycle. The first decodes a COUNTER_CLEAR among the drops and
        compares CNT_HITS_DROPPED with the drops after it, the second compares
-       ``hits_held[2]`` with the drops of the cycles before, in every cycle. Both are
-       listed known failures, because the drain reports its drops a cycle late.
+       ``hits_held[2]`` with the drops of the cycles before, in every cycle.
+       ``test-ath_hit_drain`` checks every drop event in the cycle of its fate.
        ``hit_out_clear`` and ``hit_held_out`` run the same batch with the context active,
        against CNT_HITS_OUT and the output handshakes, and pass
-   * - A HIT_THRESHOLD write decoded in cycle d governs the hand-over decisions from
-       cycle d+1
+   * - A HIT_THRESHOLD or HIT_TIMEOUT write decoded in cycle d governs the hand-over
+       decisions from cycle d+1
      - ``hit_threshold_raise``: with HIT_THRESHOLD 16 and 15 hits of one key in the
        open batch, the 16th hit joins in the decode cycle of a write of 224. The batch
        never holds 16 hits in a cycle whose threshold is 16, so no hand-over may follow
-       within 300 cycles. Listed known failure, because the gather compares its FILL
-       cause a cycle ahead against the threshold of that cycle
+       within 300 cycles. ``test-ath_hit_gather`` raises the threshold the same way,
+       lowers the timeout under an open batch and checks the decision of the next
+       cycle, clears it in the last cycle before the batch reaches it, and writes both
+       in random cycles near the open count and age
    * - Hit path storage at most 56,000 bits
      - Not covered by simulation. It needs ``make synth``
 

@@ -31,10 +31,12 @@ list first.
 Fates and TLAST
 ---------------
 
-A read's record is on ``i_rd_data`` in the next cycle. In that cycle we look up
-``i_ctx_state`` for the record's context. ACTIVE and SAVING hits are output, DISABLED
-and ABORTING hits are dropped. Either way the entry goes back to the gather on
-``o_free_valid`` in the same cycle, because the record is either in the hold register
+A read's record is on ``i_rd_data`` in the next cycle, and that is the cycle in which
+the drain takes the hit. ACTIVE and SAVING hits are output, DISABLED and ABORTING hits
+are dropped. We decode a drop bit per context from ``i_ctx_state`` first, so the record's
+context field only selects one of four bits. A drop is reported on ``o_ev_drop`` and
+``o_drop_ctx`` in the same cycle. Either way the entry goes back to the gather on
+``o_free_valid`` in that cycle too, because the record is either in the hold register
 or discarded by the end of it.
 
 An output hit then waits in a one-entry hold register until its TLAST is known. A hit
@@ -121,12 +123,13 @@ Status and events
    * - ``o_ev_out_stall``
      - ``o_pkt_valid && !i_pkt_ready``
    * - ``o_ev_drop``, ``o_drop_ctx``
-     - A dropped hit and its context, registered, so one cycle after the read data of
-       the hit returned
+     - A dropped hit and its context, in the cycle its read data returns
 
-The drop event is registered to keep the store's read data out of the counter and
-held-hit logic of the other units. The gather's held-hit count then drops one cycle
-later than it could, which only delays an abort by a cycle.
+The drop is an event of the read-return cycle. CNT_HITS_DROPPED counts it in that cycle,
+so a COUNTER_CLEAR decoded in the same cycle loses it, and HIT_HELD falls in the next
+cycle. This puts the store's read data into the gather's held-hit counters and the
+register file's counter logic. Only the 2-bit context field goes there, through the
+four-way select of the drop bits, and ``o_drop_ctx`` is that field with no logic at all.
 
 ``o_entries`` moves in step with the gather's counts: the hand-over edge moves a batch
 from the gather's open count to ``o_entries``, and a free moves one entry from
@@ -172,7 +175,9 @@ Timing and size
 
 The drain and the store were synthesized together with Yosys and the ASAP7 RVT
 slow-corner cells (ABC with the flow's speed script) and timed in OpenSTA at
-2.604 ns, before placement and with ideal clocks. The full flow was not run.
+2.604 ns, before placement and with ideal clocks. The full flow was not run. These
+figures predate the unregistered drop event. The new path from the tile read data to
+``o_ev_drop`` and on into the other units has not been timed.
 
 .. list-table::
    :header-rows: 1
@@ -186,8 +191,9 @@ slow-corner cells (ABC with the flow's speed script) and timed in OpenSTA at
    * - Worst from an input, the handed counts through the adder tree (input delay 0)
      - 0.98 ns
 
-The pair has about 1,600 flip-flops: 512 in the bin table, 684 in the beat buffer,
-170 in the hold register, 187 in the store's write register and the rest in control.
+The pair had about 1,600 flip-flops in that run: 512 in the bin table, 684 in the beat
+buffer, 170 in the hold register, 187 in the store's write register and the rest in
+control. The drop event no longer has its three flip-flops.
 
 Verification
 ------------
@@ -200,7 +206,8 @@ applies random and bursty output backpressure, and resets the unit in the middle
 batches. A reference packetizer takes each hit's fate from the context state in the
 cycle its read returns and predicts every beat and TLAST. The testbench checks every
 read address, every beat bit for bit, the frees (each entry once, after its read),
-the drop events and their contexts, ``o_entries``, ``o_busy`` and the event outputs.
+the drop events in the cycle of each fate with their contexts, ``o_entries``, ``o_busy``
+and the event outputs.
 The store model overwrites an entry as soon as it is freed. In the phases without
 backpressure it also checks one read per cycle inside a batch, the latency bound of
 n + 32 cycles and a batch switch of at most 8 cycles.

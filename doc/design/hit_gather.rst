@@ -101,10 +101,17 @@ Hand-over
 
 The unit decides a hand-over in a cycle where ``i_hand_ready`` is high, no hand-over is
 waiting, the table holds at least one hit and a cause holds. The first cause in this
-table that holds is reported. FILL, STANDING and TIMEOUT are compared a cycle ahead on
-the next table state and registered, so they use the threshold, the context states and
-the timeout of the cycle before the decision. A new value of one of those inputs counts
-from the cycle after it arrives.
+table that holds is reported. FILL and TIMEOUT compare ``table_count_r`` and
+``batch_age_r`` with the ``i_threshold`` and ``i_timeout`` of the decision cycle itself.
+A HIT_THRESHOLD or HIT_TIMEOUT write decoded in cycle d is in the register file from
+d + 1, so the decision of d + 1 already uses it. STANDING is compared a cycle ahead on
+the next table state and registered, so a new context state counts from the cycle after
+it arrives.
+
+For example, with a threshold of 16 and 15 hits of one key in the table, let the 16th hit
+join in the cycle where a write of 224 is decoded. The table holds 16 hits from the next
+cycle, when the threshold already reads 224, so no decision ever sees 16 hits under a
+threshold of 16 and the batch stays open.
 
 .. list-table::
    :header-rows: 1
@@ -165,23 +172,27 @@ Held hits
 
 ``o_held[c]`` goes up by one in the cycle after an admitted hit of context c and down by
 one for each of ``i_out_valid`` and ``i_drop_valid`` of that context, all three in one
-cycle if they meet. A count can pass 224 by the hits waiting in the gather pipeline (up
-to three) and those the drain has read but not yet sent, so the assertion checks that a
-count never wraps rather than a limit of 224.
+cycle if they meet. The drain raises both in the cycle the hit leaves or is dropped, so
+HIT_HELD falls in the cycle after. A count can pass 224 by the hits waiting in the gather
+pipeline (up to three) and those the drain has read but not yet sent, so the assertion
+checks that a count never wraps rather than a limit of 224.
 
 Timing
 ------
 
 The match stage is the 18-bit equal and less-than compares of 32 rows, followed by the
 forwarding mux, whose select comes from the update stage's registered vectors and the
-join decision. The update stage decodes p and n from the registered vectors, selects
-the reserved entry for the store write and muxes each row between hold, shift, insert and
-count update. The join decision comes from registers and ``i_hand_ready`` only, and it
-drives the enables of about 1,300 row flip-flops, so its fan-out tree is the longest
-part of the update stage. ``o_wr_entry`` and ``o_wr_link`` come from registers through
-the row select only. ``o_wr_valid`` and ``o_ev_close`` depend on ``i_hand_ready`` through a
-few gates, and ``o_ev_hit_in`` and ``o_ev_drop`` on the input handshake. Those outputs go
-to registers in the store and the register file.
+join decision. The update stage decodes p and n from the registered vectors, selects the
+reserved entry for the store write and muxes each row between hold, shift, insert and
+count update. The join decision comes from registers, ``i_hand_ready``, ``i_threshold``
+and ``i_timeout`` only, and it drives the enables of about 1,300 row flip-flops, so its
+fan-out tree is the longest part of the update stage. The FILL and TIMEOUT compares (8
+and 16 bits) sit in front of that tree, in parallel with the FLUSH compare. In the block
+both configuration inputs come straight from register-file flip-flops. ``o_wr_entry`` and
+``o_wr_link`` come from registers through the row select only. ``o_wr_valid`` and
+``o_ev_close`` depend on ``i_hand_ready`` through a few gates, and ``o_ev_hit_in`` and
+``o_ev_drop`` on the input handshake. Those outputs go to registers in the store and the
+register file.
 
 Verification and figures
 ------------------------
@@ -203,6 +214,14 @@ exhaustion, a flush 1 to 8 cycles after the last hit with timeout 0, a flush wit
 nothing inside, sparse hits with timeouts, random context state changes, random mixes,
 and a reset in mid-batch. The run fails if any cause is never reported.
 
+Three directed cases write the configuration while a batch is open: the threshold goes
+from 16 to 224 in the cycle the 16th hit joins, the timeout drops from 0 to 10 under a
+batch more than 40 cycles old and must be decided in the next cycle, and a timeout of 30
+is cleared in the last cycle before the batch reaches that age. A random phase then
+writes the threshold or the timeout in random cycles, near the count and the age that the
+next decision will see. The model counts the decisions that a value one cycle old would
+have changed, and the run fails if either count is 0 (seed 1 gives 9 and 71).
+
 .. list-table::
    :header-rows: 1
 
@@ -214,7 +233,8 @@ and a reset in mid-batch. The run fails if any cause is never reported.
      - Unit test, threshold 96, drain ready at once, seed 1
    * - Flip-flops
      - 2,366
-     - Yosys synthesis of the unit on the ASAP7 slow-corner cells
+     - Yosys synthesis of the unit on the ASAP7 slow-corner cells, before FILL and
+       TIMEOUT were moved into the decision cycle
    * - Worst register-to-register path at 2,604 ps
      - 2,157 ps, slack 436 ps, most of it in the unbuffered fan-out of the join decision
      - OpenROAD ``repair_design`` and ``repair_timing`` on that netlist, slow corner,
@@ -224,7 +244,9 @@ and a reset in mid-batch. The run fails if any cause is never reported.
      - As above, with the 859 ps port budgets of ``syn/constraint.sdc``
 
 In the block ``i_hand_ready`` comes straight from a drain register, so that path has most
-of its 859 ps budget to spare.
+of its 859 ps budget to spare. The three synthesis figures predate the FILL and TIMEOUT
+change, which removes two flip-flops and puts the two compares in front of the join
+decision. The unit has not been synthesized or timed since.
 
 Entry conservation and ownership are also proved at 8 entries and 2 bins (see the
 formal note in ``doc/formal.rst``).
