@@ -15,3 +15,11 @@ set_input_delay -max [expr {$clk_period * 0.33}] -clock core_clock $non_clock_in
 set_input_delay -min [expr {$clk_period * 0.1}] -clock core_clock $non_clock_inputs
 set_output_delay -max [expr {$clk_period * 0.33}] -clock core_clock [all_outputs]
 set_output_delay -min 20 -clock core_clock [all_outputs]
+
+# The hit gather compares its threshold and timeout inputs in the hand-over decision of the
+# same cycle. Both come straight from register-file flip-flops, so in the unit's own layout
+# they get a tenth of the period in place of a third, and make pnr-sta times the real path.
+if { [info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "ath_hit_gather" } {
+  set_input_delay -max [expr {$clk_period * 0.1}] -clock core_clock \
+    [get_ports {i_threshold* i_timeout*}]
+}
