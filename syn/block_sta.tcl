@@ -261,6 +261,34 @@ proc owner { pin } {
   return glue
 }
 
+# Violating endpoints of each corner by the unit that launches and the unit that captures,
+# so a budget fix can go to the units concerned
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set pairs [dict create]
+    foreach path_end [find_timing_paths -scenes $corner -path_delay $delay \
+        -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0] {
+      set slack [get_property $path_end slack]
+      set pair "[owner [get_property $path_end startpoint]] > [owner [get_property $path_end endpoint]]"
+      if { ![dict exists $pairs $pair] } {
+        dict set pairs $pair [list 0 $slack]
+      }
+      lassign [dict get $pairs $pair] count worst
+      dict set pairs $pair [list [incr count] [expr { min($worst, $slack) }]]
+    }
+    if { [dict size $pairs] == 0 } {
+      continue
+    }
+    puts ""
+    puts "Violating $check endpoints at $corner by launching and capturing unit"
+    puts [format "%-34s %10s %10s" units endpoints "worst (ps)"]
+    foreach pair [lsort [dict keys $pairs]] {
+      lassign [dict get $pairs $pair] count worst
+      puts [format "%-34s %10d %10.1f" $pair $count $worst]
+    }
+  }
+}
+
 # Unit ports except the clock, which takes the name of the block's clock port
 set clock_ports {}
 foreach clock [all_clocks] {
