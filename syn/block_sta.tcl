@@ -270,21 +270,26 @@ foreach corner $::env(CORNERS) {
         -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0] {
       set slack [get_property $path_end slack]
       set pair "[owner [get_property $path_end startpoint]] > [owner [get_property $path_end endpoint]]"
+      set path "[get_full_name [get_property $path_end startpoint]] -> [get_full_name [get_property $path_end endpoint]]"
       if { ![dict exists $pairs $pair] } {
-        dict set pairs $pair [list 0 $slack]
+        dict set pairs $pair [list 0 $slack $path]
       }
-      lassign [dict get $pairs $pair] count worst
-      dict set pairs $pair [list [incr count] [expr { min($worst, $slack) }]]
+      lassign [dict get $pairs $pair] count worst worst_path
+      if { $slack < $worst } {
+        set worst $slack
+        set worst_path $path
+      }
+      dict set pairs $pair [list [incr count] $worst $worst_path]
     }
     if { [dict size $pairs] == 0 } {
       continue
     }
     puts ""
     puts "Violating $check endpoints at $corner by launching and capturing unit"
-    puts [format "%-34s %10s %10s" units endpoints "worst (ps)"]
+    puts [format "%-34s %10s %10s  %s" units endpoints "worst (ps)" "worst path"]
     foreach pair [lsort [dict keys $pairs]] {
-      lassign [dict get $pairs $pair] count worst
-      puts [format "%-34s %10d %10.1f" $pair $count $worst]
+      lassign [dict get $pairs $pair] count worst worst_path
+      puts [format "%-34s %10d %10.1f  %s" $pair $count $worst $worst_path]
     }
   }
 }
