@@ -42,10 +42,10 @@ module tb_hit_scoreboard
 );
 
   // A hit's admission follows the state of its handshake cycle, and its fate at the drain
-  // the state of the cycle in which the drain takes it, the cycle after its store read.
-  // Until the model has seen a hit taken, it allows either fate when a state change of its
-  // context falls within STATE_WINDOW cycles. The model runs PIPE_DELAY cycles behind the
-  // ports so that it knows every change around a hit before it decides.
+  // the state of the cycle in which the drain takes it, the cycle after its store read. The
+  // model runs PIPE_DELAY cycles behind the ports so that the ray scoreboard has recorded
+  // every state change of a cycle before we decide on it. A hand-over cause is still judged
+  // against settings and states up to STATE_WINDOW cycles away.
   localparam longint STATE_WINDOW = 4;
   localparam int PIPE_DELAY = 8;
   // Hits to output whose fate the drain has decided
@@ -54,10 +54,6 @@ module tb_hit_scoreboard
   localparam longint FLUSH_SKEW = 4;
   localparam int LATENCY_SLACK = 32;
   localparam int N_CAUSES = 6;
-
-  // Possible fates at the drain, as a mask
-  localparam logic [1:0] MAY_OUT = 2'b01;
-  localparam logic [1:0] MAY_DROP = 2'b10;
 
   typedef enum int {
     ADMIT,
@@ -73,6 +69,7 @@ module tb_hit_scoreboard
     bit handed;
     bit done;
     bit left_block;
+    bit drain_drop;
     longint take_cycle;
   } hit_t;
 
@@ -83,6 +80,7 @@ module tb_hit_scoreboard
     bit reset_after;
     bit in_fire;
     hit_rec_t in_rec;
+    bit out_valid;
     bit out_fire;
     hit_rec_t out_rec;
     bit out_last;
@@ -120,10 +118,8 @@ module tb_hit_scoreboard
     int cause;
     int size;
     int cursor;
-    // Beats since the last TLAST, and a TLAST whose check waits for the next hit's fate
+    // Beats since the last TLAST
     int packet_length;
-    int deferred_seq;
-    bit deferred_last;
     int output_count;
   endclass
 
@@ -145,6 +141,7 @@ module tb_hit_scoreboard
   longint last_stall_cycle;
   longint last_activity_cycle;
   longint processed_cycle;
+  longint offer_cycle;
   bit seen_traffic;
 
   // Counter mirror
@@ -157,6 +154,16 @@ module tb_hit_scoreboard
   int batches_done;
   int max_batch;
   longint cause_seen[N_CAUSES];
+  // Beats whose TLAST hangs on the next hit of the bin: those cut by a drop at the drain,
+  // and the cycles from that hit's take to the beat's handshake (7 for 7 or more)
+  longint cut_packets;
+  longint tlast_lag[8];
+  longint completions;
+
+  // Held counts that differ from the model, one per context and cycle. The first is shown at
+  // once and held_verdict fails the test at its end, so the test's other checks still run.
+  longint held_mismatches = 0;
+  string first_held_mismatch = "";
 
   longint cycle = 0;
   bit was_reset = 0;
@@ -188,6 +195,9 @@ module tb_hit_scoreboard
     batches_done = 0;
     max_batch = 0;
     for (int i = 0; i < N_CAUSES; i++) cause_seen[i] = 0;
+    cut_packets = 0;
+    foreach (tlast_lag[i]) tlast_lag[i] = 0;
+    completions = 0;
   endfunction
 
   function automatic void model_reset(input longint when);
@@ -268,25 +278,12 @@ module tb_hit_scoreboard
     return states[CTX_ACTIVE] || states[CTX_SAVING];
   endfunction
 
-  function automatic bit drops(input logic [3:0] states);
-    return states[CTX_DISABLED] || states[CTX_ABORTING];
-  endfunction
-
-  // Fate at the drain of a hit handed over at from and taken no later than to
-  function automatic logic [1:0] fate_options(input int seq, input longint from, input longint to);
+  // Fate of a hit at the drain, from the state of the cycle in which the drain took it
+  function automatic bit taken_for_output(input int seq);
     logic [3:0] states;
-    if (hits[seq].take_cycle >= 0) begin
-      states = 0;
-      states[state_at(hits[seq].ctx, hits[seq].take_cycle)] = 1;
-    end else states = states_between(hits[seq].ctx, from - STATE_WINDOW, to + STATE_WINDOW);
-    return {drops(states), admits(states)};
-  endfunction
-
-  function automatic bit fate_bits(input int seq, input longint from, input longint to,
-                                   input int index);
-    logic [1:0] options;
-    options = fate_options(seq, from, to);
-    return options[index];
+    states = 0;
+    states[state_at(hits[seq].ctx, hits[seq].take_cycle)] = 1;
+    return admits(states);
   endfunction
 
   function automatic string cause_name(input int cause);
@@ -336,6 +333,7 @@ module tb_hit_scoreboard
     hit.handed = 0;
     hit.done = 0;
     hit.left_block = 0;
+    hit.drain_drop = 0;
     hit.take_cycle = -1;
     states = 0;
     states[state_at(hit.ctx, now.cycle)] = 1;
@@ -359,33 +357,16 @@ module tb_hit_scoreboard
     endcase
   endfunction
 
-  // Held counts: resident hits per context, and whether a drain drop may have removed some
-  function automatic void held_bounds(input int c, output int lower, output int upper);
-    longint oldest;
-    lower = 0;
-    upper = 0;
-    oldest = -1;
-    foreach (open_list[i]) begin
-      int seq;
-      seq = open_list[i];
-      if (hits[seq].ctx != c) continue;
-      upper++;
-      if (hits[seq].admission == ADMIT) lower++;
-      if (oldest < 0) oldest = hits[seq].accept_cycle;
-    end
+  // Held count: admitted hits of the context not yet handed over, and handed-over hits that
+  // have neither left nor been dropped by the drain
+  function automatic int held_count(input int c);
+    int count;
+    count = 0;
+    foreach (open_list[i]) if (hits[open_list[i]].ctx == c) count++;
     foreach (batches[b])
-      for (int i = batches[b].cursor; i < batches[b].order.size(); i++) begin
-        int seq;
-        seq = batches[b].order[i];
-        if (hits[seq].ctx != c || hits[seq].done) continue;
-        upper++;
-        if (hits[seq].admission == ADMIT) lower++;
-        if (oldest < 0 || hits[seq].accept_cycle < oldest) oldest = hits[seq].accept_cycle;
-      end
-    // Drops at the drain are seen late, so with a drop state near any resident hit the
-    // lower bound is given up
-    if (oldest >= 0 && drops(states_between(c, oldest - STATE_WINDOW, processed_cycle + STATE_WINDOW)))
-      lower = 0;
+      for (int i = batches[b].cursor; i < batches[b].order.size(); i++)
+        if (hits[batches[b].order[i]].ctx == c && !hits[batches[b].order[i]].done) count++;
+    return count;
   endfunction
 
   // Hand-over
@@ -504,14 +485,13 @@ module tb_hit_scoreboard
     n = int'(now.open_count);
     if (n == 0) $fatal(1, "hit scoreboard: hand-over of an empty batch at cycle %0d", now.cycle);
 
-    // The oldest admitted hits not yet handed over; an uncertain one among them must be settled
+    // The oldest admitted hits not yet handed over
     taken = 0;
     batch = new;
     batch.handover_cycle = now.cycle;
     batch.cause = int'(now.close_cause);
     batch.cursor = 0;
     batch.packet_length = 0;
-    batch.deferred_seq = -1;
     batch.output_count = 0;
     sort_values.delete();
     remaining.delete();
@@ -572,14 +552,14 @@ module tb_hit_scoreboard
     return hits[a].key == hits[b].key;
   endfunction
 
-  // The drain takes the hits of the handed-over batches in output order
+  // The drain takes the hits of the handed-over batches in output order, and drops a hit of a
+  // disabled or aborting context in that cycle
   function automatic void drain_take(input sample_t now);
     int decided;
     decided = 0;
     foreach (batches[b])
       for (int i = batches[b].cursor; i < batches[b].order.size(); i++)
-        if (hits[batches[b].order[i]].take_cycle >= 0 && !hits[batches[b].order[i]].done &&
-            fate_options(batches[b].order[i], 0, 0) == MAY_OUT)
+        if (hits[batches[b].order[i]].take_cycle >= 0 && !hits[batches[b].order[i]].done)
           decided++;
     foreach (batches[b])
       for (int i = batches[b].cursor; i < batches[b].order.size(); i++) begin
@@ -590,37 +570,33 @@ module tb_hit_scoreboard
           $fatal(1, "hit scoreboard: the drain takes ray ID 0x%04h of context %0d at cycle %0d, expected %s",
                  now.take_rec.user.ray_id, now.take_rec.user.ctx, now.cycle, hit_text(seq));
         hits[seq].take_cycle = now.cycle;
-        if (fate_options(seq, 0, 0) == MAY_OUT) decided++;
-        if (decided > DRAIN_HOLD)
-          $fatal(1, "hit scoreboard: the drain holds %0d hits to output at cycle %0d, at most %0d",
-                 decided, now.cycle, DRAIN_HOLD);
+        if (taken_for_output(seq)) begin
+          decided++;
+          if (decided > DRAIN_HOLD)
+            $fatal(1, "hit scoreboard: the drain holds %0d hits to output at cycle %0d, at most %0d",
+                   decided, now.cycle, DRAIN_HOLD);
+        end else begin
+          hits[seq].done = 1;
+          hits[seq].drain_drop = 1;
+          count_dropped++;
+        end
         return;
       end
     $fatal(1, "hit scoreboard: the drain takes ray ID 0x%04h of context %0d at cycle %0d, but no handed-over hit waits",
            now.take_rec.user.ray_id, now.take_rec.user.ctx, now.cycle);
   endfunction
 
-  // A hit skipped by the output was dropped at the drain
+  // A hit skipped by the output must have been dropped when the drain took it
   function automatic void skip(input hit_batch batch, input longint when);
     int seq;
-    logic [1:0] options;
     seq = batch.order[batch.cursor];
-    options = fate_options(seq, batch.handover_cycle, when);
-    if (!hits[seq].done && hits[seq].take_cycle < 0)
+    if (hits[seq].take_cycle < 0)
       $fatal(1, "hit scoreboard: %s was never taken from the store (cycle %0d)", hit_text(seq),
              when);
-    if (!hits[seq].done) begin
-      if (!options[1])
-        $fatal(1, "hit scoreboard: %s, handed over at cycle %0d, never left; its context was active or saving (cycle %0d)",
-               hit_text(seq), batch.handover_cycle, when);
-      hits[seq].done = 1;
-      count_dropped++;
-    end
-    if (batch.deferred_seq == seq) begin
-      if (!batch.deferred_last)
-        $fatal(1, "hit scoreboard: no TLAST before dropped %s", hit_text(seq));
-      batch.deferred_seq = -1;
-    end
+    if (!hits[seq].drain_drop)
+      $fatal(1, "hit scoreboard: %s, taken at cycle %0d with its context %s, never left (cycle %0d)",
+             hit_text(seq), hits[seq].take_cycle,
+             state_at(hits[seq].ctx, hits[seq].take_cycle).name(), when);
     batch.cursor++;
   endfunction
 
@@ -633,16 +609,22 @@ module tb_hit_scoreboard
   function automatic void hit_output(input sample_t now);
     hit_batch batch;
     int seq;
+    int dropped_seq;
     int position;
     bit expect_last;
-    bit decided;
     seq = -1;
+    dropped_seq = -1;
     if (id_map.exists(int'(now.out_rec.user.ray_id)))
       foreach (id_map[int'(now.out_rec.user.ray_id)][i]) begin
         int candidate;
         candidate = id_map[int'(now.out_rec.user.ray_id)][i];
         if (hits[candidate].rec == now.out_rec && !hits[candidate].done) seq = candidate;
+        if (hits[candidate].rec == now.out_rec && hits[candidate].drain_drop) dropped_seq = candidate;
       end
+    if (seq < 0 && dropped_seq >= 0)
+      $fatal(1, "hit scoreboard: %s left at cycle %0d, but the drain took it at cycle %0d with its context %s",
+             hit_text(dropped_seq), now.cycle, hits[dropped_seq].take_cycle,
+             state_at(hits[dropped_seq].ctx, hits[dropped_seq].take_cycle).name());
     if (seq < 0)
       $fatal(1, "hit scoreboard: hit packet beat at cycle %0d (ray ID 0x%04h, context %0d, shader 0x%04h) matches no admitted hit inside",
              now.cycle, now.out_rec.user.ray_id, now.out_rec.user.ctx, now.out_rec.user.shader);
@@ -665,40 +647,29 @@ module tb_hit_scoreboard
     end
     while (batch.cursor < position) skip(batch, now.cycle);
 
-    // The deferred TLAST of the previous beat: this hit was the next one, so it was output
-    if (batch.deferred_seq == seq) begin
-      if (batch.deferred_last)
-        $fatal(1, "hit scoreboard: TLAST before %s, which is in the same bin and was output",
-               hit_text(seq));
-      batch.deferred_seq = -1;
-    end
-    if (batch.deferred_seq >= 0)
-      $fatal(1, "hit scoreboard: deferred TLAST check left open at cycle %0d", now.cycle);
-
-    if (!fate_bits(seq, batch.handover_cycle, now.cycle, 0))
-      $fatal(1, "hit scoreboard: %s left at cycle %0d, but its context was disabled or aborting at the drain",
-             hit_text(seq), now.cycle);
-
-    // Packet end: 16 hits, end of bin, or before a dropped hit of the bin
+    // Packet end: 16 hits, end of bin, or before a hit of the bin that the drain dropped. The
+    // drain offers a beat only once it has taken the next hit of the bin, so that hit's fate
+    // is known here.
     batch.packet_length++;
-    decided = 1;
     expect_last = 0;
     if (batch.packet_length == HIT_PACKET_MAX) expect_last = 1;
     else if (position + 1 >= batch.order.size() || !same_bin(seq, batch.order[position+1]))
       expect_last = 1;
     else begin
-      logic [1:0] options;
-      options = fate_options(batch.order[position+1], batch.handover_cycle, now.cycle);
-      if (options == MAY_DROP) expect_last = 1;
-      else if (options != MAY_OUT) decided = 0;
+      int next;
+      longint lag;
+      next = batch.order[position+1];
+      if (hits[next].take_cycle < 0 || hits[next].take_cycle > offer_cycle)
+        $fatal(1, "hit scoreboard: %s offered at cycle %0d and left at cycle %0d before the drain took the next hit of its bin, %s",
+               hit_text(seq), offer_cycle, now.cycle, hit_text(next));
+      expect_last = hits[next].drain_drop;
+      if (expect_last) cut_packets++;
+      lag = now.cycle - hits[next].take_cycle;
+      tlast_lag[lag > 7 ? 7 : lag]++;
     end
-    if (decided && now.out_last !== expect_last)
+    if (now.out_last !== expect_last)
       $fatal(1, "hit scoreboard: %s left at cycle %0d with TLAST %0d, expected %0d (packet length %0d)",
              hit_text(seq), now.cycle, now.out_last, expect_last, batch.packet_length);
-    if (!decided) begin
-      batch.deferred_seq = batch.order[position+1];
-      batch.deferred_last = now.out_last;
-    end
     if (now.out_last) batch.packet_length = 0;
 
     // Latency bound while the output never stalled since the hand-over
@@ -833,14 +804,43 @@ module tb_hit_scoreboard
       for (int c = 0; c < N_CTX; c++) begin
         logic [7:0] field;
         field = now.apb_rdata[8*c+:8];
-        if (field !== previous.held[c] && field !== before_previous.held[c])
-          $fatal(1, "hit scoreboard: HIT_HELD of context %0d reads %0d at cycle %0d, the observation point shows %0d",
-                 c, field, now.cycle, previous.held[c]);
+        if (field !== previous.held[c])
+          $fatal(1, "hit scoreboard: HIT_HELD of context %0d reads %0d in the access decoded at cycle %0d, the observation point shows %0d",
+                 c, field, previous.cycle, previous.held[c]);
         if (!resident() && now.cycle > last_activity_cycle + 64 && field != 0)
           $fatal(1, "hit scoreboard: HIT_HELD of context %0d reads %0d with no hit inside", c, field);
       end
       default: ;
     endcase
+  endfunction
+
+  function automatic void held_mismatch(input int c, input sample_t now);
+    string text;
+    text = $sformatf("context %0d holds %0d hits at cycle %0d, the model counts %0d", c,
+                     now.held[c], now.cycle, held_count(c));
+    if (held_mismatches == 0) begin
+      first_held_mismatch = text;
+      $display("hit scoreboard: %s (the test fails at its end)", text);
+    end
+    held_mismatches++;
+  endfunction
+
+  // An abort or save decided to complete in this cycle, so STATUS shows DISABLED from the
+  // next: the context holds no hit and admits none in this cycle
+  function automatic void completion_check(input sample_t now);
+    for (int c = 0; c < N_CTX; c++) begin
+      ctx_state_e state;
+      state = state_at(c, now.cycle);
+      if (!(state inside {CTX_ABORTING, CTX_SAVING}) || state_at(c, now.cycle + 1) != CTX_DISABLED)
+        continue;
+      completions++;
+      if (held_count(c) != 0)
+        $fatal(1, "hit scoreboard: context %0d completes its %s at cycle %0d holding %0d hits",
+               c, state == CTX_SAVING ? "save" : "abort", now.cycle, held_count(c));
+      if (now.in_fire && int'(now.in_rec.user.ctx) == c && state == CTX_SAVING)
+        $fatal(1, "hit scoreboard: context %0d completes its save at cycle %0d, in which it admits a hit",
+               c, now.cycle);
+    end
   endfunction
 
   // One cycle of the model, PIPE_DELAY cycles behind the ports
@@ -853,19 +853,15 @@ module tb_hit_scoreboard
           HIT_ENTRIES)
         $fatal(1, "hit scoreboard: %0d free, %0d open and %0d draining entries plus %0d reserved are not %0d at cycle %0d",
                now.free_entries, now.open_count, now.drain_entries, HIT_BINS, HIT_ENTRIES, now.cycle);
-      for (int c = 0; c < N_CTX; c++) begin
-        int lower, upper;
-        held_bounds(c, lower, upper);
-        if (int'(now.held[c]) > upper || int'(now.held[c]) < lower)
-          $fatal(1, "hit scoreboard: context %0d holds %0d hits at cycle %0d, the model counts %0d to %0d",
-                 c, now.held[c], now.cycle, lower, upper);
-      end
+      for (int c = 0; c < N_CTX; c++)
+        if (int'(now.held[c]) != held_count(c)) held_mismatch(c, now);
       if (int'(now.open_count) > open_list.size())
         $fatal(1, "hit scoreboard: %0d hits in the open batch at cycle %0d, only %0d admitted and not handed over",
                now.open_count, now.cycle, open_list.size());
 
       // Events of the cycle: input, hand-over, output, registers
       if (now.apb) apb_settings(now);
+      completion_check(now);
       if (now.in_fire) hit_accepted(now.in_rec, now);
       if (now.close) hand_over(now);
       if (now.take) drain_take(now);
@@ -873,6 +869,7 @@ module tb_hit_scoreboard
         count_out_stall++;
         last_stall_cycle = now.cycle;
       end
+      if (now.out_valid && (!previous.out_valid || previous.out_fire)) offer_cycle = now.cycle;
       if (now.out_fire) hit_output(now);
       if (now.apb) apb_access(now);
       if (flushes.size() != 0) prune_flushes(now.cycle);
@@ -893,6 +890,7 @@ module tb_hit_scoreboard
       if (rst_n === 1'b0) was_reset = 1;
       sample.active = rst_n === 1'b1 && rst_edge === 1'b1 && was_reset;
       sample.in_fire = 0;
+      sample.out_valid = 0;
       sample.out_fire = 0;
       sample.out_stall = 0;
       sample.close = 0;
@@ -913,6 +911,7 @@ module tb_hit_scoreboard
           $fatal(1, "hit scoreboard: X on a hit observation point at cycle %0d", sample.cycle);
         sample.in_fire = hit_tvalid === 1'b1 && hit_tready === 1'b1;
         sample.in_rec = {hit_tuser, hit_tdata};
+        sample.out_valid = hitpkt_tvalid === 1'b1;
         sample.out_fire = hitpkt_tvalid === 1'b1 && hitpkt_tready === 1'b1;
         sample.out_rec = {hitpkt_tuser, hitpkt_tdata};
         sample.out_last = hitpkt_tlast;
@@ -955,19 +954,23 @@ module tb_hit_scoreboard
     while (pipe.size() != 0) process(pipe.pop_front());
   endfunction
 
-  // Admitted hits the model still expects to leave
+  // Admitted hits that have neither left nor been dropped by the drain
   function automatic int outstanding();
     int count;
     count = 0;
     foreach (open_list[i]) if (hits[open_list[i]].admission == ADMIT) count++;
     foreach (batches[b])
       for (int i = batches[b].cursor; i < batches[b].order.size(); i++)
-        if (!hits[batches[b].order[i]].done &&
-            fate_options(batches[b].order[i], batches[b].handover_cycle, processed_cycle) == MAY_OUT)
-          count++;
+        if (!hits[batches[b].order[i]].done) count++;
     // Hits still in the model's delay count until it has seen them
     foreach (pipe[i]) if (pipe[i].in_fire) count++;
     return count;
+  endfunction
+
+  // The hit the drain took in cycle when, or -1
+  function automatic int taken_in(input longint when);
+    for (int i = hits.size() - 1; i >= 0; i--) if (hits[i].take_cycle == when) return i;
+    return -1;
   endfunction
 
   function automatic int open_hits();
@@ -990,6 +993,13 @@ module tb_hit_scoreboard
         $fatal(1, "hit scoreboard: at the end %0d hits are open, %0d draining and %0d entries free",
                previous.open_count, previous.drain_entries, previous.free_entries);
     end
+  endfunction
+
+  function automatic void held_verdict();
+    catch_up();
+    if (held_mismatches != 0)
+      $fatal(1, "hit scoreboard: a held count differed from the model %0d times, first: %s",
+             held_mismatches, first_held_mismatch);
   endfunction
 
 endmodule

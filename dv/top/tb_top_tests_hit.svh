@@ -44,7 +44,10 @@ endtask
 // Counters and the quiet hit path, at the end of every test that used it
 task automatic hit_finish_checks();
   u_hit_scoreboard.final_check();
-  if (!u_hit_scoreboard.seen_traffic) return;
+  if (!u_hit_scoreboard.seen_traffic) begin
+    u_hit_scoreboard.held_verdict();
+    return;
+  end
   u_apb.read_check(REG_HIT_HELD, 0);
   u_apb.read_check(REG_HIT_STATUS, 32'(HIT_HELD_MAX) << 8);
   check_counter(REG_CNT_HITS_IN, u_hit_scoreboard.count_in, "CNT_HITS_IN");
@@ -67,7 +70,7 @@ task automatic hit_finish_checks();
 
   // The model checks the reads above once it has caught up with them
   repeat (16) @(posedge clk);
-  u_hit_scoreboard.catch_up();
+  u_hit_scoreboard.held_verdict();
 endtask
 
 task automatic expect_cause(input string name, input int cause, input longint seen);
@@ -554,6 +557,99 @@ task automatic test_hit_state_edge();
              kind == 0 ? "DISABLE" : "ABORT", ~covered[kind]);
 endtask
 
+// A DISABLE, an ABORT or a DISABLE closely followed by an ENABLE takes effect while the drain
+// takes the hits of two long bins of the context, with the output always ready or ready half
+// the time. The scoreboard decides every hit by the state of its take cycle, checks TLAST on
+// the beat before the first dropped hit and checks HIT_HELD in every cycle. The test counts
+// the rounds in which the drain took hits of one bin in the cycles on both sides of a change.
+localparam int HIT_DRAIN_ROUNDS = 30;
+
+function automatic bit change_in_bin(input int c, input longint change, input bit to_drop);
+  int earlier, later;
+  earlier = u_hit_scoreboard.taken_in(change - 1);
+  later = u_hit_scoreboard.taken_in(change);
+  if (earlier < 0 || later < 0) return 0;
+  return u_hit_scoreboard.hits[earlier].ctx == c && u_hit_scoreboard.hits[later].ctx == c &&
+      u_hit_scoreboard.hits[earlier].key == u_hit_scoreboard.hits[later].key &&
+      u_hit_scoreboard.hits[earlier].drain_drop == !to_drop &&
+      u_hit_scoreboard.hits[later].drain_drop == to_drop;
+endfunction
+
+task automatic test_hit_drain_edge();
+  int met[3];
+  int reenabled;
+  longint cut_before, completions_before;
+  string lags;
+  start_test(400_000);
+  for (int c = 0; c < N_CTX; c++) enable(c);
+  hit_setup(224);
+  u_hit_source.new_shader_ids(2);
+  met = '{0, 0, 0};
+  reenabled = 0;
+  cut_before = u_hit_scoreboard.cut_packets;
+  completions_before = u_hit_scoreboard.completions;
+  for (int round = 0; round < HIT_DRAIN_ROUNDS; round++) begin
+    int kind, c;
+    longint change, back;
+    bit in_bin;
+    kind = round % 3;
+    c = $urandom % N_CTX;
+
+    // A batch at the stalled output, two bins of 24 hits of the context among other hits
+    u_hit_sink.set_never();
+    for (int i = 0; i < 48; i++) u_hit_source.send(c, u_hit_source.shader_id(c, i % 2));
+    u_hit_source.send_random(12, 4'hF & ~(4'b1 << c));
+    hit_flush_wait();
+
+    // Open the output, then the command a random number of cycles later
+    if ((round / 3) % 2 == 0) u_hit_sink.set_always();
+    else u_hit_sink.set_random(50);
+    repeat ($urandom_range(0, 40)) @(posedge clk);
+    command(kind == 1 ? OP_ABORT : OP_DISABLE, c);
+    change = u_apb.first_access_cycle + 2;
+    back = 0;
+    if (kind == 2) begin
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+      command(OP_ENABLE, c);
+      back = u_apb.first_access_cycle + 2;
+    end
+    hit_drain(10_000);
+
+    in_bin = change_in_bin(c, change, 1);
+    if (in_bin) met[kind]++;
+    if (kind == 2 && change_in_bin(c, back, 0)) reenabled++;
+    $display("hit_drain_edge: round %0d, %s of context %0d from cycle %0d%s%s", round,
+             kind == 1 ? "ABORT" : "DISABLE", c, change,
+             kind == 2 ? $sformatf(", ENABLE from cycle %0d", back) : "",
+             in_bin ? ", inside a bin" : "");
+
+    if (kind == 1) begin
+      wait_irq_bit(IRQ_ABORT_DONE_LSB + c, 5_000);
+      u_scoreboard.note_abort_done(c);
+      reg_write(REG_IRQ_STATUS, 32'(1) << (IRQ_ABORT_DONE_LSB + c));
+    end
+    if (kind != 2) enable(c);
+  end
+
+  lags = "";
+  foreach (u_hit_scoreboard.tlast_lag[i])
+    lags = {lags, $sformatf(" %0d", u_hit_scoreboard.tlast_lag[i])};
+  $display("hit_drain_edge: changes inside a bin: %0d DISABLE, %0d ABORT, %0d DISABLE before an ENABLE, %0d ENABLE; %0d packets cut by a drop; beats by cycles from the next hit's take, 0 to 7 or more:%s",
+           met[0], met[1], met[2], reenabled, u_hit_scoreboard.cut_packets - cut_before, lags);
+  foreach (met[kind])
+    if (met[kind] == 0)
+      $fatal(1, "hit_drain_edge: no %s took effect between two hits of one bin",
+             kind == 0 ? "DISABLE" : kind == 1 ? "ABORT" : "DISABLE before an ENABLE");
+  if (reenabled == 0) $fatal(1, "hit_drain_edge: no ENABLE took effect between two hits of one bin");
+  if (u_hit_scoreboard.cut_packets == cut_before)
+    $fatal(1, "hit_drain_edge: no packet ended before a hit the drain dropped");
+
+  // Every abort completed once, and the scoreboard checked its held hits in that cycle
+  if (u_hit_scoreboard.completions - completions_before != HIT_DRAIN_ROUNDS / 3)
+    $fatal(1, "hit_drain_edge: the scoreboard saw %0d completions of %0d aborts",
+           u_hit_scoreboard.completions - completions_before, HIT_DRAIN_ROUNDS / 3);
+endtask
+
 // Reset in the middle of a batch: nothing survives and the path works again
 task automatic test_hit_reset_mid();
   longint release_cycle;
@@ -785,6 +881,7 @@ initial
 initial if (hit_selected("hit_abort_save")) begin test_hit_abort_save(); hit_test_done = 1; end
 initial if (hit_selected("hit_disable")) begin test_hit_disable(); hit_test_done = 1; end
 initial if (hit_selected("hit_state_edge")) begin test_hit_state_edge(); hit_test_done = 1; end
+initial if (hit_selected("hit_drain_edge")) begin test_hit_drain_edge(); hit_test_done = 1; end
 initial if (hit_selected("hit_reset_mid")) begin test_hit_reset_mid(); hit_test_done = 1; end
 initial if (hit_selected("hit_registers")) begin test_hit_registers(); hit_test_done = 1; end
 initial if (hit_selected("hit_ray_mixed")) begin test_hit_ray_mixed(); hit_test_done = 1; end
@@ -794,7 +891,8 @@ initial if (hit_selected("throughput_hits")) begin test_throughput_hits(); hit_t
 task automatic run_hit_test(input string name);
   case (name)
     "hit_stream", "hit_one_key", "hit_keys_32", "hit_keys_33", "hit_store_full", "hit_causes",
-    "hit_flush_offsets", "hit_abort_save", "hit_disable", "hit_state_edge", "hit_reset_mid",
+    "hit_flush_offsets", "hit_abort_save", "hit_disable", "hit_state_edge", "hit_drain_edge",
+    "hit_reset_mid",
     "hit_registers",
     "hit_ray_mixed", "hit_throughput", "throughput_hits":
     wait (hit_test_done);
