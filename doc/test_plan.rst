@@ -500,19 +500,22 @@ them by hit key and arrival and expects them on the hit packet output in that or
 compared bit for bit on TDATA and TUSER. The store reads of the drain
 (``hit_rd_valid`` and ``hit_rd_data``) must return the hits of the handed-over batches
 in that same order, and each return is the cycle in which the drain takes the hit. A hit
-taken while its context is DISABLED or ABORTING must be missing from the output, and
-every other hit must leave. The drain may hold at most four taken hits that are still to
-be output. TLAST is predicted from the packet length, the end of the bin and the fate of
-the next hit of the bin. For example, a batch with keys (1, 7) × 18, (0, 9) × 2 and
-(1, 3) × 1 must give packets of 2, 1, 16 and 2 hits in that order.
+taken while its context is DISABLED or ABORTING is dropped in that cycle and must be
+missing from the output, and every other hit must leave. The drain may hold at most four
+taken hits that are still to be output. TLAST is predicted from the packet length, the end
+of the bin and the fate of the next hit of the bin. For example, a batch with keys
+(1, 7) × 18, (0, 9) × 2 and (1, 3) × 1 must give packets of 2, 1, 16 and 2 hits in that
+order.
 
-Both decisions are exact, because the context states come from ``ctx_state`` in the
-cycle they apply to. The model runs eight cycles behind the ports, so that it has seen
-every state change around a hit before it decides. Only a hit that the model has not yet
-seen taken, such as the next hit of a bin when a TLAST is checked, is still allowed
-either fate when a state change of its context lies within four cycles of its batch's
-hand-over or of the current cycle. Such a TLAST check is settled when the next hit
-leaves or is found dropped.
+Admission and drain fate are exact, because the context states come from ``ctx_state``
+in the cycle they apply to. The model runs eight cycles behind the ports, so it has seen
+every state change of a cycle before it decides on that cycle. When a beat's TLAST hangs
+on the next hit of its bin, that hit must have been taken no later than the cycle in
+which the beat was first offered, because the drain holds a beat until the next hit's
+fate is known. A beat offered earlier fails, so every TLAST is checked against a known
+fate in the beat's own cycle. With the RTL of this release the beat leaves one cycle
+after the next hit's take at the earliest, but the model would also take a beat in the
+take cycle itself.
 
 On every hand-over the scoreboard checks the cause against the conditions of the
 specification. The cause must be possible in that cycle, and no cause of higher
@@ -525,14 +528,28 @@ needs HIT_TIMEOUT cycles since the first hit, less four cycles of slack. A batch
 more than 32 keys fails.
 
 In every cycle it also checks that the free, open and draining entries plus the 32
-reserved entries add up to 256, that ``hit_open_count`` never exceeds the admitted
-hits not yet handed over, and that ``hits_held[c]`` lies between the hits of context c
-that the model holds for certain and those it may hold. Every output beat of a batch
-must come within (hits in the batch + 32) cycles of the hand-over while the output has
-not stalled since. HIT_STATUS and HIT_HELD reads must match the observation points in
-the decode cycle or the cycle before, and read their quiet values once nothing is left.
-At the end of every test that used the hit path, the held counts, HIT_STATUS and every
-hit counter are read and compared with the model.
+reserved entries add up to 256 and that ``hit_open_count`` never exceeds the admitted
+hits not yet handed over. ``hits_held[c]`` must equal the model's count for context c in
+every cycle. That count holds the admitted hits not yet handed over and the handed-over
+hits that have neither left nor been dropped by the drain, each counted from the cycle
+after its handshake and until the cycle after it leaves or is dropped. A held-count
+mismatch is printed in the cycle it is seen and fails the test at its end, so the test's
+other checks still run. In the cycle in which an abort or a save decides to complete,
+which is the cycle before STATUS shows DISABLED, the model must hold no hit of the
+context, and a saving context must admit none. Every output beat of a batch must come
+within (hits in the batch + 32) cycles of the hand-over while the output has not stalled
+since. A HIT_HELD read must equal ``hits_held`` in its decode cycle. HIT_STATUS reads
+must match the observation points in the decode cycle or the cycle before. Both read
+their quiet values once nothing is left. At the end of every test that used the hit
+path, the held counts, HIT_STATUS and every hit counter are read and compared with the
+model. Drain drops count in CNT_HITS_DROPPED in their take cycle.
+
+On this release ``hits_held`` goes down two cycles after the drain takes a hit that it
+drops, one cycle later than the specification gives, while a hit that leaves is counted
+out in the next cycle as specified. Every test that drops hits at the drain therefore
+fails on the held count: ``hit_abort_save``, ``hit_disable``, ``hit_state_edge`` and
+``hit_drain_edge``, which are listed in ``KNOWN_FAIL_TESTS``. On seeds 1 to 5 every other
+check of these tests passed before the held-count verdict at their end.
 
 .. list-table::
    :header-rows: 1
@@ -574,7 +591,9 @@ hit counter are read and compared with the model.
      - ``hit_abort_save`` (hits of the context in the draining and the open batch with
        the output stalled: STATUS keeps ABORTING or SAVING over 20 reads in about 500
        cycles and the done bits stay clear, HIT_HELD reads 0 once the state reads
-       DISABLED, then the context is enabled again and only its new hits leave), ``hit_causes`` (STANDING save)
+       DISABLED, then the context is enabled again and only its new hits leave), ``hit_causes`` (STANDING save),
+       ``hit_drain_edge`` (ten aborts), and the hit scoreboard in the decision cycle of
+       every completion
    * - DISABLE does not wait for hits. Hits inside are dropped at the drain, or output
        if the context is enabled again before the drain takes them
      - ``hit_disable``, which lets at most the drain's reach of four hits of the
@@ -590,6 +609,16 @@ hit counter are read and compared with the model.
        side meets every offset on every seed, but the drain takes a hit of the context
        in the last cycle before its state changes only on some seeds (4 and 7 of seeds
        1 to 8)
+   * - The drain decides each hit by the state of its take cycle inside a bin, a drop
+       ends the packet before it with TLAST, and HIT_HELD follows every drain drop in the
+       next cycle
+     - ``hit_drain_edge``: 30 rounds of a batch with two bins of 24 hits of one context
+       at a stalled output. The output then opens, always ready or ready half the time,
+       and 0 to 40 cycles later a DISABLE, an ABORT or a DISABLE followed within a few
+       cycles by an ENABLE is written. The test fails unless each kind took effect at
+       least once between two hits of one bin, an ENABLE did so at least once, at least
+       one packet was cut by a drop, and the scoreboard saw each of the ten aborts
+       complete. On seeds 1 to 5 each kind met a bin in 3 to 8 of its 10 rounds
    * - Reset clears the hit path, its registers and counters, and the hit ports follow
        the reset rules
      - Hit scoreboard at every reset, ``hit_reset_mid`` (reset with hits in the open
