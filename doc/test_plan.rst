@@ -591,9 +591,9 @@ check of these tests passed before the held-count verdict at their end.
      - ``hit_abort_save`` (hits of the context in the draining and the open batch with
        the output stalled: STATUS keeps ABORTING or SAVING over 20 reads in about 500
        cycles and the done bits stay clear, HIT_HELD reads 0 once the state reads
-       DISABLED, then the context is enabled again and only its new hits leave), ``hit_causes`` (STANDING save),
-       ``hit_drain_edge`` (ten aborts), and the hit scoreboard in the decision cycle of
-       every completion
+       DISABLED, then the context is enabled again and only its new hits leave),
+       ``hit_causes`` (STANDING save), ``hit_drain_edge`` (ten aborts), and the hit
+       scoreboard in the decision cycle of every completion
    * - DISABLE does not wait for hits. Hits inside are dropped at the drain, or output
        if the context is enabled again before the drain takes them
      - ``hit_disable``, which lets at most the drain's reach of four hits of the
