@@ -542,14 +542,18 @@ since. A HIT_HELD read must equal ``hits_held`` in its decode cycle. HIT_STATUS 
 must match the observation points in the decode cycle or the cycle before. Both read
 their quiet values once nothing is left. At the end of every test that used the hit
 path, the held counts, HIT_STATUS and every hit counter are read and compared with the
-model. Drain drops count in CNT_HITS_DROPPED in their take cycle.
+model. A drain drop counts in CNT_HITS_DROPPED in its take cycle, so a counter clear
+decoded in that cycle loses it.
 
-On this release ``hits_held`` goes down two cycles after the drain takes a hit that it
-drops, one cycle later than the specification gives, while a hit that leaves is counted
-out in the next cycle as specified. Every test that drops hits at the drain therefore
-fails on the held count: ``hit_abort_save``, ``hit_disable``, ``hit_state_edge`` and
-``hit_drain_edge``, which are listed in ``KNOWN_FAIL_TESTS``. On seeds 1 to 5 every other
-check of these tests passed before the held-count verdict at their end.
+On this release the drain's drop event comes one cycle after the take. ``hits_held``
+therefore goes down two cycles after the drain takes a hit that it drops, one cycle later
+than the specification gives, while a hit that leaves is counted out in the next cycle as
+specified. CNT_HITS_DROPPED also keeps a drop taken in the decode cycle of a counter
+clear. Every test that drops hits at the drain fails on the held count:
+``hit_abort_save``, ``hit_disable``, ``hit_state_edge`` and ``hit_drain_edge``, which are
+listed in ``KNOWN_FAIL_TESTS``. On seeds 1 to 5 every other check of these tests passed
+before the verdict at their end, apart from the counter reads of ``hit_drain_edge``
+described below.
 
 .. list-table::
    :header-rows: 1
@@ -618,7 +622,14 @@ check of these tests passed before the held-count verdict at their end.
        cycles by an ENABLE is written. The test fails unless each kind took effect at
        least once between two hits of one bin, an ENABLE did so at least once, at least
        one packet was cut by a drop, and the scoreboard saw each of the ten aborts
-       complete. On seeds 1 to 5 each kind met a bin in 3 to 8 of its 10 rounds
+       complete. On seeds 1 to 5 each kind met a bin in 4 to 6 of its 10 rounds
+   * - A counter clear loses a drain drop taken in its decode cycle
+     - ``hit_drain_edge`` writes COUNTER_CLEAR 0 to 4 cycles after each DISABLE that is
+       not followed by an ENABLE and compares CNT_HITS_IN, CNT_HITS_OUT,
+       CNT_HIT_PACKETS and CNT_HITS_DROPPED with the model once the round has drained.
+       It fails unless one clear was decoded in a cycle with a drain drop. On seeds 1 to
+       5, 7 to 9 of the 10 clears met a drop, and after each of them CNT_HITS_DROPPED read
+       one more than the model while every other clear and counter matched
    * - Reset clears the hit path, its registers and counters, and the hit ports follow
        the reset rules
      - Hit scoreboard at every reset, ``hit_reset_mid`` (reset with hits in the open

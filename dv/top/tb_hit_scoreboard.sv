@@ -160,10 +160,11 @@ module tb_hit_scoreboard
   longint tlast_lag[8];
   longint completions;
 
-  // Held counts that differ from the model, one per context and cycle. The first is shown at
-  // once and held_verdict fails the test at its end, so the test's other checks still run.
-  longint held_mismatches = 0;
-  string first_held_mismatch = "";
+  // Failures that wait for the end of the test, such as a held count that differs from the
+  // model. The first is shown at once and deferred_verdict fails the test at its end, so the
+  // test's other checks still run.
+  longint deferred_failures = 0;
+  string first_deferred_failure = "";
 
   longint cycle = 0;
   bit was_reset = 0;
@@ -814,15 +815,12 @@ module tb_hit_scoreboard
     endcase
   endfunction
 
-  function automatic void held_mismatch(input int c, input sample_t now);
-    string text;
-    text = $sformatf("context %0d holds %0d hits at cycle %0d, the model counts %0d", c,
-                     now.held[c], now.cycle, held_count(c));
-    if (held_mismatches == 0) begin
-      first_held_mismatch = text;
+  function automatic void defer_failure(input string text);
+    if (deferred_failures == 0) begin
+      first_deferred_failure = text;
       $display("hit scoreboard: %s (the test fails at its end)", text);
     end
-    held_mismatches++;
+    deferred_failures++;
   endfunction
 
   // An abort or save decided to complete in this cycle, so STATUS shows DISABLED from the
@@ -854,7 +852,9 @@ module tb_hit_scoreboard
         $fatal(1, "hit scoreboard: %0d free, %0d open and %0d draining entries plus %0d reserved are not %0d at cycle %0d",
                now.free_entries, now.open_count, now.drain_entries, HIT_BINS, HIT_ENTRIES, now.cycle);
       for (int c = 0; c < N_CTX; c++)
-        if (int'(now.held[c]) != held_count(c)) held_mismatch(c, now);
+        if (int'(now.held[c]) != held_count(c))
+          defer_failure($sformatf("context %0d holds %0d hits at cycle %0d, the model counts %0d",
+                                  c, now.held[c], now.cycle, held_count(c)));
       if (int'(now.open_count) > open_list.size())
         $fatal(1, "hit scoreboard: %0d hits in the open batch at cycle %0d, only %0d admitted and not handed over",
                now.open_count, now.cycle, open_list.size());
@@ -995,11 +995,11 @@ module tb_hit_scoreboard
     end
   endfunction
 
-  function automatic void held_verdict();
+  function automatic void deferred_verdict();
     catch_up();
-    if (held_mismatches != 0)
-      $fatal(1, "hit scoreboard: a held count differed from the model %0d times, first: %s",
-             held_mismatches, first_held_mismatch);
+    if (deferred_failures != 0)
+      $fatal(1, "hit scoreboard: %0d failures during the test, first: %s", deferred_failures,
+             first_deferred_failure);
   endfunction
 
 endmodule

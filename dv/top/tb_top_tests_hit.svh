@@ -45,7 +45,7 @@ endtask
 task automatic hit_finish_checks();
   u_hit_scoreboard.final_check();
   if (!u_hit_scoreboard.seen_traffic) begin
-    u_hit_scoreboard.held_verdict();
+    u_hit_scoreboard.deferred_verdict();
     return;
   end
   u_apb.read_check(REG_HIT_HELD, 0);
@@ -70,7 +70,7 @@ task automatic hit_finish_checks();
 
   // The model checks the reads above once it has caught up with them
   repeat (16) @(posedge clk);
-  u_hit_scoreboard.held_verdict();
+  u_hit_scoreboard.deferred_verdict();
 endtask
 
 task automatic expect_cause(input string name, input int cause, input longint seen);
@@ -562,6 +562,8 @@ endtask
 // the time. The scoreboard decides every hit by the state of its take cycle, checks TLAST on
 // the beat before the first dropped hit and checks HIT_HELD in every cycle. The test counts
 // the rounds in which the drain took hits of one bin in the cycles on both sides of a change.
+// After a DISABLE with no ENABLE behind it, the counters are cleared while the drain drops
+// hits and the hit counters are read once the round has drained.
 localparam int HIT_DRAIN_ROUNDS = 30;
 
 function automatic bit change_in_bin(input int c, input longint change, input bit to_drop);
@@ -575,10 +577,25 @@ function automatic bit change_in_bin(input int c, input longint change, input bi
       u_hit_scoreboard.hits[later].drain_drop == to_drop;
 endfunction
 
+// A hit counter read after a round, a difference failing the test at its end
+task automatic round_counter(input int round, input logic [APB_ADDR_W-1:0] addr,
+                             input longint expected, input string name, inout int differences);
+  logic [31:0] value;
+  string text;
+  reg_read(addr, value);
+  if (value == 32'(expected)) return;
+  text = $sformatf("hit_drain_edge: round %0d, %s reads %0d, the model counts %0d", round, name,
+                   value, expected);
+  if (u_hit_scoreboard.deferred_failures != 0) $display("%s", text);
+  u_hit_scoreboard.defer_failure(text);
+  differences++;
+endtask
+
 task automatic test_hit_drain_edge();
   int met[3];
   int reenabled;
   longint cut_before, completions_before;
+  int clears_on_drop, counter_differences;
   string lags;
   start_test(400_000);
   for (int c = 0; c < N_CTX; c++) enable(c);
@@ -586,11 +603,13 @@ task automatic test_hit_drain_edge();
   u_hit_source.new_shader_ids(2);
   met = '{0, 0, 0};
   reenabled = 0;
+  clears_on_drop = 0;
+  counter_differences = 0;
   cut_before = u_hit_scoreboard.cut_packets;
   completions_before = u_hit_scoreboard.completions;
   for (int round = 0; round < HIT_DRAIN_ROUNDS; round++) begin
     int kind, c;
-    longint change, back;
+    longint change, back, clear;
     bit in_bin;
     kind = round % 3;
     c = $urandom % N_CTX;
@@ -608,6 +627,14 @@ task automatic test_hit_drain_edge();
     command(kind == 1 ? OP_ABORT : OP_DISABLE, c);
     change = u_apb.first_access_cycle + 2;
     back = 0;
+
+    // A counter clear while the drain drops hits of the disabled context
+    clear = 0;
+    if (kind == 0) begin
+      repeat ($urandom_range(0, 4)) @(posedge clk);
+      reg_write(REG_CTRL, 1);
+      clear = u_apb.first_access_cycle;
+    end
     if (kind == 2) begin
       repeat ($urandom_range(0, 3)) @(posedge clk);
       command(OP_ENABLE, c);
@@ -622,6 +649,21 @@ task automatic test_hit_drain_edge();
              kind == 1 ? "ABORT" : "DISABLE", c, change,
              kind == 2 ? $sformatf(", ENABLE from cycle %0d", back) : "",
              in_bin ? ", inside a bin" : "");
+
+    // A drop taken in the decode cycle of the clear is lost with the counts before it
+    if (clear != 0) begin
+      int taken;
+      taken = u_hit_scoreboard.taken_in(clear);
+      if (taken >= 0 && u_hit_scoreboard.hits[taken].drain_drop) clears_on_drop++;
+      round_counter(round, REG_CNT_HITS_IN, u_hit_scoreboard.count_in, "CNT_HITS_IN",
+                    counter_differences);
+      round_counter(round, REG_CNT_HITS_OUT, u_hit_scoreboard.count_out, "CNT_HITS_OUT",
+                    counter_differences);
+      round_counter(round, REG_CNT_HIT_PACKETS, u_hit_scoreboard.count_packets,
+                    "CNT_HIT_PACKETS", counter_differences);
+      round_counter(round, REG_CNT_HITS_DROPPED, u_hit_scoreboard.count_dropped,
+                    "CNT_HITS_DROPPED", counter_differences);
+    end
 
     if (kind == 1) begin
       wait_irq_bit(IRQ_ABORT_DONE_LSB + c, 5_000);
@@ -648,6 +690,15 @@ task automatic test_hit_drain_edge();
   if (u_hit_scoreboard.completions - completions_before != HIT_DRAIN_ROUNDS / 3)
     $fatal(1, "hit_drain_edge: the scoreboard saw %0d completions of %0d aborts",
            u_hit_scoreboard.completions - completions_before, HIT_DRAIN_ROUNDS / 3);
+
+  if (clears_on_drop == 0)
+    $fatal(1, "hit_drain_edge: no counter clear was decoded in a cycle with a drain drop");
+  $display("hit_drain_edge: %0d of %0d counter clears decoded in a cycle with a drain drop, %0d hit counters read differently after them",
+           clears_on_drop, HIT_DRAIN_ROUNDS / 3, counter_differences);
+
+  // The counts at the end start from a clear with the path idle, since the rounds have
+  // compared them after each clear
+  reg_write(REG_CTRL, 1);
 endtask
 
 // Reset in the middle of a batch: nothing survives and the path works again

@@ -24,12 +24,13 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 	dirkey_corners dirkey_mixed_batch dirkey_random dirkey_write_rules dirkey_save_restore
 
 # Make targets (top-test-NAME) whose failure is reported but does not fail the run, with
-# the reason. Each of these drops hits at the drain, and HIT_HELD goes down two cycles after
-# the drain takes a hit it drops, one cycle later than the specification gives.
+# the reason. Each of these drops hits at the drain, whose drop event comes one cycle later
+# than the specification gives, so HIT_HELD goes down two cycles after the take.
 #   top-test-hit_abort_save: held count late after each drain drop of the aborting context
 #   top-test-hit_disable: held count late after each drain drop of the disabled context
 #   top-test-hit_state_edge: held count late after each drain drop around a DISABLE or ABORT
-#   top-test-hit_drain_edge: held count late after each drain drop inside a bin
+#   top-test-hit_drain_edge: held count late after each drain drop inside a bin, and
+#     CNT_HITS_DROPPED keeps a drop taken in the decode cycle of a counter clear
 KNOWN_FAIL_TESTS ?= top-test-hit_abort_save top-test-hit_disable top-test-hit_state_edge \
 	top-test-hit_drain_edge
 
