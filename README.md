@@ -248,7 +248,8 @@ top-level test was run on the netlist.
   fail on the held count on seeds 1 to 5 and are listed in `KNOWN_FAIL_TESTS`.
   `hit_drain_edge` also fails on CNT_HITS_DROPPED after every clear that met a drop.
   Every other check of these tests passed on those seeds. `make coverage` leaves listed
-  known failures out, and it was not run with them listed.
+  known failures out. Run without them, it passed with the same figures as in the table
+  above (2,276 of 2,281 lines, 926 of 933 branches, every cover point hit).
 - Verilator runs the ASAP7 flip-flop cell models wrongly (some flip-flops take the value
   their D input gets at the same edge), so `make gate-sim` simulates the netlist as the
   Liberty functions of its cells, flattened by Yosys. `make gate-reset` runs the cell
