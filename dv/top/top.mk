@@ -27,16 +27,8 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 	hit_drop_clear hit_held_drop hit_out_clear hit_held_out \
 	hit_threshold_raise
 
-# Make targets (top-test-NAME) whose failure is reported but does not fail the run, with
-# the reason. Each of these drops hits at the drain, whose drop event comes one cycle later
-# than the specification gives, so HIT_HELD goes down two cycles after the take.
-#   top-test-hit_abort_save: held count late after each drain drop of the aborting context
-#   top-test-hit_disable: held count late after each drain drop of the disabled context
-#   top-test-hit_state_edge: held count late after each drain drop around a DISABLE or ABORT
-#   top-test-hit_drain_edge: held count late after each drain drop inside a bin, and
-#     CNT_HITS_DROPPED keeps a drop taken in the decode cycle of a counter clear
-KNOWN_FAIL_TESTS ?= top-test-hit_abort_save top-test-hit_disable top-test-hit_state_edge \
-	top-test-hit_drain_edge
+# Make targets (top-test-NAME) whose failure is reported but does not fail the run
+KNOWN_FAIL_TESTS ?=
 
 # Verilator's gate optimization took about 100 of the 110 seconds that Verilator itself spends
 # on this testbench, in one thread, and the simulation does not need it

@@ -242,18 +242,6 @@ run on the netlist.
   simulation by the testbench and then read against `ath_hit_drain`. A few save rounds
   of `bypass_state_change` have nothing to save on some seeds (seeds 1 and 5 have one
   each), and the test allows at most four of its 24.
-- The drain registers its drop event (`doc/design/hit_drain.rst`), so a hit that it drops
-  counts one cycle after its take, not in the take cycle as the specification gives
-  ("Hit packets", "Contexts and the hit path", "Counters"). The held-hit count
-  (`hits_held` and HIT_HELD) goes down two cycles after the take, and CNT_HITS_DROPPED
-  keeps a drop taken in the decode cycle of a counter clear. A hit that leaves is
-  counted out in the next cycle, as specified. An abort also completes a cycle later
-  than it could. `hit_abort_save`, `hit_disable`, `hit_state_edge` and `hit_drain_edge`
-  fail on the held count on seeds 1 to 5 and are listed in `KNOWN_FAIL_TESTS`.
-  `hit_drain_edge` also fails on CNT_HITS_DROPPED after every clear that met a drop.
-  Every other check of these tests passed on those seeds. `make coverage` leaves listed
-  known failures out. Run without them, it passed with the same figures as in the table
-  above (2,276 of 2,281 lines, 926 of 933 branches, every cover point hit).
 - Verilator runs the ASAP7 flip-flop cell models wrongly (some flip-flops take the value
   their D input gets at the same edge), so `make gate-sim` simulates the netlist as the
   Liberty functions of its cells, flattened by Yosys. `make gate-reset` runs the cell
