@@ -1632,6 +1632,18 @@ module tb_scoreboard
     restore_stop_cycle = when;
   endfunction
 
+  // The model stops a restore at every ABORT of its target until software reads RESTORE_DONE,
+  // since it does not see the input take the last record. A test that places an ABORT after
+  // that take calls this once the ABORT is decoded, and the restore then ends with RESTORE_DONE.
+  function automatic void restore_not_stopped(input longint abort_cycle);
+    if (!restore_busy || !restore_stopped || restore_stop_cycle != abort_cycle)
+      $fatal(1, "testbench: no restore stopped by an ABORT decoded at cycle %0d", abort_cycle);
+    if (restore_arrived != restore_total || restore_r_beats != restore_ar_beats)
+      $fatal(1, "testbench: the restore stopped at cycle %0d had %0d of %0d records in, so it had not ended",
+             abort_cycle, restore_arrived, restore_total);
+    restore_stopped = 0;
+  endfunction
+
   function automatic void save_address(input logic [AXI_ADDR_W-1:0] addr, input logic [7:0] len,
                                        input longint when);
     int beats;

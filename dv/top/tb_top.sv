@@ -314,6 +314,7 @@ module tb_top;
   `include "tb_top_tests_workload.svh"
   `include "tb_top_tests_spec.svh"
   `include "tb_top_tests_review.svh"
+  `include "tb_top_tests_restore.svh"
 
   initial begin
     u_memory.expect_idle = 1;
@@ -398,6 +399,7 @@ module tb_top;
       "hit_out_clear": fork test_hit_out_clear(); join
       "hit_held_out": fork test_hit_held_out(); join
       "hit_threshold_raise": fork test_hit_threshold_raise(); join
+      "abort_restore_end": fork test_abort_restore_end(); join
       default: run_hit_test(test_name);
     endcase
     finish(test_name);

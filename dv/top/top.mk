@@ -25,7 +25,7 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 	bypass_nan_packets save_error_held_hits command_meets_end markers_held save_restore_rekey \
 	irq_set_meets_clear restore_done_waiting \
 	hit_drop_clear hit_held_drop hit_out_clear hit_held_out \
-	hit_threshold_raise
+	hit_threshold_raise abort_restore_end
 
 # Make targets (top-test-NAME) whose failure is reported but does not fail the run
 KNOWN_FAIL_TESTS ?=
