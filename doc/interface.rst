@@ -793,12 +793,16 @@ those records have been taken, RESTORE_ERROR is set, and RESTORE_RECORDS gives t
 number admitted, so software can resume the restore from that record.
 
 ABORT of the restore's target stops the restore. The reader issues no new burst,
-discards the records in its buffer and drains and discards the beats still due. A
-record on offer to the input can still be taken in the cycle of the ABORT. It then
-enters the input ahead of the abort marker and is discarded there, because its context
-is ABORTING by the time it reaches the input head. From the next cycle no record of the
-stopped restore is offered. An ABORT in the cycle in which the input takes the last
-record also stops the restore, because the command sees the restore still running. The
+discards the records in its buffer and drains and discards the beats still due. Here
+the cycle of the ABORT is the cycle in which the context unit decides it, d+1 for a CMD
+write decoded in cycle d. A record on offer to the input can still be taken in the cycle
+of the ABORT. It then enters the input ahead of the abort marker and is discarded there,
+because its context is ABORTING by the time it reaches the input head. From the next
+cycle no record of the stopped restore is offered. An ABORT in the cycle in which the
+input takes the last record also stops the restore, because the command sees the restore
+still running. An ABORT decoded in that cycle is decided one cycle later, after the
+restore has completed, so the restore sets RESTORE_DONE and the ABORT acts as an
+ordinary one. The
 context completes its abort (and sets ABORT_DONE) only once the reader is idle again.
 A stopped restore sets neither RESTORE_DONE nor RESTORE_ERROR, and RESTORE_RECORDS
 gives the records taken up to and including the cycle of the ABORT.

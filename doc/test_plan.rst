@@ -529,9 +529,10 @@ Save and restore
        after the ABORT, restore_abort_last_take), ``test-ath_ctx_restore`` (stops with
        and without a ray on offer, the offer withdrawn, with bursts outstanding and
        during an error drain)
-   * - An ABORT around the end of a restore stops it when decoded before the cycle in
-       which the input takes the last record. Decoded after that cycle it meets a completed
-       restore, which sets RESTORE_DONE, and acts as an ordinary abort
+   * - An ABORT around the end of a restore stops it when the context unit decides it in
+       or before the cycle in which the input takes the last record, one cycle after its
+       decode. Decoded in that cycle or later it meets a completed restore, which sets
+       RESTORE_DONE, and acts as an ordinary abort
      - ``abort_restore_end``: 3 to 8 records at a fixed read latency are first restored
        alone. Each record's take is the cycle before its decision at the input head
        (``ev_ray_in`` or ``ev_drop_in``), since the input is otherwise idle. Then one restore runs per ABORT decode cycle, from four
@@ -1083,13 +1084,6 @@ Open items
   head's discard is given to the one offered first, which changes no count.
 * The scoreboard does not compare flags [7:4] of a restored ray with the record,
   because the specification does not say whether they are kept.
-* The Restore section of the interface specification does not say whether "the cycle of
-  the ABORT" is the decode cycle of the CMD write or the next cycle, in which the context
-  unit decides the command. ``abort_restore_end`` therefore accepts either outcome for an
-  ABORT decoded in the cycle in which the input takes the last record, and lets the input
-  take a record in the cycle after the decode. On seeds 1 to 5 the block completes the
-  restore with RESTORE_DONE at that offset, and takes a record on offer in the cycle after
-  the decode, which follows the second reading.
 * The scoreboard does not see the input take a restored record, so it treats an ABORT of
   the target as stopping the restore until software reads RESTORE_DONE. A test that decodes
   an ABORT after the last take says so with ``restore_not_stopped``.

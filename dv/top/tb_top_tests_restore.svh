@@ -18,7 +18,6 @@ end
 
 localparam int END_STOP = 0;
 localparam int END_DONE = 1;
-localparam int END_OPEN = 2;
 
 localparam int RESTORE_TARGET = 1;
 
@@ -44,13 +43,10 @@ function automatic void round_takes(input longint start, output longint takes[$]
   foreach (restore_heads[i]) takes.push_back(restore_heads[i] - 1 - start);
 endfunction
 
-// ABORT decoded offset cycles after the RESTORE. With the last take of the calibration in
-// cycle t, an ABORT decoded up to t - 1 stops the restore and one decoded from t + 1 meets a
-// completed restore. An ABORT decoded in t is left open. The context unit decides a command
-// in the cycle after its decode, and it is not settled which of the two counts as the
-// ABORT's own cycle. Taken as the decode cycle the restore stops, taken as the next one the
-// input has already taken every record. So that offset accepts either outcome, checked
-// whole, and a take in the cycle after the decode is allowed at every offset.
+// ABORT decoded offset cycles after the RESTORE. The context unit decides a command in the
+// cycle after its decode. With the last take of the calibration in cycle t, an ABORT decoded
+// up to t - 1 is decided by t at the latest and stops the restore, and one decoded from t on
+// meets a completed restore. A take in the cycle after the decode is allowed at every offset.
 task automatic abort_round(input string name, input logic [31:0] area, input int count,
                            input longint calibrated[$], input longint done_seen, input int offset,
                            output int outcome);
@@ -61,7 +57,7 @@ task automatic abort_round(input string name, input logic [31:0] area, input int
   string what;
 
   last_take = calibrated[count-1];
-  expected = offset < last_take ? END_STOP : offset > last_take ? END_DONE : END_OPEN;
+  expected = offset < last_take ? END_STOP : END_DONE;
   what = $sformatf("ABORT %0d cycles from the last take", offset - last_take);
   reg_read(REG_CNT_RAYS_RESTORED, restored_before);
   reg_read(REG_CNT_RAYS_DROPPED, dropped_before);
@@ -80,14 +76,8 @@ task automatic abort_round(input string name, input logic [31:0] area, input int
     $fatal(1, "testbench: %s decoded at cycle %0d, expected %0d", what, u_apb.first_access_cycle,
            decode);
 
-  // Expected end, for the open offset from o_irq, which carries only the restore's end bits
   outcome = expected;
   if (expected == END_DONE) u_scoreboard.restore_not_stopped(decode);
-  if (expected == END_OPEN) begin
-    while (cycle < start + done_seen + 8) @(posedge clk);
-    outcome = irq_rises.size() != 0 ? END_DONE : END_STOP;
-    if (outcome == END_DONE) u_scoreboard.restore_not_stopped(decode);
-  end
 
   // Abort and restore end bits
   wait_irq_bit(IRQ_ABORT_DONE_LSB + RESTORE_TARGET, 20_000);
