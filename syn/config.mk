@@ -52,6 +52,11 @@ export HOLD_SLACK_MARGIN = 20
 else
 export CORE_UTILIZATION = 40
 endif
+# make pnr-sta found paths inside these two units, into the address pins of their macros,
+# 2 to 6 ps short of hold at BC, where the units' own reports had a few ps to spare
+ifneq ($(filter $(DESIGN_NAME),ath_runmem ath_ingest),)
+export HOLD_SLACK_MARGIN = 20
+endif
 # The whole block's floorplan leaves the macros to the flow's placer. The hit path units stay
 # modules of their own, so the storage report can give the hit path's share (the small hit
 # store would be flattened into the top).
