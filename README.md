@@ -127,8 +127,8 @@ named test.
 | The same with 16 shader IDs per context | | 0.876 | `make test` (`top-test-hit_throughput`) |
 | Cycles from a hit batch's hand-over to its last hit out, no backpressure | at most the batch's hits plus 32 | at most the batch's hits plus 3 | `make test` (`top-test-hit_throughput`), `make test-ath_hit_drain` |
 | Pass 1 and pass 2 of a 1,024-pair batch, random keys | about 1,024 plus a small latency | 1,079 and 1,088 cycles | `make test-ath_runmem` |
-| Storage per slot | at most 360 bits | 383.9 bits, above the limit (see Known issues): 763,392 macro bits and 22,891 flip-flops, of which the ray path holds 357.8 bits per slot and the hit path 26.1 | `make synth` |
-| Hit path storage | at most 56,000 bits | 53,496 bits: six 128 x 64 register-file tiles (49,152 bits), 3,967 flip-flops in the three hit units and 377 in the register file (HIT_THRESHOLD, HIT_TIMEOUT, the hit-flush flag and the eleven hit counters) | `make synth` |
+| Storage per slot | at most 360 bits | 383.9 bits, above the limit (see Known issues): 763,392 macro bits and 22,886 flip-flops, of which the ray path holds 357.8 bits per slot and the hit path 26.1 | `make synth` |
+| Hit path storage | at most 56,000 bits | 53,491 bits: six 128 x 64 register-file tiles (49,152 bits), 3,962 flip-flops in the three hit units and 377 in the register file (HIT_THRESHOLD, HIT_TIMEOUT, the hit-flush flag and the eleven hit counters) | `make synth` |
 | Input-to-output port paths | none | none | `make elab`, `make synth` |
 | Clock at the ASAP7 slow corner | 384 MHz | 444.4 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +353.9 ps, on the path from `i_apb_paddr` through the context register decode to CTX_QUOTA | `make synth` |
 | Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file | `make synth` |
@@ -143,8 +143,8 @@ named test.
 | Hit gather entry conservation and ownership | | unbounded from reset at 8 entries and 2 bins | `make formal` |
 
 Flip-flops per unit from `make synth`: ath_ctx 4,694 (save writer and restore reader
-included), runmem 2,487, hit gather 2,366, rungen 1,859, merge 1,771, dispatch 1,771,
-regs 1,496 (377 of them hit registers and counters), store 1,475, hit drain 1,413,
+included), runmem 2,487, hit gather 2,364, rungen 1,859, merge 1,771, dispatch 1,771,
+regs 1,496 (377 of them hit registers and counters), store 1,475, hit drain 1,410,
 ingest 1,308, keygen 964, batch 726, hit store 188, and 373 that the flow flattened into
 the top.
 
@@ -247,7 +247,7 @@ run on the netlist.
   Liberty functions of its cells, flattened by Yosys. `make gate-reset` runs the cell
   models themselves in Icarus.
 - Storage is 383.9 bits per slot, 23.9 above the specification's limit of 360, because
-  the hit path adds 26.1 bits per slot (53,496 bits, mostly the 256-record hit store,
+  the hit path adds 26.1 bits per slot (53,491 bits, mostly the 256-record hit store,
   with the register file's hit registers and counters counted in it) to the ray path's
   357.8, which includes the 442 flip-flops of the direction-bin keys. The ray path alone leaves about 4,500 bits of margin, so the limit
   cannot be met with the hit path inside the block and the same ray path. `make synth`
@@ -293,14 +293,10 @@ run on the netlist.
   and its progress at depth 20, because abc pdr and k-induction did not converge on
   them in 14 to 29 minutes. The free list is unbounded only at 16 slots. See
   `doc/formal.rst`.
-- CI runs every test on seed 1. `make regress SEEDS="1 ... 20"` was not run on this
-  release. The tests changed or added for it ran on seeds 1 to 5 (`bypass_state_change`
-  and `hit_state_edge` on 1 to 8, the direction-key and workload tests on 1 to 4). On
-  release 1.1 it ran every unit and top-level test on seeds 1 to 20: 1,720 passed and 0
-  failed. An
-  earlier run on the same RTL found 42 failures, all in the testbenches: `hit_causes`
-  expected a hand-over by ENTRIES, which cannot happen, `hit_disable` bounded the hits
-  that leave after a DISABLE by the wrong figure, and the restore engine's testbench
-  required a stray beat in an AR handshake cycle that seeds 14 and 19 did not send. All
-  three were fixed, and `hit_disable`, changed once more after the 20-seed run, was run
-  again on seeds 1 to 20 and passed.
+- When a context starts or stops admitting rays, the input unit holds every headroom
+  grant in that cycle and the two after it, until its headroom flags have caught up,
+  also when the change frees reserved slots. Contexts below their own minimum still get
+  slots. This costs at most three slot grants per state change and was not measured.
+- CI runs every test on seed 1 only. `make regress SEEDS="1 ... 20"` ran every unit and
+  top-level test of this release, on its final RTL, on seeds 1 to 20: 2,280 passed and 0
+  failed (114 tests per seed).
