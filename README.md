@@ -294,9 +294,9 @@ run on the netlist.
   them in 14 to 29 minutes. The free list is unbounded only at 16 slots. See
   `doc/formal.rst`.
 - When a context starts or stops admitting rays, the input unit holds every headroom
-  grant in that cycle and the two after it, until its headroom flags have caught up,
-  also when the change frees reserved slots. Contexts below their own minimum still get
-  slots. This costs at most three slot grants per state change and was not measured.
+  grant in that cycle and the next, until its headroom flags have caught up, also when
+  the change frees reserved slots. Contexts below their own minimum still get slots.
+  This costs at most two slot grants per state change and was not measured.
 - CI runs every test on seed 1 only. `make regress SEEDS="1 ... 20"` ran every unit and
   top-level test of this release, on its final RTL, on seeds 1 to 20: 2,280 passed and 0
   failed (114 tests per seed).
