@@ -91,9 +91,8 @@ table in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the p
 
 The test command is `make test`. `.ci/run` installs what is missing and runs lint,
 elab, formal, mutants, coverage and test. On this release, `.ci/run` on a clean clone with
-an empty HOME took 79.5 minutes on 8 cores shared with up to five layout flows and a
-gate-level build (load 20 to 40), of which coverage took 17.7 minutes. In the release
-before, on a less loaded machine, the same steps took 46 minutes.
+an empty HOME took 40.8 minutes on 8 cores shared with two layout flows, of which
+coverage took 12.9 minutes.
 The top-level testbench runs every test in a fork of its own, which Verilator compiles
 into a C++ function of its own, so the build splits into about 50 files that compile in
 parallel, and it is built without Verilator's gate optimization (`-fno-gate`), which took
@@ -117,9 +116,9 @@ named test.
 | The same with timeout 1,000 | | 0.467 | `make test` (`top-test-throughput_timeout`) |
 | The same with hit traffic at full rate on the hit ports | at least 0.45 rays per cycle | 0.468, with 0.969 hits per cycle beside it | `make test` (`top-test-throughput_hits`) |
 | The same with every context in direction mode at b = 5, directions uniform over the sphere | at least 0.45 rays per cycle | 0.466 | `make test` (`top-test-throughput_direction`) |
-| Largest cycles from a batch's close to its last dispatch, no backpressure | at most 3,500 | 2,264 (throughput), 2,268 (direction mode at b = 5), 2,495 (bypass), 2,263 (random traffic), 2,266 (with hit traffic) | `make test` |
-| The same with a save running, write channel always ready | at most 3,500 | 2,982, against 2,272 for the same traffic without the save | `make test` (`top-test-save_dispatch_bound`) |
-| Random traffic batches that met output backpressure (no bound applies) | | 3,397 | `make test` (`top-test-random_traffic`) |
+| Largest cycles from a batch's close to its last dispatch, no backpressure | at most 3,500 | 2,264 (throughput), 2,268 (direction mode at b = 5), 2,493 (bypass), 2,262 (random traffic), 2,265 (with hit traffic) | `make test` |
+| The same with a save running, write channel always ready | at most 3,500 | 2,981, against 2,271 for the same traffic without the save | `make test` (`top-test-save_dispatch_bound`) |
+| Random traffic batches that met output backpressure (no bound applies) | | 3,411 | `make test` (`top-test-random_traffic`) |
 | Glossy patch, 1,024 rays at b = 3 in one batch: rays, distinct direction bins and distinct surface points per packet | figures, not targets | origin mode 16.00, 10.92, 4.00; direction mode with PREFIX 0 16.00, 2.44, 14.20; direction mode with PREFIX 8 (2 + 2b) 8.33, 1.00, 7.57 | `make test` (`top-test-glossy`) |
 | Key pipeline latency, both key modes | | 5 cycles (4 before direction keys) | `make test-ath_keygen` |
 | Save and restore rate, memory at full rate | one ray every three cycles | save 1.000 W beats per cycle, restore 3.00 cycles per record | `make test` (`top-test-restore_rate`) |
@@ -133,9 +132,9 @@ named test.
 | Clock at the ASAP7 slow corner | 384 MHz | 444.4 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +353.9 ps, on the path from `i_apb_paddr` through the context register decode to CTX_QUOTA | `make synth` |
 | Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file | `make synth` |
 | Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | 9 of 13 pass on this release's RTL (ath_ctx, ath_store, ath_ingest, ath_regs, ath_keygen, ath_batch, ath_hit_gather, ath_hit_store, ath_hit_drain). ath_runmem, ath_merge, ath_rungen and ath_dispatch passed in the previous round on the same RTL and were not finished in this one (see Known issues) | `make pnr` |
-| Netlist passes a top-level test | the smoke test | passes on the netlist of this release, and so do `dirkey_corners`, `random_traffic` and six hit-path tests (`GATE_TEST="..."`, seed 1) | `make gate-sim` |
+| Netlist passes a top-level test | the smoke test | passes on the netlist of this release, and so do `random_traffic`, `dirkey_corners` and nine hit-path tests (`GATE_TEST="..."`, seed 1) | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlist of this release (ID 0x4154_0102) | `make gate-reset` |
-| RTL line and branch coverage | 90% | 99.8% of lines (2,276 of 2,281), 99.2% of branches (926 of 933), no exclusions, every cover point hit, ath_keygen at 100% of both | `make coverage` |
+| RTL line and branch coverage | 90% | 99.8% of lines (2,268 of 2,273), 99.2% of branches (922 of 929), no exclusions, every cover point hit | `make coverage` |
 | Mutants | every row killed or proved equivalent | 64 rows, 14 of them drawn on the changed lines of ath_keygen and the register file: 59 killed, 4 proved equivalent by eqy (sat strategy at depth 10, and abc pdr on the direction key of row 64), 1 waived with its reason (row 66, see Known issues) | `make mutants` |
 | Merge cell proofs at 4-bit keys | | sortedness, counted permutation and progress unbounded | `make formal` |
 | Merge tree proofs at 4-bit keys | | sortedness unbounded; counts, tokens and ties bounded at depth 10; progress within 6 cycles, bounded at depth 20 | `make formal` |
@@ -210,19 +209,19 @@ synthesized unit, and end in the routed `u_store`. Only the worst five paths of 
 corner were read, so whether any hold violation runs between two routed units is not
 known. No unit budget was changed for them.
 
-The gate-level checks ran on the synthesized netlist of this release, with the hit path
-and the direction-bin keys. `make gate-reset` (Icarus, ASAP7 cell models, every
-flip-flop starting at X) passes: every control output is low from the first edge with
-`i_rst_n` low through the first cycle after reset and known from then on, and the ID
-register reads 0x4154_0102. `make gate-sim` builds the top-level testbench around the
-flattened netlist, with every observation point rebuilt from netlist nets, in 6 minutes on
-a busy machine. The smoke test, `dirkey_corners` and `random_traffic` pass on it with the
-scoreboard on, each finishing in the same simulated time as on the RTL. So do the hit-path
-tests `hit_one_key`, `hit_stream`, `hit_disable`, `hit_abort_save`, `hit_state_edge` and
-`hit_ray_mixed` (seed 1, one build). The order of the rebuilt `hits_held`, `ctx_state` and
-hit store read nets was checked on the synthesized units with Yosys `sat`, and a copy of
-the wrapper with any of them reversed fails those hit tests. No other top-level test was
-run on the netlist.
+The gate-level checks ran on the synthesized netlist of this release's final RTL.
+`make gate-reset` (Icarus, ASAP7 cell models, every flip-flop starting at X) passes: every
+control output is low from the first edge with `i_rst_n` low through the first cycle
+after reset and known from then on, and the ID register reads 0x4154_0102. `make gate-sim`
+builds the top-level testbench around the flattened netlist, with every observation point
+rebuilt from netlist nets, and runs the tests named in `GATE_TEST` on that one build. On
+seed 1, `smoke`, `random_traffic`, `dirkey_corners` and the hit-path tests `hit_one_key`,
+`hit_stream`, `hit_disable`, `hit_abort_save`, `hit_state_edge`, `hit_ray_mixed`,
+`hit_drain_edge`, `hit_held_drop` and `hit_threshold_raise` pass with the scoreboard on.
+The order of the rebuilt `hits_held`, `ctx_state` and hit store read nets was checked
+with Yosys `sat` on the netlist before the hit-path fixes of this release, and a copy of
+the wrapper with any of them reversed failed three of those hit tests. No other
+top-level test was run on the netlist.
 
 ## Known issues
 
@@ -260,10 +259,10 @@ run on the netlist.
   entry, so when no entry is free at a hand-over the batch holds 224 hits and FILL ranks
   first. The gather's own testbench reaches the cause with a drain model that breaks that
   rule, and the specification says so.
-- `make gate-sim` has run nine of the top-level tests on this release's netlist, six of
-  them with hit traffic, on seed 1 only. The net order its wrapper assumes for the
-  rebuilt probes was checked by hand with Yosys `sat` and is not checked by a make
-  target, so a new netlist needs that check again.
+- `make gate-sim` has run twelve of the top-level tests on this release's netlist, nine
+  of them with hit traffic, on seed 1 only. The net order its wrapper assumes for the
+  rebuilt probes was checked by hand with Yosys `sat` on the netlist before this
+  release's hit-path fixes, not on the final one, and no make target checks it.
 - Mutant row 66, drawn on the key generator, survives and is waived with its reason in
   `dv/mutants/mutants.tsv`, so not every row is killed or proved equivalent. It sets
   padding bits that the mask removes for every DIR_BITS from 1 to 5. It differs only for
@@ -283,7 +282,7 @@ run on the netlist.
 - With timeout 1,000 at full input rate, batches close by timeout at about 964 rays,
   not full, because the input stalls for a few percent of the cycles while bank 0
   fills. Throughput is 0.467.
-- A save raises the close-to-dispatch figure from 2,281 to 2,951 cycles on the same
+- A save raises the close-to-dispatch figure from 2,271 to 2,981 cycles on the same
   traffic, because the save writer takes a diverted ray only every three cycles. Both
   are inside the bound.
 - Flip-flops above their unit budgets in the plan: ath_ctx 4,694 (budget 2,500, the two
