@@ -131,7 +131,8 @@ named test.
 | Input-to-output port paths | none | none | `make elab`, `make synth` |
 | Clock at the ASAP7 slow corner | 384 MHz | 444.4 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +353.9 ps, on the path from `i_apb_paddr` through the context register decode to CTX_QUOTA | `make synth` |
 | Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file | `make synth` |
-| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | 9 of 13 pass on this release's RTL (ath_ctx, ath_store, ath_ingest, ath_regs, ath_keygen, ath_batch, ath_hit_gather, ath_hit_store, ath_hit_drain). ath_runmem, ath_merge, ath_rungen and ath_dispatch passed in the previous round on the same RTL and were not finished in this one (see Known issues) | `make pnr` |
+| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | all thirteen routed with no DRC violation on the final RTL; twelve pass, ath_ingest misses its own output hold budget by 8.3 ps at BC (see Known issues) | `make pnr` |
+| Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | setup +173.9 ps at WC and +1,003.1 ps at BC; hold +14.6 ps at WC, 11 endpoints at BC (worst -47.9 ps, see Known issues) | `make pnr-sta` |
 | Netlist passes a top-level test | the smoke test | passes on the netlist of this release, and so do `random_traffic`, `dirkey_corners` and nine hit-path tests (`GATE_TEST="..."`, seed 1) | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlist of this release (ID 0x4154_0102) | `make gate-reset` |
 | RTL line and branch coverage | 90% | 99.8% of lines (2,268 of 2,273), 99.2% of branches (922 of 929), no exclusions, every cover point hit | `make coverage` |
@@ -153,7 +154,7 @@ The block is about 140,000 cells after synthesis, well past what the flow takes 
 `make pnr` lays out each of the thirteen units on its own with the stock OpenROAD flow
 on ASAP7, from one configuration (`syn/config.mk`) and the block's SDC
 (`syn/constraint.sdc`). Every unit port gets the block's port budgets, which the
-specification gives under "Port timing". Each unit is routed and timed at the WC and BC
+specification gives under "Port timing", except for the few named below. Each unit is routed and timed at the WC and BC
 corners with its own clock tree. `make pnr-sta` then times the assembled block from the
 routed units, and `make pnr-report` reads the flow's reports into the table below.
 
@@ -172,42 +173,61 @@ Each unit laid out on its own by `make pnr` (OpenROAD flow, ASAP7, 2,604 ps cloc
 
 | Unit | Cells | Macros | Area (um^2) | Utilization | DRC | GR overflow | Setup WNS WC | Setup WNS BC | Setup TNS | Hold WNS WC | Hold WNS BC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ath_ctx | 26,518 | 0 | 3,693 | 42.0% | 0 | 0 | 419.3 | 671.7 | 0.0 | 86.1 | 44.5 | pass |
+| ath_ctx | 26,526 | 0 | 3,694 | 42.0% | 0 | 0 | 360.5 | 630.2 | 0.0 | 86.2 | 46.1 | pass |
 | ath_store | 23,946 | 16 | 27,324 | 59.9% | 0 | 0 | 406.5 | 658.2 | 0.0 | 84.5 | 11.8 | pass |
-| ath_runmem | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_merge | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_rungen | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_dispatch | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_ingest | 9,884 | 3 | 2,440 | 42.0% | 0 | 0 | 506.0 | 710.6 | 0.0 | 67.9 | 3.9 | pass |
+| ath_runmem | 19,839 | 16 | 6,421 | 33.6% | 0 | 0 | 67.2 | 521.1 | 0.0 | 72.1 | 8.5 | pass |
+| ath_merge | 13,217 | 0 | 1,741 | 41.0% | 0 | 0 | 554.8 | 723.7 | 0.0 | 103.3 | 51.5 | pass |
+| ath_rungen | 12,287 | 0 | 1,735 | 41.3% | 0 | 0 | 598.7 | 729.2 | 0.0 | 100.5 | 49.4 | pass |
+| ath_dispatch | 10,042 | 0 | 1,410 | 41.8% | 0 | 0 | 611.6 | 760.1 | 0.0 | 58.0 | 28.1 | pass |
+| ath_ingest | 11,053 | 3 | 2,525 | 43.5% | 0 | 0 | 216.9 | 577.9 | 0.0 | 70.0 | -8.3 | FAIL |
 | ath_regs | 11,310 | 0 | 1,509 | 42.7% | 0 | 0 | 181.9 | 817.8 | 0.0 | 105.2 | 51.5 | pass |
 | ath_keygen | 10,169 | 0 | 1,242 | 42.0% | 0 | 0 | 509.3 | 697.9 | 0.0 | 100.8 | 49.5 | pass |
 | ath_batch | 4,425 | 0 | 583 | 41.9% | 0 | 0 | 523.2 | 722.9 | 0.0 | 104.2 | 51.5 | pass |
-| ath_hit_gather | 15,937 | 0 | 2,193 | 42.8% | 0 | 0 | 442.8 | 671.5 | 0.0 | 104.0 | 51.5 | pass |
+| ath_hit_gather | 16,010 | 0 | 2,177 | 42.8% | 0 | 0 | 503.6 | 711.6 | 0.0 | 92.5 | 45.2 | pass |
 | ath_hit_store | 3,292 | 6 | 1,936 | 36.0% | 0 | 0 | 1040.5 | 1355.6 | 0.0 | 103.1 | 18.2 | pass |
-| ath_hit_drain | 9,732 | 0 | 1,271 | 43.0% | 0 | 0 | 571.9 | 787.9 | 0.0 | 102.6 | 49.5 | pass |
+| ath_hit_drain | 9,765 | 0 | 1,273 | 43.0% | 0 | 0 | 502.7 | 746.1 | 0.0 | 97.8 | 48.7 | pass |
 <!-- pnr table end -->
 
-Nine units were routed in this round on the RTL of this release, and all nine pass with
-no DRC violation and positive setup and hold slack at both corners: ath_ctx, ath_store,
-ath_ingest, ath_regs, ath_keygen, ath_batch, ath_hit_gather, ath_hit_store and
-ath_hit_drain. The store, on a 234 x 214 um die with its macros in rows, finished detailed routing
-with 0 violations after 6,119 in the first pass, in 94 minutes in all, with one other
-flow beside it and a peak of about 15 GB in detailed routing. ath_runmem was killed for memory in its first
-detailed routing pass (9.2 GB, 60% done, 1,070 violations) while four other flows ran.
-ath_merge, ath_rungen and ath_dispatch were only synthesized in this round. Those four
-units passed layout in the previous round on the same RTL, and their rows read ERROR
-here because that round's results are not kept.
+Every unit was routed on the final RTL of this release, with every net routed and no DRC
+violation. Twelve pass with positive setup and hold slack at both corners. ath_ingest
+misses its own output hold budget at BC by 8.3 ps (below). ath_hit_gather, ath_hit_drain
+and ath_ingest were laid out again after the fixes of review rows H8 to H10 and 21. The
+FILL and TIMEOUT compares of the gather now sit in front of its hand-over decision, and
+its threshold and timeout inputs come straight from register-file flip-flops, so in the
+gather's own layout they get a tenth of the period instead of a third
+(`syn/constraint.sdc`). `make pnr-sta` times the real path.
 
-`make pnr-sta` (`BLOCK_STA_SYNTH_FALLBACK=1`, which still fails by design) timed the block
-from the nine routed units and the synthesized netlists of the other four, whose clocks
-are ideal. It finds no setup violation (worst +173.9 ps at WC, +1,003.1 ps at BC). The
-path through which a slot grant holds a save (review row H7) runs through four routed
-units, from `u_keygen` through `u_batch`, back through `u_keygen` and `u_ingest` into
-`u_ctx`, with +756.3 ps at WC. It finds hold violations on 25 endpoints at WC (worst
--42.9 ps) and 1,078 at BC (worst -50.4 ps). The worst of them start in `u_dispatch`, a
-synthesized unit, and end in the routed `u_store`. Only the worst five paths of each
-corner were read, so whether any hold violation runs between two routed units is not
-known. No unit budget was changed for them.
+`make pnr-sta` then timed the block from the thirteen routed units and found hold
+violations between units at BC. Three unit budgets were changed for them
+(`syn/constraint.sdc`, `syn/config.mk`): the reset input of every unit has a minimum
+delay of 0, because the top's reset flip-flop has no clock tree in front of it; the
+outputs of ath_ingest hold for 200 ps, because its write data reaches the store's macros,
+whose clock comes late through the store's tree; and ath_runmem and ath_ingest repair
+hold with a 20 ps margin, because paths inside them into macro pins came out 2 to 6 ps
+short in the block timing. ath_ingest, ath_runmem and ath_ctx were laid out again with
+these budgets. The other ten units were laid out before the change, with a minimum
+reset input delay of 260 ps. The store, at about 95 minutes and 15 GB on its own, was
+not laid out again in this round.
+
+ath_ingest missed its output hold budget in both attempts, by 10.7 ps with a budget of a
+tenth of the period (260 ps) and by 8.3 ps with 200 ps, because at BC each hold buffer
+adds only about 11 ps and the flow left the last few short. In the block the paths from
+ath_ingest into the store pass.
+
+`make pnr-sta` on the final layouts:
+
+| Corner | Setup worst (ps) | Setup violating | Hold worst (ps) | Hold violating |
+|---|---|---|---|---|
+| WC | +173.9 | 0 | +14.6 | 0 |
+| BC | +1,003.1 | 0 | -47.9 | 11 |
+
+Ten of the eleven hold violations run from the top's reset flip-flop into ath_store
+(worst -47.9 ps, into the chip enables of the bank 3 macros), which was laid out before
+the reset budget. The eleventh is inside ath_runmem, -0.4 ps into a macro's write data,
+where the unit's own report has +8.5 ps. The path through which a slot grant holds a
+save (review row H7) runs from `u_keygen` through `u_batch`, back through `u_keygen` and
+`u_ingest` into `u_ctx`, with +721.2 ps at WC. Top-level wires between units carry no
+parasitics in this timing, only pin loads.
 
 The gate-level checks ran on the synthesized netlist of this release's final RTL.
 `make gate-reset` (Icarus, ASAP7 cell models, every flip-flop starting at X) passes: every
@@ -225,13 +245,14 @@ top-level test was run on the netlist.
 
 ## Known issues
 
-- Layout is incomplete (see "Layout"). Nine of thirteen units pass on this release's RTL.
-  ath_runmem was killed for memory in detailed routing while four other flows shared
-  the machine, and ath_merge, ath_rungen and ath_dispatch were not laid out in this
-  round. All four passed in the previous round on the same RTL. So `make pnr-sta` still
-  times four units from synthesized netlists, and it fails on hold at both corners, on
-  paths that start in the synthesized ath_dispatch. The block has not been timed from
-  routed units alone.
+- Layout is not closed (see "Layout"), after two attempts at the budgets this round.
+  `make pnr-sta` finds 11 hold violations at BC: ten from the top's reset flip-flop into
+  ath_store (worst -47.9 ps), which was laid out before the reset budget and needs one
+  more run of about 95 minutes on a machine of its own, and one of -0.4 ps inside
+  ath_runmem. ath_ingest misses its own output hold budget at BC by 8.3 ps, while its
+  paths into the store pass in the block. The top's glue is not laid out, so its reset
+  flip-flop is timed with an ideal clock, and top-level wires carry no parasitics. Ten
+  units were laid out before the reset budget changed (see "Layout").
 - The scoreboards follow rays and hits through the observation points of the
   specification (input head, key pipeline, bypass FIFO, slot frees, context states and
   the hit store's read port), so admissions, keys, fates and counters are predicted in
@@ -273,9 +294,8 @@ top-level test was run on the netlist.
   at 1,097 ps at WC after synthesis (`doc/design/keygen.rst`).
 - A save waits for a ray that takes a slot in the cycle it would complete (review row
   H7). That path runs from the batch unit's ready through the key pipeline's ready chain
-  and the input's slot grant into the context unit's state, across four units. Each unit
-  meets its own port budgets, but only `make pnr-sta` from routed units can show the
-  whole path, and that has not been done.
+  and the input's slot grant into the context unit's state, across four units.
+  `make pnr-sta` from the routed units gives it +721.2 ps at WC.
 - With one bypass context whose rays have random octants, throughput is 0.417 rays per
   cycle, because bypass packets are then about one ray long and may start only once
   per 48 sorted rays. With coherent bypass rays it is 0.534.
