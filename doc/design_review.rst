@@ -204,8 +204,7 @@ testbench (``make test``) or unit tests (``make test-<unit>``).
      - In the cycle the set of ACTIVE and SAVING contexts changes, no slot is granted
        from headroom, only below a context's own minimum. A new minimum is not held in
        its own cycle, because the grant of that cycle is judged by the old quota.
-     - ``test-ath_ingest`` (reservation_by_state, reservation_change_settling, assertion
-       ``a_grant_within_rule``)
+     - ``test-ath_ingest`` (reservation_by_state, assertion ``a_grant_within_rule``)
 
 Hit return path
 ---------------

@@ -238,12 +238,12 @@ below the context's own minimum.
    * - headroom
      - Grants below the minimum with no headroom left, then headroom freed by a disable
    * - reservation_change_settling
-     - A new reservation stops a busy context. After an enable the busy context gets
-       no slot from the cycle the new state shows, and after a raised minimum at most
-       one, in the cycle the new minimum shows
+     - Context 1's minimum is raised to 1,024 while context 0 holds 1,100 slots and 948
+       are free. Context 0 gets at most one slot, in the cycle the new minimum shows,
+       and none after
    * - reservation_by_state
-     - Context 1 with minimum 1,024 turns ACTIVE while context 0 holds 1,100 slots and
-       948 are free, and context 0 gets no slot in that cycle or later
+     - The same reservation made by context 1 turning ACTIVE with minimum 1,024.
+       Context 0 gets no slot from the cycle the new state shows
    * - waiting_ray_save_and_abort
      - A ray waiting for a slot stays through SAVE and is discarded by an abort
    * - round_robin_arbitration
@@ -267,7 +267,7 @@ read on its macro, a pop-cache overfill, early keygen valid, a marker taken toge
 a ray, a skipped seed slot, a discarded ray loaded into the output stage, an admitted
 aborting context, no bypass, a restore starved or passed over, and wrong event sources.
 The testbench's own checks caught every one. A copy without the grant's state-change
-check fails reservation_change_settling and reservation_by_state with the assertion
-off, and ``a_grant_within_rule`` with it on, and a copy without the settling hold fails
-``a_grant_within_rule`` (seed 1). These copies are not part of the repository. No synthesis timing run was made
-for this unit.
+check fails reservation_by_state with the assertion removed and ``a_grant_within_rule``
+with it in, and a copy without the settling hold fails ``a_grant_within_rule`` (seed 1).
+These copies are not part of the repository. No synthesis timing run was made for this
+unit.

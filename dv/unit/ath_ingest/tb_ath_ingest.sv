@@ -1107,6 +1107,9 @@ module tb_ath_ingest;
       waited++;
     end
     occ_before = int'(occupancy[0]);
+    if (int'(free_count) > 1024) begin
+      fail($sformatf("testbench: %0d free slots before the reservation", free_count));
+    end
     if (by_state) begin
       ctx_state[1] = CTX_ACTIVE;
     end else begin
@@ -1140,7 +1143,6 @@ module tb_ath_ingest;
   task automatic case_settling();
     int errors_start = errors;
     settle_after(1'b0);
-    settle_after(1'b1);
     end_case("reservation_change_settling", errors_start);
   endtask
 
@@ -1149,35 +1151,7 @@ module tb_ath_ingest;
   // a slot in that cycle either
   task automatic case_reservation_by_state();
     int errors_start = errors;
-    int waited = 0;
-    int occ_before;
-    int free_before;
-    start_case();
-    free_hold = 1'b1;
-    ray_ctx_mask = 4'b0001;
-    ray_pct = 100;
-    ctx_state[1] = CTX_DISABLED;
-    quota_min[1] = 12'd1024;
-    while (occupancy[0] < 1100 && waited < SETTLE_LIMIT) begin
-      @(negedge clk);
-      waited++;
-    end
-    occ_before  = int'(occupancy[0]);
-    free_before = int'(free_count);
-    if (free_before > 1024) begin
-      fail($sformatf("testbench: %0d free slots before the reservation", free_before));
-    end
-    ctx_state[1] = CTX_ACTIVE;
-    @(negedge clk);
-    if (int'(occupancy[0]) != occ_before) begin
-      fail($sformatf(
-           "context 0 took a slot in the cycle context 1 turned ACTIVE with %0d free and 1024 reserved",
-           free_before));
-    end
-    settle();
-    expect_occupancy(0, occ_before, "context 1 reserving 1024");
-    expect_waiting("context 1 reserving 1024");
-    drain();
+    settle_after(1'b1);
     end_case("reservation_by_state", errors_start);
   endtask
 
