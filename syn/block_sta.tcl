@@ -202,12 +202,29 @@ foreach error [sta::check_timing_cmd 0 0 0 1 1 1 0] {
   }
 }
 
+# The unit a pin belongs to, glue for the top's own cells, port for the block's ports
+proc owner { pin } {
+  global unit_instances
+  set name [get_full_name $pin]
+  set first [lindex [split $name /] 0]
+  foreach instances [dict values $unit_instances] {
+    if { [lsearch -exact $instances $first] >= 0 } {
+      return $first
+    }
+  }
+  if { [llength [split $name /]] == 1 } {
+    return port
+  }
+  return glue
+}
+
 # Worst slack and violating endpoints of each corner
 proc compare_slack { first second } {
   set difference [expr { [get_property $first slack] - [get_property $second slack] }]
   return [expr { $difference < 0 ? -1 : ($difference > 0 ? 1 : 0) }]
 }
 
+set pair_reports {}
 puts ""
 puts [format "%-8s %-6s %12s %12s" corner check "worst (ps)" violating]
 foreach corner $::env(CORNERS) {
@@ -241,59 +258,44 @@ foreach corner $::env(CORNERS) {
           [get_full_name [get_property $path_end startpoint]] \
           [get_full_name [get_property $path_end endpoint]]]
       }
-    }
-  }
-}
 
-# Register-to-register paths through a unit port, the ones the unit budgets do not cover
-proc owner { pin } {
-  global unit_instances
-  set name [get_full_name $pin]
-  set first [lindex [split $name /] 0]
-  foreach instances [dict values $unit_instances] {
-    if { [lsearch -exact $instances $first] >= 0 } {
-      return $first
-    }
-  }
-  if { [llength [split $name /]] == 1 } {
-    return port
-  }
-  return glue
-}
-
-# Violating endpoints of each corner by the unit that launches and the unit that captures,
-# so a budget fix can go to the units concerned
-foreach corner $::env(CORNERS) {
-  foreach {check delay} {setup max hold min} {
-    set pairs [dict create]
-    foreach path_end [find_timing_paths -scenes $corner -path_delay $delay \
-        -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0] {
-      set slack [get_property $path_end slack]
-      set pair "[owner [get_property $path_end startpoint]] > [owner [get_property $path_end endpoint]]"
-      set path "[get_full_name [get_property $path_end startpoint]] -> [get_full_name [get_property $path_end endpoint]]"
-      if { ![dict exists $pairs $pair] } {
-        dict set pairs $pair [list 0 $slack $path]
+      # Violating endpoints by launching and capturing unit, so a budget fix can go to the
+      # units concerned. Path ends do not outlive the next search, so only text is kept.
+      set pairs [dict create]
+      foreach path_end $path_ends {
+        set slack [get_property $path_end slack]
+        if { $slack >= 0 } {
+          continue
+        }
+        set startpoint [get_property $path_end startpoint]
+        set endpoint [get_property $path_end endpoint]
+        set pair "[owner $startpoint] > [owner $endpoint]"
+        set path "[get_full_name $startpoint] -> [get_full_name $endpoint]"
+        if { ![dict exists $pairs $pair] } {
+          dict set pairs $pair [list 0 $slack $path]
+        }
+        lassign [dict get $pairs $pair] count worst worst_path
+        if { $slack < $worst } {
+          set worst $slack
+          set worst_path $path
+        }
+        dict set pairs $pair [list [incr count] $worst $worst_path]
       }
-      lassign [dict get $pairs $pair] count worst worst_path
-      if { $slack < $worst } {
-        set worst $slack
-        set worst_path $path
+      set lines [list "" "Violating $check endpoints at $corner by launching and capturing unit" \
+        [format "%-34s %10s %10s  %s" units endpoints "worst (ps)" "worst path"]]
+      foreach pair [lsort [dict keys $pairs]] {
+        lassign [dict get $pairs $pair] count worst worst_path
+        lappend lines [format "%-34s %10d %10.1f  %s" $pair $count $worst $worst_path]
       }
-      dict set pairs $pair [list [incr count] $worst $worst_path]
-    }
-    if { [dict size $pairs] == 0 } {
-      continue
-    }
-    puts ""
-    puts "Violating $check endpoints at $corner by launching and capturing unit"
-    puts [format "%-34s %10s %10s  %s" units endpoints "worst (ps)" "worst path"]
-    foreach pair [lsort [dict keys $pairs]] {
-      lassign [dict get $pairs $pair] count worst worst_path
-      puts [format "%-34s %10d %10.1f  %s" $pair $count $worst $worst_path]
+      lappend pair_reports {*}$lines
     }
   }
 }
+foreach line $pair_reports {
+  puts $line
+}
 
+# Register-to-register paths through a unit port, the ones the unit budgets do not cover.
 # Unit ports except the clock, which takes the name of the block's clock port
 set clock_ports {}
 foreach clock [all_clocks] {
