@@ -16,22 +16,24 @@ set_input_delay -min [expr {$clk_period * 0.1}] -clock core_clock $non_clock_inp
 set_output_delay -max [expr {$clk_period * 0.33}] -clock core_clock [all_outputs]
 set_output_delay -min 20 -clock core_clock [all_outputs]
 
-# The hit gather compares its threshold and timeout inputs in the hand-over decision of the
-# same cycle. Both come straight from register-file flip-flops, so in the unit's own layout
-# they get a tenth of the period in place of a third, and make pnr-sta times the real path.
-if { [info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "ath_hit_gather" } {
-  set_input_delay -max [expr {$clk_period * 0.1}] -clock core_clock \
-    [get_ports {i_threshold* i_timeout*}]
-}
-
 # Budgets of a unit laid out on its own. The top's reset flip-flop has no clock tree in
-# front of it, so its output can change right after the edge at a unit's clock pin. The
-# input unit's write data reaches the store's macros, whose clock comes late through the
-# store's tree, so its outputs hold for 200 ps. A tenth of the period, as the inputs
-# assume, took more hold buffers than the fast corner could place (10.7 ps short).
+# front of it, so its output can change right after the edge at a unit's clock pin.
 if { [info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "ath_rsu" } {
   set_input_delay -min 0 -clock core_clock [get_ports i_rst_n]
-  if { $::env(DESIGN_NAME) eq "ath_ingest" } {
-    set_output_delay -min -200 -clock core_clock [all_outputs]
+  switch -- $::env(DESIGN_NAME) {
+    ath_hit_gather {
+      # The gather compares its threshold and timeout in the hand-over decision of the same
+      # cycle. Both come straight from register-file flip-flops, so they get a tenth of the
+      # period in place of a third, and make pnr-sta times the real path.
+      set_input_delay -max [expr {$clk_period * 0.1}] -clock core_clock \
+        [get_ports {i_threshold* i_timeout*}]
+    }
+    ath_ingest {
+      # The input unit's write data reaches the store's macros, whose clock comes late
+      # through the store's tree, so its outputs hold for 200 ps. A tenth of the period, as
+      # the inputs assume, took more hold buffers than the fast corner could place (10.7 ps
+      # short).
+      set_output_delay -min -200 -clock core_clock [all_outputs]
+    }
   }
 }
