@@ -269,11 +269,12 @@ Keys
 ----
 
 Each ray gets a 35-bit key ``{context[1:0], octant[2:0], low[29:0]}``. Each context
-sorts by one of two key modes, chosen in CTX_KEY.MODE. In origin mode, the reset mode,
+sorts by one of three key modes, chosen in CTX_KEY.MODE. In origin mode, the reset mode,
 the low 30 bits are the Morton code of the origin's cell, so rays that start close
 together sort together. In direction mode they begin with a direction bin, so rays that
 point the same way sort together and, within a bin, by origin (see `Direction keys`_).
-The context and octant fields are the same in both modes.
+In treelet mode they begin with the index of the treelet whose box holds the origin (see
+`Treelet keys`_). The context and octant fields are the same in every mode.
 
 The octant is ``{sign of direction x, sign of direction y, sign of direction z}``, read
 from the sign bits. So -0.0 counts as negative and an infinity by its sign.
@@ -415,17 +416,108 @@ A ray of context 1 with direction (2.0, 0.5, -1.5) at b = 3 and origin cells x =
 y = 0, z = 0 (Morton code 0x2000_0000) has octant ``3'b001``, face 0 and dir 28, so its
 key is ``{2'b01, 3'b001, 2'b00, 6'd28, 22'h20_0000}`` = 0x2_4720_0000.
 
+Treelet keys
+~~~~~~~~~~~~
+
+The traversal unit's BVH has a small top level, and each of its nodes roots a treelet,
+a subtree sized for the traversal unit's node cache. A secondary ray that starts inside a
+top-level node's box nearly always begins traversal in that treelet. In treelet mode a
+context sorts by the treelet whose box contains the ray's origin, and then by origin, so
+a packet goes to one treelet. The driver copies up to 16 top-level boxes, converted to
+the context's cell grid, into the treelet table (TREE_LO and TREE_HI, entries 0 to 15).
+
+In treelet mode the key is
+
+    ``{context[1:0], octant[2:0], t[4:0], morton[29:5]}``
+
+so the origin's Morton code keeps its top 25 bits below the treelet index t. The
+context, the octant, the cells and the Morton code are computed exactly as in origin
+mode.
+
+A ray of context c matches entry i when all of these hold:
+
+- ENABLE of entry i is set and its OWNER is c.
+- No origin cell was clamped, so floor(o × 2^-e) - base lies in 0 to 1023 on every
+  axis. An infinite origin, or one off the grid on any axis, matches no entry.
+- low ≤ cell ≤ high on every axis, both bounds inclusive. An entry with low above high
+  on some axis matches nothing.
+
+t is the lowest index of a matching entry, or 31 when no entry matches, so rays outside
+every box sort after every treelet of their octant. Overlapping boxes are allowed and the
+lower index wins, so the driver lists entries in the order in which they should claim
+shared cells. A NaN ray gets the key ``{context, 3'b111, 30'h3FFF_FFFF}`` as in the
+other modes, above every treelet key of its context. PREFIX keeps its meaning on the 30
+bits below the octant, so a PREFIX of 5 keeps every packet inside one treelet.
+
+The entries are written in cells rather than floats because the grid already exists per
+context. The driver converts a float box [min, max] on each axis conservatively:
+
+    low = clamp(floor(min × 2^-e) - base, 0, 1023)
+    high = clamp(floor(max × 2^-e) - base, 0, 1023)
+
+A box that lies wholly off the grid on some axis (floor(max × 2^-e) - base below 0, or
+floor(min × 2^-e) - base above 1023) is left disabled. Clamping it would make it a slab
+along the grid's edge that claims on-grid rays of other boxes. For example, with e = 0
+and base 0, a box with x from -5000 to -2000 would clamp to low x = high x = 0 and take
+the ray at (0.5, 100, 100) from the box that really holds it, while its own rays, off
+the grid, match nothing. A box that reaches past the grid's edge only loses the rays
+that origin keys clamp as well.
+
+Examples, with context 1 in treelet mode, e = 0, base 0 on every axis and direction
+(1.0, 1.0, 1.0) (octant 0). Entry 0 is owned by context 1 with low (10, 20, 30) and high
+(19, 29, 39), and entry 3 by context 1 with low (15, 0, 0) and high (100, 100, 100).
+Every other entry is disabled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Origin
+     - Cells
+     - t
+     - Key
+   * - (12.5, 20.0, 39.9), on entry 0's low y and high z faces
+     - (12, 20, 39)
+     - 0
+     - 0x2_0000_054E
+   * - (15.0, 25.0, 35.0), inside entries 0 and 3
+     - (15, 25, 35)
+     - 0
+     - 0x2_0000_0569
+   * - (50.0, 50.0, 50.0), inside entry 3 only
+     - (50, 50, 50)
+     - 3
+     - 0x2_0600_1F81
+   * - (9.99, 25.0, 35.0), one cell outside entry 0 in x
+     - (9, 25, 35)
+     - 31
+     - 0x2_3E00_0560
+   * - (-1.0, 25.0, 35.0), x clamped from -1 to 0
+     - (0, 25, 35)
+     - 31
+     - 0x2_3E00_0520
+   * - (+inf, 25.0, 35.0), x clamped to 1023
+     - (1023, 25, 35)
+     - 31
+     - 0x2_3F24_9769
+
+In the first row the cells give the Morton code 0xA9C9, so the key is
+``{2'b01, 3'b000, 5'd0, 25'h54E}`` = 0x2_0000_054E. The same ray with OWNER of entry 0
+set to 2, or with ENABLE of entry 0 clear, gets t = 31 and no other entry.
+
 Key timing
 ~~~~~~~~~~
 
 The key pipeline takes one ray or close marker per cycle and holds it for five cycles in
-both modes, from the cycle in which ingest hands it over to the cycle in which the batch
+every mode, from the cycle in which ingest hands it over to the cycle in which the batch
 unit can take it. So with no backpressure, an item handed over in cycle t is offered to
 the batch unit in cycle t+5. A ray takes CTX_EXP, CTX_BASE and CTX_KEY when it enters the
 key pipeline and keeps them, so a write while the context is active changes only later
 rays (see `Configuration changes`_). A CTX_KEY write is accepted only while its context
-holds no ray at all (see the register table), so one context never has rays of both key
-modes inside the block.
+holds no ray at all (see the register table), so one context never has rays of two key
+modes inside the block. The treelet table entries that a treelet-mode ray can match, and
+its context's CTX_EXP and CTX_BASE, cannot be written while the ray is inside the block
+(see the register table), so its treelet does not depend on the cycle in which the key
+pipeline reads the table.
 
 Contexts
 --------
@@ -883,7 +975,10 @@ hit input. Hits of an ACTIVE or SAVING context are admitted and join the open ba
 Hits of a DISABLED or ABORTING context are accepted, counted in CNT_HITS_DROPPED and
 discarded, so a late result never blocks the traversal unit. An admitted hit that needs
 a bin when all 32 are taken, or an entry when none is free, waits inside the block and
-TREADY is low until it can join.
+TREADY is low until it can join. A hit that waits for an entry is not a cause of its
+own. The drain is idle only once it has freed every entry it was given, so when no entry
+is free at a hand-over the batch holds 224 hits and FILL holds, since HIT_THRESHOLD is at
+most 224.
 
 The open batch is handed over when the drain is idle, the batch is not empty and one of
 these causes holds. A hand-over increments one counter, chosen by the first cause in
@@ -903,10 +998,6 @@ this order that holds:
      - The batch holds a hit of a context that is ABORTING or SAVING
    * - BINS
      - An admitted hit waits for a bin because all 32 bins are taken
-   * - ENTRIES
-     - An admitted hit waits because no entry is free. The drain is idle only once it has
-       freed every entry it was given, so when this holds at a hand-over the batch holds
-       224 hits and FILL ranks first. CNT_HIT_CLOSE_ENTRIES therefore stays 0
    * - TIMEOUT
      - HIT_TIMEOUT is not 0 and at least HIT_TIMEOUT cycles have passed since the
        handshake of the batch's first hit
@@ -1014,7 +1105,7 @@ ignored on writes.
      - ID
      - RO
      - [31:16] block code 0x4154 ("AT"), [15:8] major version, [7:0] minor version.
-       Release 1.2 reads 0x4154_0102
+       Release 1.3 reads 0x4154_0103
    * - 0x004
      - CTRL
      - WO
@@ -1106,11 +1197,12 @@ ignored on writes.
    * - 0x104 + 0x20 × c
      - CTX_EXP
      - RW
-     - [7:0] exponent e, signed, reset 0
+     - [7:0] exponent e, signed, reset 0. While context c is in treelet mode, a write is
+       refused with PSLVERR unless c is DISABLED and CTX_OCC of c is 0
    * - 0x108, 0x10C, 0x110 + 0x20 × c
      - CTX_BASE_X, _Y, _Z
      - RW
-     - [23:0] base cell, signed, reset 0
+     - [23:0] base cell, signed, reset 0. Refused in treelet mode as CTX_EXP is
    * - 0x114 + 0x20 × c
      - CTX_QUOTA
      - RW
@@ -1122,10 +1214,11 @@ ignored on writes.
    * - 0x11C + 0x20 × c
      - CTX_KEY
      - RW
-     - [0] MODE, 0 origin keys, 1 direction keys, reset 0. [6:4] DIR_BITS b, reset 3,
-       legal 1 to 5. A write is refused with PSLVERR, and changes nothing, when DIR_BITS
-       is outside 1 to 5, when context c is not DISABLED, or when CTX_OCC of c is not 0
-       (see `Direction keys`_)
+     - [1:0] MODE, 0 origin keys, 1 direction keys, 2 treelet keys, reset 0. [6:4]
+       DIR_BITS b, reset 3, legal 1 to 5. A write is refused with PSLVERR, and changes
+       nothing, when MODE is 3, when DIR_BITS is outside 1 to 5, when context c is not
+       DISABLED, or when CTX_OCC of c is not 0 (see `Direction keys`_ and
+       `Treelet keys`_)
    * - 0x200
      - CNT_RAYS_IN
      - RO
@@ -1203,13 +1296,25 @@ ignored on writes.
      - RO
      - Hits dropped at the hit input plus hits dropped by the drain
    * - 0x250 to 0x264
-     - CNT_HIT_CLOSE_FILL, _FLUSH, _STANDING, _BINS, _ENTRIES, _TIMEOUT
+     - CNT_HIT_CLOSE_FILL, _FLUSH, _STANDING, _BINS, (reserved), _TIMEOUT
      - RO
-     - Hit batches handed over, by cause (see `Batches and bins`_), in this address order
+     - Hit batches handed over, by cause (see `Batches and bins`_), in this address
+       order. 0x260 is a reserved word that reads 0 with no error
    * - 0x268
      - CNT_HIT_OUT_STALL
      - RO
      - Cycles with hit packet TVALID high and TREADY low
+   * - 0x300 + 8 × i
+     - TREE_LO[i]
+     - RW
+     - Treelet table entry i, 0 to 15. [9:0] low x cell, [19:10] low y cell, [29:20]
+       low z cell, each reset 1023. [31:30] OWNER, the context of the entry, reset 0.
+       See `Treelet writes`_ for refused writes
+   * - 0x304 + 8 × i
+     - TREE_HI[i]
+     - RW
+     - [9:0] high x cell, [19:10] high y cell, [29:20] high z cell, each reset 0.
+       [31] ENABLE, reset 0. [30] reads 0. See `Treelet writes`_
 
 IRQ_STATUS bits are set by hardware events and cleared by writing 1. A command's effect
 on STATUS and CMD_ERROR can be read in the access right after the CMD write. ABORT_DONE
@@ -1218,6 +1323,49 @@ against no context. ``o_irq`` is registered: it is high in the cycle after
 (IRQ_STATUS & IRQ_ENABLE) becomes non-zero and low in the cycle after it becomes 0.
 
 The C header ``sw/ath_rsu_regs.h`` gives the same map.
+
+Treelet writes
+~~~~~~~~~~~~~~
+
+A context is locked for the treelet table when CTX_KEY.MODE of the context is 2 and the
+context is not DISABLED or CTX_OCC of the context is not 0. Let ENABLE and OWNER be the
+entry's fields before a write of TREE_LO[i] or TREE_HI[i], and ENABLE' and OWNER' the
+fields after it, with the written register merged under PSTRB and the other register of
+the entry unchanged. The write is refused with PSLVERR, and changes nothing, when ENABLE
+is set and OWNER is locked, or when ENABLE' is set and OWNER' is locked. The modes,
+states and occupancies are those of the write's decode cycle.
+
+A context outside treelet mode never reads the table, and its MODE changes only while it
+is disabled and empty, so a ray inside the block never sees an entry it can match
+change. Disabled entries and entries owned by contexts in other modes can be handed over
+while every context runs. For example, with context 0 running in origin mode and
+context 1 running in treelet mode:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry before the write
+     - Write
+     - Result
+   * - Enabled, owner 0
+     - TREE_LO with OWNER 1 (ENABLE stays set)
+     - Refused, because OWNER' = 1 is locked
+   * - Disabled, owner 0
+     - TREE_LO with OWNER 1, then TREE_HI with ENABLE set
+     - The first is accepted. The second is refused, because ENABLE' is set and OWNER' = 1
+       is locked
+   * - Enabled, owner 0
+     - TREE_HI with new high cells and ENABLE set
+     - Accepted, because context 0 is not in treelet mode
+   * - Disabled, owner 1
+     - TREE_LO with OWNER 0, then TREE_HI with ENABLE set
+     - Both accepted
+   * - Enabled, owner 1
+     - TREE_HI with ENABLE clear
+     - Refused, because ENABLE is set and OWNER = 1 is locked
+
+To give a running treelet-mode context new boxes, software disables it, waits until
+CTX_OCC reads 0 and then writes its entries, CTX_EXP and CTX_BASE together.
 
 Counters
 ~~~~~~~~
@@ -1303,6 +1451,13 @@ first decisions that use it. A ray that has already used a value keeps it.
    * - HIT_THRESHOLD, HIT_TIMEOUT
      - For the hand-over decision of cycle d+1 and later. The timeout's count from the
        batch's first hit is not restarted
+   * - CTX_EXP, CTX_BASE_X, _Y, _Z in treelet mode
+     - Accepted only while the context is disabled and holds no slot, so they take effect
+       before the context's next ray, as CTX_KEY does
+   * - TREE_LO, TREE_HI
+     - For rays that enter the key pipeline in cycle d+1 or later. The write rules of
+       `Treelet writes`_ allow a write only where no ray inside the block can match the
+       entry before or after it
 
 Where requests meet
 -------------------

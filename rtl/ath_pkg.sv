@@ -67,13 +67,32 @@ package ath_pkg;
   localparam int unsigned DIR_BITS_MIN = 1;
   localparam int unsigned DIR_BITS_MAX = 5;
 
-  typedef enum logic {
-    KEY_ORIGIN    = 1'b0,
-    KEY_DIRECTION = 1'b1
+  // CTX_KEY.MODE; the value 3 is refused by the register file
+  localparam int unsigned KEY_MODE_W = 2;
+
+  typedef enum logic [KEY_MODE_W-1:0] {
+    KEY_ORIGIN    = 2'd0,
+    KEY_DIRECTION = 2'd1,
+    KEY_TREELET   = 2'd2
   } key_mode_e;
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [CELL_W-1:0] cell_t;
+
+  // Treelet keys: {ctx, octant, treelet[4:0], morton[29:5]}
+  localparam int unsigned N_TREELETS = 16;
+  localparam int unsigned TREELET_INDEX_W = 4;
+  localparam int unsigned TREELET_W = 5;
+  localparam logic [TREELET_W-1:0] TREELET_NONE = 5'd31;
+  localparam int unsigned N_AXES = 3;
+
+  // One treelet table entry, a box in cells of its owner's grid. Axis 0 is x.
+  typedef struct packed {
+    logic enable;
+    logic [CTX_W-1:0] owner;
+    cell_t [N_AXES-1:0] low;
+    cell_t [N_AXES-1:0] high;
+  } treelet_entry_t;  // 63 bits
 
   typedef struct packed {
     logic [CTX_W-1:0] ctx;
@@ -220,13 +239,13 @@ package ath_pkg;
     hit_entry_t head;
   } hit_bin_t;
 
-  // Hit batch hand-over causes, in priority order for the counters
+  // Hit batch hand-over causes, in priority order for the counters. Code 4 is unused, and
+  // its counter address reads 0.
   typedef enum logic [2:0] {
     HIT_CLOSE_FILL     = 3'd0,
     HIT_CLOSE_FLUSH    = 3'd1,
     HIT_CLOSE_STANDING = 3'd2,
     HIT_CLOSE_BINS     = 3'd3,
-    HIT_CLOSE_ENTRIES  = 3'd4,
     HIT_CLOSE_TIMEOUT  = 3'd5
   } hit_close_e;
 
@@ -288,6 +307,14 @@ package ath_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CTX_OCC = 12'h18;
   localparam logic [APB_ADDR_W-1:0] REG_CTX_KEY = 12'h1C;
 
+  // Treelet table: TREE_LO at 0x300 + 8 * entry, TREE_HI at 0x304 + 8 * entry
+  localparam logic [APB_ADDR_W-1:0] REG_TREE_BASE = 12'h300;
+  localparam int unsigned REG_TREE_STRIDE = 8;
+  localparam logic [APB_ADDR_W-1:0] REG_TREE_LO = 12'h0;
+  localparam logic [APB_ADDR_W-1:0] REG_TREE_HI = 12'h4;
+  localparam int unsigned TREE_OWNER_LSB = 30;
+  localparam int unsigned TREE_ENABLE_BIT = 31;
+
   // Counters, read-only, cleared by CTRL.COUNTER_CLEAR
   localparam logic [APB_ADDR_W-1:0] REG_CNT_RAYS_IN = 12'h200;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_RAYS_OUT = 12'h204;
@@ -312,7 +339,6 @@ package ath_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_CLOSE_FLUSH = 12'h254;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_CLOSE_STANDING = 12'h258;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_CLOSE_BINS = 12'h25C;
-  localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_CLOSE_ENTRIES = 12'h260;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_CLOSE_TIMEOUT = 12'h264;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_OUT_STALL = 12'h268;
   localparam int unsigned REG_CNT_INDEX_W = 5;  // words 0x200 to 0x27C
@@ -320,7 +346,7 @@ package ath_pkg;
   // ID: "AT", then the release as major and minor version
   localparam logic [15:0] ID_CODE = 16'h4154;
   localparam logic [7:0] ID_MAJOR = 8'd1;
-  localparam logic [7:0] ID_MINOR = 8'd2;
+  localparam logic [7:0] ID_MINOR = 8'd3;
   localparam logic [31:0] ID_VALUE = {ID_CODE, ID_MAJOR, ID_MINOR};
 
   // Interrupt status bits
@@ -346,5 +372,7 @@ package ath_pkg;
   localparam logic [HIT_COUNT_W-1:0] HIT_THRESHOLD_RESET = 8'd128;
   localparam logic [HIT_TIMEOUT_W-1:0] HIT_TIMEOUT_RESET = 16'd0;
   localparam logic [DIR_BITS_W-1:0] DIR_BITS_RESET = 3'd3;
+  localparam cell_t TREE_LOW_RESET = 10'd1023;
+  localparam cell_t TREE_HIGH_RESET = 10'd0;
 
 endpackage

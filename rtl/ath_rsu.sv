@@ -80,6 +80,7 @@ module ath_rsu
   logic [BASE_W-1:0] cfg_ctx_base[N_CTX][3];
   key_mode_e cfg_ctx_key_mode[N_CTX];
   logic [DIR_BITS_W-1:0] cfg_ctx_dir_bits[N_CTX];
+  treelet_entry_t cfg_treelets[N_TREELETS];
   logic [COUNT_W-1:0] cfg_quota_min[N_CTX];
   logic [COUNT_W-1:0] cfg_quota_max[N_CTX];
   logic [BATCH_LEN_W-1:0] cfg_threshold;
@@ -304,6 +305,7 @@ module ath_rsu
       .o_ctx_base          (cfg_ctx_base),
       .o_ctx_key_mode      (cfg_ctx_key_mode),
       .o_ctx_dir_bits      (cfg_ctx_dir_bits),
+      .o_treelets          (cfg_treelets),
       .o_quota_min         (cfg_quota_min),
       .o_quota_max         (cfg_quota_max),
       .o_threshold         (cfg_threshold),
@@ -491,6 +493,7 @@ module ath_rsu
       .i_ctx_base(cfg_ctx_base),
       .i_ctx_key_mode(cfg_ctx_key_mode),
       .i_ctx_dir_bits(cfg_ctx_dir_bits),
+      .i_treelets(cfg_treelets),
       .o_valid   (kg_out_valid),
       .i_ready   (kg_out_ready),
       .o_data    (kg_out_data)

@@ -46,6 +46,13 @@
 #define ATH_RSU_CTX_OCC(ctx)        ATH_RSU_CTX_REG(ctx, ATH_RSU_CTX_OCC_OFS)
 #define ATH_RSU_CTX_KEY(ctx)        ATH_RSU_CTX_REG(ctx, ATH_RSU_CTX_KEY_OFS)
 
+/* Treelet table, entries 0 to 15: TREE_LO at 0x300 + 8 * entry, TREE_HI at 0x304 + 8 * entry */
+#define ATH_RSU_NUM_TREELETS        16u
+#define ATH_RSU_TREE_BASE           0x300u
+#define ATH_RSU_TREE_STRIDE         0x008u
+#define ATH_RSU_TREE_LO(entry)      (ATH_RSU_TREE_BASE + ATH_RSU_TREE_STRIDE * (entry))
+#define ATH_RSU_TREE_HI(entry)      (ATH_RSU_TREE_BASE + ATH_RSU_TREE_STRIDE * (entry) + 0x4u)
+
 /* Counters, 32 bits, wrapping, cleared by CTRL.COUNTER_CLEAR */
 #define ATH_RSU_CNT_RAYS_IN         0x200u
 #define ATH_RSU_CNT_RAYS_OUT        0x204u
@@ -70,12 +77,11 @@
 #define ATH_RSU_CNT_HIT_CLOSE_FLUSH     0x254u
 #define ATH_RSU_CNT_HIT_CLOSE_STANDING  0x258u
 #define ATH_RSU_CNT_HIT_CLOSE_BINS      0x25Cu
-#define ATH_RSU_CNT_HIT_CLOSE_ENTRIES   0x260u
 #define ATH_RSU_CNT_HIT_CLOSE_TIMEOUT   0x264u
 #define ATH_RSU_CNT_HIT_OUT_STALL   0x268u
 
-/* ID: block code, major and minor version (release 1.2) */
-#define ATH_RSU_ID_VALUE            0x41540102u
+/* ID: block code, major and minor version (release 1.3) */
+#define ATH_RSU_ID_VALUE            0x41540103u
 #define ATH_RSU_ID_CODE_SHIFT       16u
 #define ATH_RSU_ID_CODE_MASK        0xFFFF0000u
 #define ATH_RSU_ID_CODE             0x4154u
@@ -206,7 +212,8 @@
 #define ATH_RSU_CTX_CFG_STATE_MASK   0x00000030u
 #define ATH_RSU_CTX_CFG_RESET        0u
 
-/* CTX_EXP, signed cell exponent */
+/* CTX_EXP, signed cell exponent. In treelet mode, written only while the context is
+   DISABLED and holds no slot, and so are CTX_BASE_X, _Y, _Z */
 #define ATH_RSU_CTX_EXP_SHIFT        0u
 #define ATH_RSU_CTX_EXP_MASK         0x000000FFu
 #define ATH_RSU_CTX_EXP_RESET        0u
@@ -230,9 +237,10 @@
 
 /* CTX_KEY, written only while the context is DISABLED and holds no slot */
 #define ATH_RSU_CTX_KEY_MODE_SHIFT      0u
-#define ATH_RSU_CTX_KEY_MODE_MASK       0x00000001u
+#define ATH_RSU_CTX_KEY_MODE_MASK       0x00000003u
 #define ATH_RSU_CTX_KEY_MODE_ORIGIN     0u
 #define ATH_RSU_CTX_KEY_MODE_DIRECTION  1u
+#define ATH_RSU_CTX_KEY_MODE_TREELET    2u
 #define ATH_RSU_CTX_KEY_DIR_BITS_SHIFT  4u
 #define ATH_RSU_CTX_KEY_DIR_BITS_MASK   0x00000070u
 #define ATH_RSU_CTX_KEY_DIR_BITS_MIN    1u
@@ -242,5 +250,29 @@
 #define ATH_RSU_CTX_KEY_WORD(mode, dir_bits) \
   ((((mode) << ATH_RSU_CTX_KEY_MODE_SHIFT) & ATH_RSU_CTX_KEY_MODE_MASK) | \
    (((dir_bits) << ATH_RSU_CTX_KEY_DIR_BITS_SHIFT) & ATH_RSU_CTX_KEY_DIR_BITS_MASK))
+
+/* TREE_LO and TREE_HI: cells of the box in the owner's grid, x in [9:0], y in [19:10], z in
+   [29:20]. A write is refused when the entry is enabled before or after it and its owner
+   before or after it is a treelet-mode context that is not DISABLED or holds a slot. */
+#define ATH_RSU_TREE_CELL_MASK          0x000003FFu
+#define ATH_RSU_TREE_X_SHIFT            0u
+#define ATH_RSU_TREE_Y_SHIFT            10u
+#define ATH_RSU_TREE_Z_SHIFT            20u
+#define ATH_RSU_TREE_CELLS_MASK         0x3FFFFFFFu
+#define ATH_RSU_TREE_LO_OWNER_SHIFT     30u
+#define ATH_RSU_TREE_LO_OWNER_MASK      0xC0000000u
+#define ATH_RSU_TREE_HI_ENABLE          0x80000000u
+#define ATH_RSU_TREE_LO_RESET           0x3FFFFFFFu
+#define ATH_RSU_TREE_HI_RESET           0x00000000u
+#define ATH_RSU_TREE_NONE               31u
+#define ATH_RSU_TREE_CELLS(x, y, z) \
+  ((((x) & ATH_RSU_TREE_CELL_MASK) << ATH_RSU_TREE_X_SHIFT) | \
+   (((y) & ATH_RSU_TREE_CELL_MASK) << ATH_RSU_TREE_Y_SHIFT) | \
+   (((z) & ATH_RSU_TREE_CELL_MASK) << ATH_RSU_TREE_Z_SHIFT))
+#define ATH_RSU_TREE_LO_WORD(owner, x, y, z) \
+  ((((owner) << ATH_RSU_TREE_LO_OWNER_SHIFT) & ATH_RSU_TREE_LO_OWNER_MASK) | \
+   ATH_RSU_TREE_CELLS(x, y, z))
+#define ATH_RSU_TREE_HI_WORD(enable, x, y, z) \
+  (((enable) ? ATH_RSU_TREE_HI_ENABLE : 0u) | ATH_RSU_TREE_CELLS(x, y, z))
 
 #endif /* ATH_RSU_REGS_H */
