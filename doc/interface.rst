@@ -1299,7 +1299,8 @@ ignored on writes.
      - CNT_HIT_CLOSE_FILL, _FLUSH, _STANDING, _BINS, (reserved), _TIMEOUT
      - RO
      - Hit batches handed over, by cause (see `Batches and bins`_), in this address
-       order. 0x260 is a reserved word that reads 0 with no error
+       order. 0x260 is a reserved counter word: a read returns 0 with no error, and a
+       write is refused as for every counter
    * - 0x268
      - CNT_HIT_OUT_STALL
      - RO
