@@ -218,8 +218,8 @@ Hit gather
 ``ath_hit_gather`` has the parameters ``ENTRIES`` and ``BINS`` (defaults 256 and 32).
 The proof runs at 8 entries and 2 bins from the true reset and is unbounded, by
 k-induction at depth 2 with the helpers of ``fv_hit_gather.sv``. At that size three keys
-already need a third bin, and six hits use every entry, so BINS and ENTRIES waits are
-reached. Keys keep their full 18 bits.
+already need a third bin, and six hits use every entry, so hits that wait for a bin and
+hits that wait for an entry are both reached. Keys keep their full 18 bits.
 
 The harness drives every input freely: hits of any key and context, context states,
 threshold, timeout, flush, hand-over ready, outputs and drops. The one rule is on the
@@ -356,7 +356,8 @@ hand-over of two bins with entries still at the drain, a write in the cycle afte
 transfer and a hit waiting at the input with no free entry (``hit_gather cover``, 4 s).
 Both hit gather tasks were timed on their own with ``make formal-task-hit_gather.prove``
 and ``make formal-task-hit_gather.cover``, not in the run above. The covers took 6 and 5 s
-(cell), 160 and 113 s (tree) and 11 s (free list).
+(cell), 160 and 113 s (tree) and 11 s (free list). Both hit gather tasks were run again
+on their own after the change to five hand-over causes, and passed in 3 and 4 s.
 
 Each new or changed proof was run on a scratch copy of the RTL with one planted fault.
 An unbounded proof with a short induction depth fails on such a fault with a

@@ -132,7 +132,6 @@ module ath_hit_gather
   logic cause_flush;
   logic cause_standing;
   logic cause_bins;
-  logic cause_entries;
   logic cause_timeout;
   logic standing_r;
   logic close_now;
@@ -424,11 +423,9 @@ module ath_hit_gather
   assign cause_flush = (flush_hits_r != '0) && (flush_hits_r <= PENDING_W'(table_count_r));
   assign cause_standing = standing_r;
   assign cause_bins = up_valid_r && (up_match_r == '0) && row_used_r[BINS-1];
-  assign cause_entries = up_valid_r && (free_count_r == '0);
   assign cause_timeout = (i_timeout != '0) && (batch_age_r >= i_timeout);
   assign close_now = !hand_valid_r && i_hand_ready && (table_count_r != '0) &&
-      (cause_fill || cause_flush || cause_standing || cause_bins || cause_entries ||
-       cause_timeout);
+      (cause_fill || cause_flush || cause_standing || cause_bins || cause_timeout);
 
   always_comb begin
     if (cause_fill) begin
@@ -439,8 +436,6 @@ module ath_hit_gather
       close_cause = HIT_CLOSE_STANDING;
     end else if (cause_bins) begin
       close_cause = HIT_CLOSE_BINS;
-    end else if (cause_entries) begin
-      close_cause = HIT_CLOSE_ENTRIES;
     end else begin
       close_cause = HIT_CLOSE_TIMEOUT;
     end
@@ -674,6 +669,18 @@ module ath_hit_gather
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hand_valid |-> !$past(joins));
   a_close_needs_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) close_now |-> i_hand_ready);
+
+  // Drain and register-file rules at the inputs
+  a_ready_drain_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hand_ready |-> drain_entries_r == '0);
+  a_threshold_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_threshold) <= ENTRIES - BINS);
+
+  // Under those two rules a decision with no free entry sees a table of ENTRIES - BINS hits,
+  // so FILL holds and a hit waiting for an entry needs no cause of its own.
+  a_no_free_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      close_now && (free_count_r == '0) |-> cause_fill);
 
   // Held hits. Every hit still inside the gather is held, and a count never wraps.
   for (genvar c = 0; c < N_CTX; c++) begin : g_held_checks

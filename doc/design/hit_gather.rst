@@ -127,8 +127,6 @@ threshold of 16 and the batch stays open.
      - The table holds a hit of a context that is ABORTING or SAVING
    * - BINS
      - The update-stage hit matches no bin and all 32 rows are used
-   * - ENTRIES
-     - The update-stage hit waits and no entry is free
    * - TIMEOUT
      - ``i_timeout`` is not 0 and the oldest hit not yet handed over was accepted at
        least ``i_timeout`` cycles ago
@@ -146,9 +144,14 @@ update stage joins the new table in cycle t + 2 as row 0.
 where the drain's entry count rises by the batch's hits, so the free, open, drain and
 32 reserved entries add up to 256 in every cycle.
 
-ENTRIES can only be the reported cause when the drain accepts a batch while some of its
-frees are still to come, because with all frees done an idle drain leaves 224 entries to
-the table and FILL holds first.
+A hit that finds no free entry simply waits in the update stage, and TREADY falls once
+the input buffer is full too. It joins in the cycle after the next free, which goes
+straight into the candidate.
+The wait needs no hand-over cause of its own. The drain is ready only once it has freed
+every entry it was given, so a decision with no free entry sees a table of 224 hits, and
+FILL holds because HIT_THRESHOLD is at most 224. The assertions ``a_ready_drain_empty``
+and ``a_threshold_max`` check these two input rules, and ``a_no_free_fill`` checks that
+such a decision has FILL.
 
 Flush and timeout
 -----------------
@@ -204,15 +207,19 @@ head through the recorded links and compares keys, counts and hits, in key order
 arrival order, with the model. The model also decides, cycle by cycle, when a hand-over
 must be decided and with which cause, from the table count, the threshold, the flush
 cover, the context states, the oldest hit's age and whether a hit has been waiting for a
-bin or an entry. A drain model takes batches after a random delay, frees entries with
-random stalls through a buffer of four hits, reports outputs and drops by the context
-states, and in some cases drops ready while idle or accepts a batch before its last frees.
+bin. Every hand-over with no free entry must hold 224 hits and count as FILL. A drain
+model takes batches after a random delay, frees entries with random stalls through a
+buffer of four hits, reports outputs and drops by the context states, becomes idle only
+once it has freed every entry, and in some cases drops ready while idle.
 
 The cases are FILL at threshold 16, one key back to back at full rate, falling, rising
-and random new keys back to back with repeats between them, keys beyond 32, entry
-exhaustion, a flush 1 to 8 cycles after the last hit with timeout 0, a flush with
-nothing inside, sparse hits with timeouts, random context state changes, random mixes,
-and a reset in mid-batch. The run fails if any cause is never reported.
+and random new keys back to back with repeats between them, keys beyond 32, hits that
+wait for an entry behind a slow drain, a flush 1 to 8 cycles after the last hit with
+timeout 0, a flush with nothing inside, sparse hits with timeouts, random context state
+changes, random mixes, and a reset in mid-batch. The run fails if any cause is never reported. The entry case
+fails unless a hit waited for an entry with the input stalled, a waiting hit joined, and
+a hand-over took a batch of 224 hits with no free entry (seed 1 gives 976 joins after a
+wait and 5 such hand-overs).
 
 Three directed cases write the configuration while a batch is open: the threshold goes
 from 16 to 224 in the cycle the 16th hit joins, the timeout drops from 0 to 10 under a
@@ -220,7 +227,7 @@ batch more than 40 cycles old and must be decided in the next cycle, and a timeo
 is cleared in the last cycle before the batch reaches that age. A random phase then
 writes the threshold or the timeout in random cycles, near the count and the age that the
 next decision will see. The model counts the decisions that a value one cycle old would
-have changed, and the run fails if either count is 0 (seed 1 gives 9 and 71).
+have changed, and the run fails if either count is 0 (seed 1 gives 10 and 35).
 
 .. list-table::
    :header-rows: 1

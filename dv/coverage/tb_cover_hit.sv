@@ -15,8 +15,7 @@ module tb_cover_hit
     input hit_close_e ev_hit_close_cause
 );
 
-  // Hand-over causes. ENTRIES has none: the drain is idle only once it has freed every
-  // entry, so a full store at a hand-over holds 224 hits and FILL ranks first
+  // Hand-over causes
   cp_hit_close_fill: cover property (@(posedge i_clk) disable iff (!i_rst_n)
       ev_hit_close && ev_hit_close_cause == HIT_CLOSE_FILL);
   cp_hit_close_flush: cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -37,6 +36,8 @@ module tb_cover_hit
       hit_free_entries == '0);
   cp_hit_input_stall: cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_hit_tvalid && !o_hit_tready);
+  cp_hit_entry_wait: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_hit_tvalid && !o_hit_tready && hit_free_entries == '0);
   cp_hit_output_stall: cover property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hitpkt_tvalid && !i_hitpkt_tready);
   cp_hit_packet: cover property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -53,7 +53,10 @@ module tb_hit_scoreboard
   // A flush reaches the hit gather within this many cycles of its decode cycle
   localparam longint FLUSH_SKEW = 4;
   localparam int LATENCY_SLACK = 32;
-  localparam int N_CAUSES = 6;
+  // Cause codes run to TIMEOUT (5) and code 4 is unused
+  localparam int N_CAUSES = int'(HIT_CLOSE_TIMEOUT) + 1;
+  // Reserved counter word between CNT_HIT_CLOSE_BINS and CNT_HIT_CLOSE_TIMEOUT
+  localparam logic [APB_ADDR_W-1:0] CNT_HIT_RESERVED = 12'h260;
 
   typedef enum int {
     ADMIT,
@@ -154,6 +157,8 @@ module tb_hit_scoreboard
   int batches_done;
   int max_batch;
   longint cause_seen[N_CAUSES];
+  // Hand-overs with no free entry
+  longint full_handovers;
   // Beats whose TLAST hangs on the next hit of the bin: those cut by a drop at the drain,
   // and the cycles from that hit's take to the beat's handshake (7 for 7 or more)
   longint cut_packets;
@@ -196,6 +201,7 @@ module tb_hit_scoreboard
     batches_done = 0;
     max_batch = 0;
     for (int i = 0; i < N_CAUSES; i++) cause_seen[i] = 0;
+    full_handovers = 0;
     cut_packets = 0;
     foreach (tlast_lag[i]) tlast_lag[i] = 0;
     completions = 0;
@@ -293,7 +299,6 @@ module tb_hit_scoreboard
       HIT_CLOSE_FLUSH: return "FLUSH";
       HIT_CLOSE_STANDING: return "STANDING";
       HIT_CLOSE_BINS: return "BINS";
-      HIT_CLOSE_ENTRIES: return "ENTRIES";
       HIT_CLOSE_TIMEOUT: return "TIMEOUT";
       default: return $sformatf("cause %0d", cause);
     endcase
@@ -377,7 +382,7 @@ module tb_hit_scoreboard
     bit sure[N_CAUSES];
     longint t;
     int distinct;
-    int in_drain;
+    hit_close_e cause_code;
     bit waiting;
     bit waiting_new_key;
     bit waiting_early;
@@ -421,7 +426,7 @@ module tb_hit_scoreboard
       end
     end
 
-    // Bins and entries: an admitted hit waits behind the batch
+    // Bins: an admitted hit with a new key waits behind a full table
     keys.delete();
     foreach (batch.order[i]) begin
       bit known;
@@ -444,12 +449,6 @@ module tb_hit_scoreboard
     end
     possible[HIT_CLOSE_BINS] = waiting && waiting_new_key && distinct == HIT_BINS;
     sure[HIT_CLOSE_BINS] = possible[HIT_CLOSE_BINS] && waiting_early;
-    in_drain = 0;
-    foreach (batches[b])
-      if (batches[b] != batch)
-        for (int i = batches[b].cursor; i < batches[b].order.size(); i++)
-          if (!hits[batches[b].order[i]].done) in_drain++;
-    possible[HIT_CLOSE_ENTRIES] = waiting && batch.size + in_drain >= HIT_HELD_MAX;
 
     // Timeout, counted from the handshake of the batch's first hit
     begin
@@ -465,8 +464,18 @@ module tb_hit_scoreboard
       possible[HIT_CLOSE_TIMEOUT] = shortest != (1 << 30) && t - first >= shortest - FLUSH_SKEW;
     end
 
-    if (batch.cause >= N_CAUSES)
+    cause_code = hit_close_e'(batch.cause);
+    if (batch.cause >= N_CAUSES || cause_code.name() == "")
       $fatal(1, "hit scoreboard: hand-over cause %0d is not defined at cycle %0d", batch.cause, t);
+
+    // The drain is idle only once it has freed every entry, so a hand-over with no free entry
+    // takes all 224 hits, and FILL holds for every legal threshold
+    if (now.free_entries == 0) begin
+      full_handovers++;
+      if (batch.size != HIT_HELD_MAX || batch.cause != HIT_CLOSE_FILL)
+        $fatal(1, "hit scoreboard: hand-over of %0d hits at cycle %0d by %s with no free entry, expected %0d by FILL",
+               batch.size, t, cause_name(batch.cause), HIT_HELD_MAX);
+    end
     if (!possible[batch.cause])
       $fatal(1, "hit scoreboard: hand-over of %0d hits at cycle %0d by %s, but that cause does not hold (%0d keys, threshold %0d, %0d flushes known)",
              batch.size, t, cause_name(batch.cause), distinct, threshold_value,
@@ -811,6 +820,10 @@ module tb_hit_scoreboard
         if (!resident() && now.cycle > last_activity_cycle + 64 && field != 0)
           $fatal(1, "hit scoreboard: HIT_HELD of context %0d reads %0d with no hit inside", c, field);
       end
+      CNT_HIT_RESERVED:
+      if (now.apb_rdata !== '0)
+        $fatal(1, "hit scoreboard: reserved counter word 0x%03h reads 0x%08h, expected 0", a,
+               now.apb_rdata);
       default: ;
     endcase
   endfunction

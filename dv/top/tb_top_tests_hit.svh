@@ -1,6 +1,8 @@
 // Hit return path tests, included in tb_top
 
 localparam int OP_HIT_FLUSH = 7;
+// Reserved counter word between CNT_HIT_CLOSE_BINS and CNT_HIT_CLOSE_TIMEOUT
+localparam logic [APB_ADDR_W-1:0] CNT_HIT_RESERVED_ADDR = 12'h260;
 
 task automatic hit_setup(input int threshold, input int timeout_cycles = 0);
   reg_write(REG_HIT_THRESHOLD, 32'(threshold));
@@ -62,8 +64,9 @@ task automatic hit_finish_checks();
                 "CNT_HIT_CLOSE_STANDING");
   check_counter(REG_CNT_HIT_CLOSE_BINS, u_hit_scoreboard.count_close[HIT_CLOSE_BINS],
                 "CNT_HIT_CLOSE_BINS");
-  check_counter(REG_CNT_HIT_CLOSE_ENTRIES, u_hit_scoreboard.count_close[HIT_CLOSE_ENTRIES],
-                "CNT_HIT_CLOSE_ENTRIES");
+  u_apb.read_check(CNT_HIT_RESERVED_ADDR, 0);
+  reg_write(CNT_HIT_RESERVED_ADDR, 32'hFFFF_FFFF, 1);
+  u_apb.read_check(CNT_HIT_RESERVED_ADDR, 0);
   check_counter(REG_CNT_HIT_CLOSE_TIMEOUT, u_hit_scoreboard.count_close[HIT_CLOSE_TIMEOUT],
                 "CNT_HIT_CLOSE_TIMEOUT");
   check_counter(REG_CNT_HIT_OUT_STALL, u_hit_scoreboard.count_out_stall, "CNT_HIT_OUT_STALL");
@@ -273,18 +276,19 @@ task automatic test_hit_causes();
   hit_flush_and_drain(5_000);
   expect_cause("hit_causes bins", HIT_CLOSE_BINS, seen);
 
-  // ENTRIES: a batch is held at the output while the open batch fills the store. The drain
-  // must be idle for a hand-over, so we try batches of one to four hits, which an output
-  // buffer can take whole, and one of 60, which the drain finishes only after the output
-  // moves again while the input refills every freed entry. The drain is idle only once it
-  // has freed every entry, so a full store at a hand-over holds 224 hits and FILL ranks
-  // first, and the specification says ENTRIES never counts.
-  seen = u_hit_scoreboard.cause_seen[HIT_CLOSE_ENTRIES];
+  // Hits wait for an entry: a batch is held at the output while the open batch fills the
+  // store. A batch of one to four hits fits the drain's output buffer whole, so the drain
+  // holds no entry while it waits. One of 60 still holds entries when the output moves
+  // again, and the input refills every entry it frees. Either way the waiting hits join
+  // later, and the wait ends in a hand-over of 224 hits with no free entry, by FILL.
   u_hit_source.new_shader_ids(8);
   for (int attempt = 0; attempt < 5; attempt++) begin
     longint stalled;
+    longint full_before;
     int size;
     size = attempt < 4 ? attempt + 1 : 60;
+    seen = u_hit_scoreboard.cause_seen[HIT_CLOSE_FILL];
+    full_before = u_hit_scoreboard.full_handovers;
     u_hit_sink.set_never();
     for (int i = 0; i < size; i++) u_hit_source.send(0, u_hit_source.shader_id(0, i % 8));
     hit_flush_wait();
@@ -295,13 +299,16 @@ task automatic test_hit_causes();
       if (hit_tvalid === 1'b1 && hit_tready !== 1'b1) stalled++;
       else stalled = 0;
     end
+    if (u_dut.hit_free_entries !== '0)
+      $fatal(1, "hit_causes: input stalled behind a batch of %0d with %0d free entries", size,
+             u_dut.hit_free_entries);
     u_hit_sink.set_always();
     hit_flush_and_drain(10_000);
+    if (u_hit_scoreboard.full_handovers == full_before)
+      $fatal(1, "hit_causes: no hand-over with every entry in the batch after a batch of %0d",
+             size);
+    expect_cause($sformatf("hit_causes entry wait %0d", size), HIT_CLOSE_FILL, seen);
   end
-  $display("hit_causes: %0d hand-overs by ENTRIES",
-           u_hit_scoreboard.cause_seen[HIT_CLOSE_ENTRIES] - seen);
-  if (u_hit_scoreboard.cause_seen[HIT_CLOSE_ENTRIES] != seen)
-    $fatal(1, "hit_causes entries: a hand-over counted by ENTRIES");
 endtask
 
 // A flush after the last hit, while the hit may still be on its way into the batch

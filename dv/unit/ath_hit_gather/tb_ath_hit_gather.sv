@@ -4,7 +4,8 @@ module tb_ath_hit_gather;
 
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned DRAIN_WAIT_LIMIT = 20_000;
-  localparam int unsigned N_CAUSES = 6;
+  // Cause codes run to TIMEOUT (5) and code 4 is unused
+  localparam int unsigned N_CAUSES = int'(HIT_CLOSE_TIMEOUT) + 1;
   localparam int unsigned DRAIN_BUFFER = 4;
 
   typedef enum int {
@@ -108,7 +109,6 @@ module tb_ath_hit_gather;
   bit flush_armed;
   int unsigned flush_due;
   bit flush_due_set;
-  int unsigned early_idle_frees;
 
   // Stimulus
   hit_rec_t stim_q[$];
@@ -136,6 +136,13 @@ module tb_ath_hit_gather;
   logic [HIT_TIMEOUT_W-1:0] timeout_before;
   int unsigned threshold_decisive;
   int unsigned timeout_decisive;
+
+  // Hits that wait for a free entry
+  bit entry_waited;
+  int unsigned entry_wait_cycles;
+  int unsigned entry_stall_cycles;
+  int unsigned entry_joins;
+  int unsigned full_handovers;
 
   // Store model
   hit_rec_t mem_data[HIT_ENTRIES];
@@ -213,7 +220,6 @@ module tb_ath_hit_gather;
     waiting = (admitted_q.size() != 0) && (admitted_q[0].cycle + 2 <= cycle);
     causes[HIT_CLOSE_BINS] = waiting && (open_key_count() == HIT_BINS) &&
         !key_in_open(key_of(admitted_q[0].rec));
-    causes[HIT_CLOSE_ENTRIES] = waiting && (free_model == 0);
     causes[HIT_CLOSE_TIMEOUT] = (time_limit != 0) && (cycle - open_q[0].cycle >= time_limit);
     return causes;
   endfunction
@@ -304,6 +310,7 @@ module tb_ath_hit_gather;
     drain_out_q.delete();
     flush_armed   = 1'b0;
     flush_due_set = 1'b0;
+    entry_waited  = 1'b0;
   endtask
 
   // Model and drivers, one step per cycle on the values of the cycle that ends
@@ -359,6 +366,11 @@ module tb_ath_hit_gather;
       handshake = hit_valid && hit_ready;
       admit = handshake && admits(ctx_state[hit_data.user.ctx]);
       if (hit_valid && !hit_ready) stall_cycles++;
+      if (hit_valid && !hit_ready && free_model == 0) entry_stall_cycles++;
+      if (admitted_q.size() != 0 && admitted_q[0].cycle + 2 <= cycle && free_model == 0) begin
+        entry_waited = 1'b1;
+        entry_wait_cycles++;
+      end
       if (ev_hit_in !== admit) fail($sformatf("hit-in event %b, expected %b", ev_hit_in, admit));
       if (ev_drop !== (handshake && !admit)) fail("input drop event");
       if (handshake) last_handshake = cycle;
@@ -398,6 +410,14 @@ module tb_ath_hit_gather;
           fail($sformatf("close cause %s, expected %s", ev_close_cause.name(), expect_cause.name()
                ));
         end
+        // with no free entry at a hand-over the batch holds 224 hits and FILL holds
+        if (free_model == 0) begin
+          full_handovers++;
+          if (ev_close_cause !== HIT_CLOSE_FILL || open_q.size() != HIT_HELD_MAX) begin
+            fail($sformatf("hand-over with no free entry: %0d hits by %s, expected %0d by FILL",
+                           open_q.size(), ev_close_cause.name(), HIT_HELD_MAX));
+          end
+        end
         close_by_cause[expect_cause]++;
         batches++;
         if (open_q.size() > max_batch) max_batch = open_q.size();
@@ -433,6 +453,8 @@ module tb_ath_hit_gather;
           mem_link[wr_entry] = wr_link;
           open_q.push_back(admitted_q.pop_front());
           free_model--;
+          if (entry_waited) entry_joins++;
+          entry_waited = 1'b0;
         end
       end
       if (admit) admitted_q.push_back('{rec: hit_data, cycle: cycle});
@@ -506,11 +528,11 @@ module tb_ath_hit_gather;
         end
       end
 
-      // drain ready: idle once few enough frees are left, then after a random wait
+      // drain ready: idle once every entry is freed, then after a random wait
       if (transfer) begin
         hand_ready <= 1'b0;
       end else if (drain_busy) begin
-        if (drain_free_q.size() <= early_idle_frees) begin
+        if (drain_free_q.size() == 0) begin
           drain_busy = 1'b0;
           drain_idle_wait = $urandom_range(idle_delay_max);
         end
@@ -590,7 +612,6 @@ module tb_ath_hit_gather;
     ready_glitch_percent = 0;
     state_change_permille = 0;
     config_write_percent = 0;
-    early_idle_frees = 0;
     threshold <= HIT_COUNT_W'(HIT_THRESHOLD_MAX);
     timeout   <= '0;
     foreach (ctx_state[c]) ctx_state[c] <= CTX_ACTIVE;
@@ -661,6 +682,10 @@ module tb_ath_hit_gather;
     int unsigned stalls_before;
     int unsigned cycle_before;
     int unsigned hits;
+    int unsigned waits_before;
+    int unsigned entry_stalls_before;
+    int unsigned joins_before;
+    int unsigned full_before;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -729,12 +754,25 @@ module tb_ath_hit_gather;
     end
     wait_drained("bins");
 
-    // No free entry: the drain takes a batch before its last frees
+    // No free entry: behind a slow drain the next hit waits inside, joins once an entry
+    // frees, and the batch goes over by FILL with 224 hits once the drain is idle
     set_defaults();
-    free_stall_percent = 70;
-    early_idle_frees   = 40;
+    threshold <= 8'd16;
+    free_stall_percent = 80;
+    waits_before = entry_wait_cycles;
+    entry_stalls_before = entry_stall_cycles;
+    joins_before = entry_joins;
+    full_before = full_handovers;
     add_hits(1500, 4'b1111, 3);
-    wait_drained("entries");
+    wait_drained("entry_wait");
+    $display("entry wait: %0d cycles waiting, %0d input stalls, %0d joins, %0d full hand-overs",
+             entry_wait_cycles - waits_before, entry_stall_cycles - entry_stalls_before,
+             entry_joins - joins_before, full_handovers - full_before);
+    if (entry_wait_cycles == waits_before || entry_stall_cycles == entry_stalls_before) begin
+      fail("no hit waited for an entry with the input stalled");
+    end
+    if (entry_joins == joins_before) fail("no hit joined after waiting for an entry");
+    if (full_handovers == full_before) fail("no hand-over with every entry in the batch");
 
     // Flush in each cycle after the last hit, timeout 0
     for (int delay = 1; delay <= 8; delay++) begin
@@ -859,7 +897,6 @@ module tb_ath_hit_gather;
       out_stall_percent = $urandom_range(60);
       idle_delay_max = $urandom_range(20);
       ready_glitch_percent = $urandom_range(30);
-      early_idle_frees = $urandom_range(1) ? 0 : $urandom_range(30);
       state_change_permille = $urandom_range(10);
       add_hits($urandom_range(2000, 200), $urandom_range(15, 1), $urandom_range(40, 1));
       wait_drained("random");
@@ -878,10 +915,15 @@ module tb_ath_hit_gather;
     wait_drained("after_reset");
 
     // Every cause seen
-    for (int cause = 0; cause < N_CAUSES; cause++) begin
-      $display("hand-overs by %s: %0d (cause held at %0d decisions)", hit_close_e'(cause),
-               close_by_cause[cause], causes_at_close[cause]);
-      if (close_by_cause[cause] == 0) fail("a hand-over cause never seen");
+    begin
+      hit_close_e cause;
+      cause = cause.first();
+      do begin
+        $display("hand-overs by %s: %0d (cause held at %0d decisions)", cause.name(),
+                 close_by_cause[cause], causes_at_close[cause]);
+        if (close_by_cause[cause] == 0) fail("a hand-over cause never seen");
+        cause = cause.next();
+      end while (cause != cause.first());
     end
     $display("batches: %0d, largest %0d hits", batches, max_batch);
     if (errors != 0) begin
