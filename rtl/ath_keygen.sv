@@ -2,7 +2,8 @@
 // scales each coordinate by 2^-e with a shifter on the mantissa, floors and offsets it by the
 // context base, clamps it to a 10-bit cell and interleaves the cells into a Morton code. Beside
 // it the direction path finds the dominant axis and bins the two minor axes by restoring
-// division, two steps per stage, and the context's key mode picks one of the two keys at the end.
+// division, two steps per stage, and the clamp stage looks the cells up in the treelet table.
+// The context's key mode picks the origin, direction or treelet key at the end.
 module ath_keygen
   import ath_pkg::*;
 (
@@ -15,12 +16,12 @@ module ath_keygen
     input logic [BASE_W-1:0] i_ctx_base[N_CTX][3],
     input key_mode_e i_ctx_key_mode[N_CTX],
     input logic [DIR_BITS_W-1:0] i_ctx_dir_bits[N_CTX],
+    input treelet_entry_t i_treelets[N_TREELETS],
     output logic o_valid,
     input logic i_ready,
     output kg_out_t o_data
 );
 
-  localparam int unsigned N_AXES = 3;
   localparam int unsigned N_MINORS = 2;
   localparam int unsigned N_STAGES = 5;
   localparam int unsigned FEXP_W = 8;
@@ -139,6 +140,10 @@ module ath_keygen
   logic [N_AXES-1:0][SUM_W-1:0] sum3_r;
   logic [MORTON_W-1:0] morton4_nxt;
   logic [MORTON_W-1:0] morton4_r;
+  logic [N_AXES-1:0] clamped;
+  logic [N_TREELETS-1:0] entry_hit;
+  logic [TREELET_W-1:0] treelet4_nxt;
+  logic [TREELET_W-1:0] treelet4_r;
   dominant_t dominant1_nxt;
   dominant_t dominant1_r;
   divide_t divide2_nxt;
@@ -149,6 +154,7 @@ module ath_keygen
   divide_t divide4_r;
   key_t origin_key;
   key_t direction_key;
+  key_t treelet_key;
   kg_out_t out_nxt;
   kg_out_t out_r;
 
@@ -401,9 +407,10 @@ module ath_keygen
     cell_t cells[N_AXES];
 
     for (int axis = 0; axis < N_AXES; axis++) begin
+      clamped[axis] = sum3_r[axis][SUM_W-1] || |sum3_r[axis][SUM_W-2:CELL_W];
       if (sum3_r[axis][SUM_W-1]) begin
         cells[axis] = '0;
-      end else if (|sum3_r[axis][SUM_W-2:CELL_W]) begin
+      end else if (clamped[axis]) begin
         cells[axis] = CELL_MAX;
       end else begin
         cells[axis] = sum3_r[axis][CELL_W-1:0];
@@ -414,6 +421,45 @@ module ath_keygen
       morton4_nxt[3*bit_index+2] = cells[0][bit_index];
       morton4_nxt[3*bit_index+1] = cells[1][bit_index];
       morton4_nxt[3*bit_index]   = cells[2][bit_index];
+    end
+  end
+
+  // Stage 4: treelet match
+  // The boxes are compared with the low ten bits of the sums rather than the clamped cells,
+  // which keeps the clamp out of the compare path. The two agree on every ray that can match,
+  // because a clamped ray matches no entry.
+  always_comb begin
+    for (int entry = 0; entry < N_TREELETS; entry++) begin
+      entry_hit[entry] = i_treelets[entry].enable && i_treelets[entry].owner == tag3_r.ctx;
+      for (int axis = 0; axis < N_AXES; axis++) begin
+        entry_hit[entry] &= sum3_r[axis][CELL_W-1:0] >= i_treelets[entry].low[axis] &&
+            sum3_r[axis][CELL_W-1:0] <= i_treelets[entry].high[axis];
+      end
+    end
+  end
+
+  // Lowest hit, by pairs of groups
+  always_comb begin
+    logic [N_TREELETS-1:0] found;
+    logic [TREELET_INDEX_W-1:0] index[N_TREELETS];
+
+    found = entry_hit;
+    for (int group = 0; group < N_TREELETS; group++) begin
+      index[group] = '0;
+    end
+
+    for (int level = 0; level < TREELET_INDEX_W; level++) begin
+      for (int group = 0; group < (N_TREELETS >> (level + 1)); group++) begin
+        index[group] = found[2*group] ? index[2*group] :
+            index[2*group+1] | TREELET_INDEX_W'(1 << level);
+        found[group] = found[2*group] || found[2*group+1];
+      end
+    end
+
+    if (|clamped || !found[0]) begin
+      treelet4_nxt = TREELET_NONE;
+    end else begin
+      treelet4_nxt = TREELET_W'(index[0]);
     end
   end
 
@@ -430,6 +476,7 @@ module ath_keygen
     if (stage_ready[3] && valid_r[2]) begin
       tag4_r <= tag3_r;
       morton4_r <= morton4_nxt;
+      treelet4_r <= treelet4_nxt;
       divide4_r <= divide4_nxt;
     end
   end
@@ -469,6 +516,11 @@ module ath_keygen
 
     origin_key = '{ctx: tag4_r.ctx, octant: tag4_r.octant, morton: morton4_r};
     direction_key = '{ctx: tag4_r.ctx, octant: tag4_r.octant, morton: {divide4_r.face, tail}};
+    treelet_key = '{
+        ctx: tag4_r.ctx,
+        octant: tag4_r.octant,
+        morton: {treelet4_r, morton4_r[MORTON_W-1:TREELET_W]}
+    };
 
     out_nxt = '0;
     out_nxt.marker = tag4_r.marker;
@@ -481,6 +533,8 @@ module ath_keygen
         out_nxt.pair.key = '{ctx: tag4_r.ctx, octant: '1, morton: '1};
       end else if (tag4_r.mode == KEY_DIRECTION) begin
         out_nxt.pair.key = direction_key;
+      end else if (tag4_r.mode == KEY_TREELET) begin
+        out_nxt.pair.key = treelet_key;
       end else begin
         out_nxt.pair.key = origin_key;
       end
@@ -511,6 +565,15 @@ module ath_keygen
   logic stage2_direction;
   logic stage2_finite;
   logic stage5_ray;
+  logic stage5_treelet;
+  logic [N_AXES-1:0] clamped4_r;
+  cell_t check_cells[N_AXES];
+  logic [TREELET_W-1:0] check_treelet;
+  logic [N_TREELETS-1:0] check_enabled;
+  logic [N_TREELETS-1:0] check_owned;
+  logic [N_TREELETS-1:0] check_inside;
+  logic [N_TREELETS-1:0] check_hits;
+  logic [N_TREELETS-1:0] check_below;
   logic [ORDER_W-1:0] order_in_r;
   logic [ORDER_W-1:0] order_out_r;
   order_t order_r[ORDER_DEPTH];
@@ -547,10 +610,46 @@ module ath_keygen
   end
 
   assign order_head = order_r[order_out_r];
+
+  // Treelet check
+  // The clamp flags ride along for the check only. The cells come back out of the Morton
+  // code, and every entry is tested again against the table of the output stage, which
+  // cannot change under a treelet-mode ray.
+  always_ff @(posedge i_clk) begin
+    if (stage_ready[3] && valid_r[2]) begin
+      clamped4_r <= clamped;
+    end
+  end
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < CELL_W; bit_index++) begin
+      check_cells[0][bit_index] = morton4_r[3*bit_index+2];
+      check_cells[1][bit_index] = morton4_r[3*bit_index+1];
+      check_cells[2][bit_index] = morton4_r[3*bit_index];
+    end
+
+    check_treelet = out_nxt.pair.key.morton[MORTON_W-1-:TREELET_W];
+    for (int entry = 0; entry < N_TREELETS; entry++) begin
+      check_enabled[entry] = i_treelets[entry].enable;
+      check_owned[entry]   = i_treelets[entry].owner == tag4_r.ctx;
+      check_inside[entry]  = 1'b1;
+      for (int axis = 0; axis < N_AXES; axis++) begin
+        if (check_cells[axis] < i_treelets[entry].low[axis] ||
+            check_cells[axis] > i_treelets[entry].high[axis]) begin
+          check_inside[entry] = 1'b0;
+        end
+      end
+      check_hits[entry] = check_enabled[entry] && check_owned[entry] && check_inside[entry] &&
+          clamped4_r == '0;
+      check_below[entry] = check_treelet == TREELET_NONE || entry < int'(check_treelet);
+    end
+  end
+
   assign stage2_direction = stage_ready[1] && valid_r[0] && !tag1_r.marker && !tag1_r.nan &&
       tag1_r.mode == KEY_DIRECTION;
   assign stage2_finite = stage2_direction && !major_infinite && !major_zero;
   assign stage5_ray = stage_ready[4] && valid_r[3] && !tag4_r.marker;
+  assign stage5_treelet = stage5_ray && !tag4_r.nan && tag4_r.mode == KEY_TREELET;
 
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -580,6 +679,11 @@ module ath_keygen
       i_valid && o_ready && !i_data.marker && i_ctx_key_mode[i_data.ctx] == KEY_DIRECTION |->
       i_ctx_dir_bits[i_data.ctx] inside {[DIR_BITS_W'(DIR_BITS_MIN) : DIR_BITS_W'(DIR_BITS_MAX)]});
 
+  a_mode_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && o_ready && !i_data.marker |->
+      i_ctx_key_mode[i_data.ctx] inside {KEY_ORIGIN, KEY_DIRECTION, KEY_TREELET});
+
   a_order_depth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ORDER_W'(order_in_r - order_out_r) <= ORDER_W'(N_STAGES));
@@ -607,6 +711,20 @@ module ath_keygen
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stage5_ray |-> origin_key.ctx == direction_key.ctx &&
       origin_key.octant == direction_key.octant);
+
+  a_treelet_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage5_treelet && check_treelet != TREELET_NONE |->
+      check_treelet < TREELET_W'(N_TREELETS) && check_hits[check_treelet[TREELET_INDEX_W-1:0]]);
+
+  a_treelet_lowest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage5_treelet |-> (check_hits & check_below) == '0);
+
+  a_treelet_origin_bits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage5_treelet |-> out_nxt.pair.key.morton[MORTON_W-TREELET_W-1:0] ==
+      morton4_r[MORTON_W-1:TREELET_W]);
 
   cp_kg_face_x :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -655,6 +773,36 @@ module ath_keygen
   cp_kg_mode_direction :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       stage5_ray && tag4_r.mode == KEY_DIRECTION);
+
+  cp_kg_mode_treelet :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) stage5_ray && tag4_r.mode == KEY_TREELET);
+
+  cp_kg_treelet_none :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage5_treelet && clamped4_r == '0 && check_hits == '0);
+
+  cp_kg_treelet_one :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) stage5_treelet && $onehot(check_hits));
+
+  cp_kg_treelet_overlap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) stage5_treelet && !$onehot0(check_hits));
+
+  cp_kg_treelet_entry_15 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage5_treelet && check_treelet == TREELET_W'(N_TREELETS - 1));
+
+  // Clamped onto the face of a box that would otherwise take it
+  cp_kg_treelet_clamped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage5_treelet && clamped4_r != '0 && |(check_enabled & check_owned & check_inside));
+
+  cp_kg_treelet_disabled :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage5_treelet && clamped4_r == '0 && |(~check_enabled & check_owned & check_inside));
+
+  cp_kg_treelet_other_owner :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage5_treelet && clamped4_r == '0 && |(check_enabled & ~check_owned & check_inside));
 
 `endif
 

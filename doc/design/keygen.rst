@@ -2,10 +2,11 @@ Key generator (ath_keygen)
 ==========================
 
 ``ath_keygen`` turns a ray into its 35-bit sort key. The origin path turns the three origin
-floats into 10-bit cells and interleaves them into a 30-bit Morton code. Beside it the
-direction path finds the dominant axis of the direction and bins the two other axes. Every
-ray goes through both paths, and the context's key mode picks one key at the end, so
-both modes take the same five cycles. The unit takes one item per cycle from ingest and
+floats into 10-bit cells and interleaves them into a 30-bit Morton code, and it looks the
+cells up in the treelet table. Beside it the direction path finds the dominant axis of the
+direction and bins the two other axes. Every ray goes through both paths, and the
+context's key mode picks the origin, direction or treelet key at the end, so all three
+modes take the same five cycles. The unit takes one item per cycle from ingest and
 hands one per cycle to the batch unit, both with valid/ready. There is no multiplier and
 no divider. Scaling by 2^-e is a shift of the float's mantissa, and the direction bins
 come from five steps of restoring division.
@@ -36,9 +37,9 @@ Pipeline
      - Division steps 1 and 2
      - 27-bit offset per axis. Division state with two quotient bits
    * - 4
-     - Clamp to 0..1023 and Morton interleave
+     - Clamp to 0..1023, Morton interleave and treelet match
      - Division steps 3 and 4
-     - Morton code. Division state with four quotient bits
+     - Morton code and treelet index t. Division state with four quotient bits
    * - 5
      - Key assembly, mode select and NaN key
      - Division step 5, bins and the dir field
@@ -47,8 +48,9 @@ Pipeline
 The context, slot, octant, NaN flag, marker fields, key mode and DIR_BITS travel beside
 the data. The exponent, bases, key mode and DIR_BITS are sampled when a ray is accepted
 into stage 1, so a configuration write applies to rays that enter after it and never to
-a ray already inside. A ray handed over in cycle t is offered to the batch unit in cycle
-t+5 when nothing stalls.
+a ray already inside. The treelet table is the exception, because stage 4 reads it
+straight from the register file (see `Treelet match`_). A ray handed over in cycle t is
+offered to the batch unit in cycle t+5 when nothing stalls.
 
 Every stage loads when the stage after it is empty or moving. The ready seen by ingest is
 that chain of five gates from ``i_ready``. ``o_valid`` comes straight from a register, so
@@ -57,7 +59,7 @@ low, and the first cycle after reset accepts an item.
 
 Markers go through the same stages in order. Their marker, cause and context come out
 unchanged and the rest of the output is zero. A ray with ``nan`` set gets the key
-``{ctx, 3'b111, 30'h3FFF_FFFF}`` and ``nan`` on the output in either mode, whatever its
+``{ctx, 3'b111, 30'h3FFF_FFFF}`` and ``nan`` on the output in every mode, whatever its
 origin and direction hold.
 
 Float to cell
@@ -159,6 +161,38 @@ for any b. Stage 5 interleaves the two quotients with u in the upper bit of each
 keeps the top 2b bits and fills the 28 bits below the face with the Morton code shifted
 right by 2b. The last step needs only its compare, not the new remainder.
 
+Treelet match
+-------------
+
+Stage 4 finds the treelet index t beside division steps 3 and 4. Entry i hits when it is
+enabled, its owner is the ray's context and low ≤ cell ≤ high holds on all three axes.
+That is 96 ten-bit compares and 16 two-bit owner compares. A lowest-index encoder turns
+the 16 hit bits into t, and t is forced to 31 when nothing hits or when any axis was
+clamped. Stage 5 puts t above the top 25 bits of the Morton code, so the treelet key is
+``{ctx, octant, t, morton[29:5]}``.
+
+The compares read the low ten bits of the stage 3 offsets, not the clamped cells. The two
+are equal on every axis that was not clamped, and a ray with a clamped axis gets t = 31
+whatever the compares say. This keeps the clamp muxes out of the compare path. The clamp
+flag of an axis is the same test that drives its clamp mux (a negative offset, or any of
+bits 25 to 10 set), so an infinite origin counts as clamped.
+
+The encoder is a four-level tree. Level 0 pairs neighbouring hit bits, and every later
+level joins two groups. A group keeps the lower half's index when the lower half holds a
+hit. Otherwise it takes the upper half's index with the level's bit set. The tree is as
+deep as an OR of 16 bits, where a chain of 16 priority muxes would be four times deeper.
+
+We put the match in stage 4 rather than beside division step 5. Both stages had room,
+but in stage 4 the match ends at five flip-flops for t and the clamp flags are used in
+the stage that makes them. In stage 5 the encoder would feed the key-mode mux, and the
+three clamp flags would need flip-flops of their own.
+
+The table is not sampled at acceptance like CTX_EXP. ``i_treelets`` comes straight from
+the register-file flip-flops, and stage 4 reads it three cycles after the ray entered.
+That is safe because the register file refuses every write that could change the match
+of a treelet-mode ray inside the block (interface specification, "Treelet writes"). Rays
+of the other modes run through the match as well, and key assembly drops their t.
+
 Worked examples
 ---------------
 
@@ -204,10 +238,13 @@ by ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=<wrapper config.mk> floorplan``. 
 steps arrive at 1,097 ps, which leaves 1,484 ps of setup slack after synthesis, so we put
 two steps in each stage.
 
-We then took the whole unit to floorplan on its own, the way ``make pnr`` starts it
-(``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=build/pnr
-DESIGN_NAME=ath_keygen FLOW_VARIANT=ath_keygen floorplan``), and read the worst setup slack
-into each group of registers from the floorplan database with OpenSTA:
+With the treelet match in place we took the whole unit to floorplan on its own with
+``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=<work folder>
+DESIGN_NAME=ath_keygen FLOW_VARIANT=kg floorplan``. The worst setup slack into each group
+of registers was then read at the WC corner from ``2_floorplan.odb`` with OpenSTA, through
+the flow's ``run`` target and a script that calls ``report_checks -path_delay max`` to the
+data pins of the group. Clocks are ideal and nothing is placed yet, so these are
+synthesis figures.
 
 .. list-table::
    :header-rows: 1
@@ -216,23 +253,32 @@ into each group of registers from the floorplan database with OpenSTA:
      - Slack (ps)
    * - ``i_ready`` to ``o_ready`` (the ready chain, between the port budgets)
      - 580
-   * - Origin stage 3, the base adder
-     - 930
-   * - Division steps 1 and 2 (stage 3)
-     - 1,144
+   * - Dominant-axis compares (stage 1, from ``i_data``)
+     - 809
+   * - Treelet match (stage 4, from ``i_treelets``)
+     - 1,046
    * - Division steps 3 and 4 (stage 4)
-     - 1,112
-   * - Division step 5 and key assembly (stage 5)
-     - 1,452
-   * - Select and bin rules (stage 2)
-     - 1,688
+     - 1,333
+   * - Origin stage 3, the base adder
+     - 1,337
+   * - Division steps 1 and 2 (stage 3)
+     - 1,342
+   * - Key assembly (stage 5, from registers)
+     - 1,559
+   * - Treelet match (stage 4, from the stage 3 registers)
+     - 1,685
 
-The unit has 964 flip-flops, against 538 before the direction path, so the feature adds
-426. Both numbers are the DFF cells in ``synth_stat.txt`` of the same single-unit run,
-once for each version of the RTL. Counted by register name in the netlist, the direction
-path holds 93 in stage 1 and 264 in the division state of stages 2 to 4, and the extra
-origin stage holds 30 for the Morton code and 16 for the tag. Most of the remaining 23
-are the key mode and DIR_BITS in the tags.
+The match arrives at 1,550 ps, of which 859 ps is the input budget that
+``syn/constraint.sdc`` gives every unit port. ``i_treelets`` is driven by register-file
+flip-flops with no logic in between, so at the top the real path is shorter, and
+``make pnr-sta`` times it. Synthesis built the compares as ripple comparators (the
+reported path runs through a chain of eight MAJ cells), and we left them so because the
+stage has over 1 ns to spare.
+
+The unit has 973 flip-flops, against 964 before treelet keys, so the feature adds 9. Five
+hold t, and four come from the key-mode field of the tags, which grew from one bit to
+two. The figures are the DFF cells in ``synth_stat.txt`` of each version's single-unit
+run. The treelet table itself (1,008 flip-flops) lives in the register file.
 
 Verification
 ------------
@@ -247,3 +293,12 @@ patterns and random values near the grid. Markers are mixed in throughout. Ready
 valid are random on both sides, the configuration changes under traffic in one phase,
 and a reset is applied mid-stream, followed by a transfer in the first cycle out of
 reset.
+
+The treelet match carries its own assertions, checked on every treelet-mode ray as it
+enters stage 5. They recover the cells from the Morton code and test all 16 entries
+against the table again, so they do not reuse the match logic or the encoder. t must be
+31 or the index of an enabled entry of the ray's context that holds its cells with no
+axis clamped, and no lower entry may match. Cover points mark a ray with no match, one
+match and several overlapping matches, t = 15, a clamped ray whose clamped cells lie in
+one of its context's boxes, and a ray inside a disabled box or a box of another
+context.
