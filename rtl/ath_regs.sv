@@ -1,8 +1,8 @@
 // APB4 register file: configuration, context commands, status, interrupts and counters.
 // We decode in the first access cycle, apply a write at its end and answer from flip-flops in
 // the second, so every access has one wait state. A write is merged under PSTRB and checked
-// before anything changes. The per-context registers and the counters sit in banks of their
-// own, which give us their read word and their verdict on a write.
+// before anything changes. The per-context registers, the treelet table and the counters sit
+// in banks of their own, which give us their read word and their verdict on a write.
 module ath_regs
   import ath_pkg::*;
 (
@@ -26,6 +26,7 @@ module ath_regs
     output logic [BASE_W-1:0] o_ctx_base[N_CTX][3],
     output key_mode_e o_ctx_key_mode[N_CTX],
     output logic [DIR_BITS_W-1:0] o_ctx_dir_bits[N_CTX],
+    output treelet_entry_t o_treelets[N_TREELETS],
     output logic [COUNT_W-1:0] o_quota_min[N_CTX],
     output logic [COUNT_W-1:0] o_quota_max[N_CTX],
     output logic [BATCH_LEN_W-1:0] o_threshold,
@@ -170,6 +171,9 @@ module ath_regs
   logic ctx_read_only;
   logic ctx_refused;
   logic [APB_DATA_W-1:0] ctx_data;
+  logic tree_mapped;
+  logic tree_refused;
+  logic [APB_DATA_W-1:0] tree_data;
   logic in_cnt_block;
   logic cnt_mapped;
   logic [APB_DATA_W-1:0] cnt_data;
@@ -198,7 +202,7 @@ module ath_regs
   assign sel_hit_status = (i_paddr == REG_HIT_STATUS);
   assign sel_hit_held = (i_paddr == REG_HIT_HELD);
 
-  // Counters at 0x200 to 0x238 and 0x240 to 0x268
+  // Counters at 0x200 to 0x238 and 0x240 to 0x268, with a reserved word at 0x260
   localparam int unsigned CNT_LSB = REG_CNT_INDEX_W + 2;
 
   assign in_cnt_block = (i_paddr[APB_ADDR_W-1:CNT_LSB] == REG_CNT_RAYS_IN[APB_ADDR_W-1:CNT_LSB]);
@@ -209,7 +213,8 @@ module ath_regs
       sel_free_count || sel_hit_status || sel_hit_held || ctx_read_only || sel_cnt;
   assign mapped = read_only || sel_ctrl || sel_threshold || sel_timeout || sel_watermark ||
       sel_prefix || sel_hit_threshold || sel_hit_timeout || sel_cmd || sel_save_addr ||
-      sel_restore_addr || sel_restore_count || sel_irq_status || sel_irq_enable || ctx_mapped;
+      sel_restore_addr || sel_restore_count || sel_irq_status || sel_irq_enable || ctx_mapped ||
+      tree_mapped;
 
   // Merged write values
   // The merged words carry bus bits that a register does not hold
@@ -271,7 +276,8 @@ module ath_regs
 
   assign write_error = !mapped || read_only || (sel_threshold && bad_threshold) ||
       (sel_watermark && bad_watermark) || (sel_prefix && bad_prefix) ||
-      (sel_hit_threshold && bad_hit_threshold) || (sel_cmd && bad_opcode) || ctx_refused;
+      (sel_hit_threshold && bad_hit_threshold) || (sel_cmd && bad_opcode) || ctx_refused ||
+      tree_refused;
   assign write_ok = write_access && !write_error;
 
   // Read mux
@@ -324,6 +330,7 @@ module ath_regs
     if (sel_hit_status) read_data = hit_status_word;
     if (sel_hit_held) read_data = hit_held_word;
     if (ctx_mapped) read_data = ctx_data;
+    if (tree_mapped) read_data = tree_data;
     if (sel_cnt) read_data = cnt_data;
   end
 
@@ -376,6 +383,8 @@ module ath_regs
   end
 
   // Per-context registers
+  key_mode_e ctx_key_mode[N_CTX];
+
   ath_regs_ctx u_ctx (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -392,10 +401,29 @@ module ath_regs
       .o_bypass      (o_bypass),
       .o_ctx_exp     (o_ctx_exp),
       .o_ctx_base    (o_ctx_base),
-      .o_ctx_key_mode(o_ctx_key_mode),
+      .o_ctx_key_mode(ctx_key_mode),
       .o_ctx_dir_bits(o_ctx_dir_bits),
       .o_quota_min   (o_quota_min),
       .o_quota_max   (o_quota_max)
+  );
+
+  assign o_ctx_key_mode = ctx_key_mode;
+
+  // Treelet table, which commits its own writes
+  ath_regs_tree u_tree (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_addr        (i_paddr),
+      .i_wdata       (i_pwdata),
+      .i_strb        (i_pstrb),
+      .i_write_access(write_access),
+      .o_mapped      (tree_mapped),
+      .o_refused     (tree_refused),
+      .o_rd_data     (tree_data),
+      .i_ctx_key_mode(ctx_key_mode),
+      .i_ctx_state   (i_ctx_state),
+      .i_occupancy   (i_occupancy),
+      .o_treelets    (o_treelets)
   );
 
   // Commands. HIT_FLUSH goes to the hit gather and not to the context unit.
@@ -547,6 +575,11 @@ module ath_regs
 
   a_hit_flush_not_cmd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_hit_flush && o_cmd_valid));
+
+  // The table commits on its own verdict, which must be ours
+  a_tree_verdict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_access && tree_mapped |-> write_error == tree_refused);
 
   a_refused_write_no_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_access && write_error |=> $stable(

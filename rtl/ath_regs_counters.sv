@@ -47,12 +47,19 @@ module ath_regs_counters
     return (int'(addr) - int'(REG_CNT_RAYS_IN)) >> 2;
   endfunction
 
-  // Ray path counters take words 0 to 14, hit path counters words 16 to 26
+  // Ray path counters take words 0 to 14, hit path counters words 16 to 26. Word 24 (0x260)
+  // is reserved and holds no counter.
   localparam int unsigned RAY_WORDS = 15;
   localparam int unsigned HIT_FIRST = index_of(REG_CNT_HITS_IN);
   localparam int unsigned HIT_LAST = index_of(REG_CNT_HIT_OUT_STALL);
-  localparam int unsigned HIT_WORDS = HIT_LAST - HIT_FIRST + 1;
+  localparam int unsigned RESERVED = index_of(REG_CNT_HIT_CLOSE_BINS) + 1;
+  localparam int unsigned HIT_WORDS = HIT_LAST - HIT_FIRST;
   localparam int unsigned N_CNT = RAY_WORDS + HIT_WORDS;
+
+  // Storage position of a counter word
+  function automatic int unsigned slot_of(input logic [APB_ADDR_W-1:0] addr);
+    return index_of(addr) - ((index_of(addr) > RESERVED) ? 2 : 1);
+  endfunction
 
   // Storage positions
   localparam int unsigned CNT_RAYS_IN = index_of(REG_CNT_RAYS_IN);
@@ -70,12 +77,16 @@ module ath_regs_counters
   localparam int unsigned CNT_OUT_STALL = index_of(REG_CNT_OUT_STALL);
   localparam int unsigned CNT_RAYS_SAVED = index_of(REG_CNT_RAYS_SAVED);
   localparam int unsigned CNT_RAYS_RESTORED = index_of(REG_CNT_RAYS_RESTORED);
-  localparam int unsigned CNT_HITS_IN = index_of(REG_CNT_HITS_IN) - 1;
-  localparam int unsigned CNT_HITS_OUT = index_of(REG_CNT_HITS_OUT) - 1;
-  localparam int unsigned CNT_HIT_PACKETS = index_of(REG_CNT_HIT_PACKETS) - 1;
-  localparam int unsigned CNT_HITS_DROPPED = index_of(REG_CNT_HITS_DROPPED) - 1;
-  localparam int unsigned CNT_HIT_CLOSE_FIRST = index_of(REG_CNT_HIT_CLOSE_FILL) - 1;
-  localparam int unsigned CNT_HIT_OUT_STALL = index_of(REG_CNT_HIT_OUT_STALL) - 1;
+  localparam int unsigned CNT_HITS_IN = slot_of(REG_CNT_HITS_IN);
+  localparam int unsigned CNT_HITS_OUT = slot_of(REG_CNT_HITS_OUT);
+  localparam int unsigned CNT_HIT_PACKETS = slot_of(REG_CNT_HIT_PACKETS);
+  localparam int unsigned CNT_HITS_DROPPED = slot_of(REG_CNT_HITS_DROPPED);
+  localparam int unsigned CNT_HIT_CLOSE_FILL = slot_of(REG_CNT_HIT_CLOSE_FILL);
+  localparam int unsigned CNT_HIT_CLOSE_FLUSH = slot_of(REG_CNT_HIT_CLOSE_FLUSH);
+  localparam int unsigned CNT_HIT_CLOSE_STANDING = slot_of(REG_CNT_HIT_CLOSE_STANDING);
+  localparam int unsigned CNT_HIT_CLOSE_BINS = slot_of(REG_CNT_HIT_CLOSE_BINS);
+  localparam int unsigned CNT_HIT_CLOSE_TIMEOUT = slot_of(REG_CNT_HIT_CLOSE_TIMEOUT);
+  localparam int unsigned CNT_HIT_OUT_STALL = slot_of(REG_CNT_HIT_OUT_STALL);
 
   // Increments
   logic [INC_W-1:0] inc_now [N_CNT];
@@ -103,8 +114,15 @@ module ath_regs_counters
     inc_now[CNT_HIT_PACKETS] = INC_W'(i_ev_hit_packet);
     inc_now[CNT_HITS_DROPPED] = INC_W'(i_ev_hit_drop_in) + INC_W'(i_ev_hit_drop_out);
     inc_now[CNT_HIT_OUT_STALL] = INC_W'(i_ev_hit_out_stall);
-    if (i_ev_hit_close && (i_ev_hit_close_cause <= HIT_CLOSE_TIMEOUT)) begin
-      inc_now[CNT_HIT_CLOSE_FIRST+int'(i_ev_hit_close_cause)] = 1;
+    if (i_ev_hit_close) begin
+      case (i_ev_hit_close_cause)
+        HIT_CLOSE_FILL: inc_now[CNT_HIT_CLOSE_FILL] = 1;
+        HIT_CLOSE_FLUSH: inc_now[CNT_HIT_CLOSE_FLUSH] = 1;
+        HIT_CLOSE_STANDING: inc_now[CNT_HIT_CLOSE_STANDING] = 1;
+        HIT_CLOSE_BINS: inc_now[CNT_HIT_CLOSE_BINS] = 1;
+        HIT_CLOSE_TIMEOUT: inc_now[CNT_HIT_CLOSE_TIMEOUT] = 1;
+        default: ;
+      endcase
     end
   end
 
@@ -155,15 +173,32 @@ module ath_regs_counters
     end
   end
 
-  // Read mux, with the hole at 0x23C
+  // Read mux, with the hole at 0x23C and the reserved word, which reads 0
+  logic rd_counter;
   logic [REG_CNT_INDEX_W-1:0] rd_slot;
 
   assign o_rd_mapped = (i_rd_index < REG_CNT_INDEX_W'(RAY_WORDS)) ||
       ((i_rd_index >= REG_CNT_INDEX_W'(HIT_FIRST)) && (i_rd_index <= REG_CNT_INDEX_W'(HIT_LAST)));
-  assign rd_slot = (i_rd_index < REG_CNT_INDEX_W'(HIT_FIRST)) ? i_rd_index : i_rd_index - 1'b1;
-  assign o_rd_data = o_rd_mapped ? view[rd_slot] : '0;
+  assign rd_counter = o_rd_mapped && (i_rd_index != REG_CNT_INDEX_W'(RESERVED));
+
+  always_comb begin
+    rd_slot = i_rd_index;
+    if (i_rd_index > REG_CNT_INDEX_W'(RESERVED)) begin
+      rd_slot = i_rd_index - REG_CNT_INDEX_W'(2);
+    end else if (i_rd_index >= REG_CNT_INDEX_W'(HIT_FIRST)) begin
+      rd_slot = i_rd_index - REG_CNT_INDEX_W'(1);
+    end
+  end
+
+  assign o_rd_data = rd_counter ? view[rd_slot] : '0;
 
 `ifndef SYNTHESIS
+  // Code 4 is no longer a hand-over cause
+  a_hit_close_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ev_hit_close |-> i_ev_hit_close_cause inside {HIT_CLOSE_FILL, HIT_CLOSE_FLUSH,
+      HIT_CLOSE_STANDING, HIT_CLOSE_BINS, HIT_CLOSE_TIMEOUT});
+
   for (genvar i = 0; i < N_CNT; i++) begin : g_one_kind
     a_one_kind :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

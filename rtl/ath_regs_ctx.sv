@@ -2,7 +2,8 @@
 // register file decodes the access and answers it, and we give it the addressed word, whether
 // the address is mapped or read-only, and whether a write's merged value is refused. A write
 // is stored when the register file commits it with i_write. A registered sum of the quota
-// minimums keeps the quota check short.
+// minimums keeps the quota check short. In treelet mode the grid (CTX_EXP and CTX_BASE) is
+// locked together with CTX_KEY, because the table's boxes are written in its cells.
 module ath_regs_ctx
   import ath_pkg::*;
 (
@@ -30,13 +31,12 @@ module ath_regs_ctx
     output logic [COUNT_W-1:0] o_quota_max[N_CTX]
 );
 
-  localparam int unsigned N_AXES = 3;
   localparam int unsigned BLOCK_LSB = 7;
   localparam int unsigned OFFSET_W = 5;
   localparam int unsigned QUOTA_SUM_W = 13;
   localparam int unsigned QUOTA_MAX_LSB = 16;
   localparam int unsigned CTX_STATE_LSB = 4;
-  localparam int unsigned KEY_MODE_BIT = 0;
+  localparam int unsigned KEY_MODE_LSB = 0;
   localparam int unsigned DIR_BITS_LSB = 4;
 
   // Legal ranges
@@ -50,7 +50,7 @@ module ath_regs_ctx
   logic [COUNT_W-1:0] quota_min_r[N_CTX];
   logic [COUNT_W-1:0] quota_max_r[N_CTX];
   logic [QUOTA_SUM_W-1:0] quota_sum_r;
-  logic [N_CTX-1:0] key_mode_r;
+  logic [N_CTX-1:0][KEY_MODE_W-1:0] key_mode_r;
   logic [N_CTX-1:0][DIR_BITS_W-1:0] dir_bits_r;
 
   // Address decode
@@ -98,23 +98,37 @@ module ath_regs_ctx
     end
     if (sel_occ) read_word = APB_DATA_W'(i_occupancy[ctx]);
     if (sel_key) begin
-      read_word[KEY_MODE_BIT] = key_mode_r[ctx];
+      read_word[KEY_MODE_LSB+:KEY_MODE_W] = key_mode_r[ctx];
       read_word[DIR_BITS_LSB+:DIR_BITS_W] = dir_bits_r[ctx];
     end
   end
 
   assign o_rd_data = read_word;
 
-  // Merged write value
-  // The read word is the old value of every writable field. The merged word also carries bus
-  // bits and read-only fields that no register takes.
+  // Merged write values
+  // The read word is the old value of every writable field. The quota and key checks merge
+  // from their own registers instead, to keep the read word's select chain out of the quota
+  // adder's path to the commit. The merged words also carry bus bits and read-only fields that
+  // no register takes.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [APB_DATA_W-1:0] write_word;
+  logic [APB_DATA_W-1:0] quota_old;
+  logic [APB_DATA_W-1:0] quota_word;
+  logic [APB_DATA_W-1:0] key_old;
+  logic [APB_DATA_W-1:0] key_word;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
+    quota_old = '0;
+    quota_old[COUNT_W-1:0] = quota_min_r[ctx];
+    quota_old[QUOTA_MAX_LSB+:COUNT_W] = quota_max_r[ctx];
+    key_old = '0;
+    key_old[KEY_MODE_LSB+:KEY_MODE_W] = key_mode_r[ctx];
+    key_old[DIR_BITS_LSB+:DIR_BITS_W] = dir_bits_r[ctx];
     for (int lane = 0; lane < 4; lane++) begin
       write_word[lane*8+:8] = i_strb[lane] ? i_wdata[lane*8+:8] : read_word[lane*8+:8];
+      quota_word[lane*8+:8] = i_strb[lane] ? i_wdata[lane*8+:8] : quota_old[lane*8+:8];
+      key_word[lane*8+:8]   = i_strb[lane] ? i_wdata[lane*8+:8] : key_old[lane*8+:8];
     end
   end
 
@@ -123,26 +137,33 @@ module ath_regs_ctx
   logic [COUNT_W-1:0] new_max;
   logic [QUOTA_SUM_W-1:0] new_quota_sum;
   logic [DIR_BITS_W-1:0] new_dir_bits;
+  logic [KEY_MODE_W-1:0] new_mode;
   logic [N_CTX-1:0] key_locked;
+  logic [N_CTX-1:0] grid_locked;
   logic bad_quota;
   logic bad_key;
+  logic bad_grid;
 
-  assign new_min = write_word[COUNT_W-1:0];
-  assign new_max = write_word[QUOTA_MAX_LSB+:COUNT_W];
+  assign new_min = quota_word[COUNT_W-1:0];
+  assign new_max = quota_word[QUOTA_MAX_LSB+:COUNT_W];
   assign new_quota_sum = quota_sum_r - QUOTA_SUM_W'(quota_min_r[ctx]) + QUOTA_SUM_W'(new_min);
-  assign new_dir_bits = write_word[DIR_BITS_LSB+:DIR_BITS_W];
+  assign new_dir_bits = key_word[DIR_BITS_LSB+:DIR_BITS_W];
+  assign new_mode = key_word[KEY_MODE_LSB+:KEY_MODE_W];
 
   // The state and occupancy come straight from flip-flops. We reduce each context's pair
   // before the select, so the select is the only logic they add to the response path.
   for (genvar c = 0; c < N_CTX; c++) begin : g_key_locked
-    assign key_locked[c] = (i_ctx_state[c] != CTX_DISABLED) || (i_occupancy[c] != '0);
+    assign key_locked[c]  = (i_ctx_state[c] != CTX_DISABLED) || (i_occupancy[c] != '0);
+    assign grid_locked[c] = (key_mode_r[c] == KEY_TREELET) && key_locked[c];
   end
 
   assign bad_quota = (new_min > new_max) || (new_max == '0) || (new_max > COUNT_W'(QUOTA_LIMIT)) ||
       (new_quota_sum > QUOTA_SUM_W'(QUOTA_MIN_TOTAL));
-  assign bad_key = key_locked[ctx] || (new_dir_bits < DIR_BITS_W'(DIR_BITS_MIN)) ||
-      (new_dir_bits > DIR_BITS_W'(DIR_BITS_MAX));
-  assign o_refused = (sel_quota && bad_quota) || (sel_key && bad_key);
+  assign bad_key = key_locked[ctx] || (new_mode > KEY_TREELET) ||
+      (new_dir_bits < DIR_BITS_W'(DIR_BITS_MIN)) || (new_dir_bits > DIR_BITS_W'(DIR_BITS_MAX));
+  assign bad_grid = grid_locked[ctx];
+  assign o_refused = (sel_quota && bad_quota) || (sel_key && bad_key) ||
+      ((sel_exp || (|sel_base)) && bad_grid);
 
   // Registers
   always_ff @(posedge i_clk) begin
@@ -167,7 +188,7 @@ module ath_regs_ctx
         quota_sum_r <= new_quota_sum;
       end
       if (sel_key) begin
-        key_mode_r[ctx] <= write_word[KEY_MODE_BIT];
+        key_mode_r[ctx] <= new_mode;
         dir_bits_r[ctx] <= new_dir_bits;
       end
     end
@@ -198,11 +219,18 @@ module ath_regs_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       quota_sum_r <= QUOTA_SUM_W'(QUOTA_MIN_TOTAL));
 
-  // Mode and DIR_BITS of each context, for the checks below
-  logic [N_CTX-1:0][DIR_BITS_W:0] key_setting;
+  // Mode and DIR_BITS, and the grid, of each context for the checks below
+  logic [N_CTX-1:0][KEY_MODE_W+DIR_BITS_W-1:0] key_setting;
+  logic [N_CTX-1:0][EXP_W+N_AXES*BASE_W-1:0] grid;
+  logic [N_CTX-1:0] treelet_busy;
 
   for (genvar c = 0; c < N_CTX; c++) begin : g_key_checks
     assign key_setting[c] = {key_mode_r[c], dir_bits_r[c]};
+    assign grid[c] = {exp_r[c], base_r[c][2], base_r[c][1], base_r[c][0]};
+    assign treelet_busy[c] = (key_mode_r[c] == KEY_TREELET) && (i_occupancy[c] != '0);
+
+    a_key_mode_legal :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) key_mode_r[c] <= KEY_TREELET);
 
     a_dir_bits_legal :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -222,6 +250,20 @@ module ath_regs_ctx
         key_setting[c]
     ) |-> $past(
         !key_locked[c]
+    ));
+
+    a_grid_change_unlocked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+        grid[c]
+    ) |-> $past(
+        !grid_locked[c]
+    ));
+
+    a_treelet_busy_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) treelet_busy[c] |=> $stable(
+        key_mode_r[c]
+    ) && $stable(
+        grid[c]
     ));
   end
 `endif

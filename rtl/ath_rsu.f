@@ -4,6 +4,7 @@ rtl/ath_reg_slice.sv
 rtl/ath_spram.sv
 rtl/ath_regs_counters.sv
 rtl/ath_regs_ctx.sv
+rtl/ath_regs_tree.sv
 rtl/ath_regs.sv
 rtl/ath_ctx_save.sv
 rtl/ath_ctx_restore.sv

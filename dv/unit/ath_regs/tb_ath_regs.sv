@@ -4,6 +4,7 @@ module tb_ath_regs;
 
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam int unsigned RANDOM_ACCESSES = 6000;
+  localparam int unsigned RANDOM_TABLE_ACCESSES = 4000;
   localparam int unsigned N_RAY_COUNTERS = 15;
   localparam int unsigned N_COUNTERS = 26;
 
@@ -77,6 +78,7 @@ module tb_ath_regs;
   logic [HIT_COUNT_W-1:0] hit_threshold;
   logic [HIT_TIMEOUT_W-1:0] hit_timeout;
   logic hit_flush;
+  treelet_entry_t treelets[N_TREELETS];
 
   // Status
   ctx_state_e ctx_state[N_CTX];
@@ -135,6 +137,7 @@ module tb_ath_regs;
       .o_hit_threshold   (hit_threshold),
       .o_hit_timeout     (hit_timeout),
       .o_hit_flush       (hit_flush),
+      .o_treelets        (treelets),
       .i_ctx_state       (ctx_state),
       .i_occupancy       (occupancy),
       .i_free_count      (free_count),
@@ -228,6 +231,8 @@ module tb_ath_regs;
   logic [31:0] m_ctx_base[N_CTX][3];
   logic [31:0] m_ctx_quota[N_CTX];
   logic [31:0] m_ctx_key[N_CTX];
+  logic [31:0] m_tree_lo[N_TREELETS];
+  logic [31:0] m_tree_hi[N_TREELETS];
   logic [31:0] m_cnt[N_COUNTERS];
   logic m_cmd_valid;
   logic m_hit_flush;
@@ -261,6 +266,10 @@ module tb_ath_regs;
       m_ctx_quota[c] = 32'h0800_0000;
       m_ctx_key[c]   = 32'h30;
     end
+    for (int i = 0; i < N_TREELETS; i++) begin
+      m_tree_lo[i] = 32'h3FFF_FFFF;
+      m_tree_hi[i] = 32'h0;
+    end
     for (int i = 0; i < N_COUNTERS; i++) m_cnt[i] = 0;
     m_cmd_valid = 0;
     m_hit_flush = 0;
@@ -276,6 +285,16 @@ module tb_ath_regs;
     logic [31:0] mask;
     for (int lane = 0; lane < 4; lane++) mask[lane*8+:8] = {8{strobe[lane]}};
     return mask;
+  endfunction
+
+  // An o_treelets entry against the two register words it comes from
+  function automatic bit entry_matches(input treelet_entry_t entry, input logic [31:0] lo,
+                                       input logic [31:0] hi);
+    bit ok = entry.enable === hi[31] && entry.owner === lo[31:30];
+    for (int axis = 0; axis < N_AXES; axis++) begin
+      ok &= entry.low[axis] === lo[10*axis+:10] && entry.high[axis] === hi[10*axis+:10];
+    end
+    return ok;
   endfunction
 
   function automatic logic [31:0] status_value();
@@ -360,7 +379,7 @@ module tb_ath_regs;
         end
         'h1C: begin
           value = m_ctx_key[c];
-          mask  = 32'h71;
+          mask  = 32'h73;
           return K_RW;
         end
         default: return K_UNMAPPED;
@@ -374,9 +393,20 @@ module tb_ath_regs;
       value = m_cnt[N_RAY_COUNTERS+(a-'h240)/4];
       return K_RO;
     end
+    if (a >= 'h300 && a < 'h380 && a % 4 == 0) begin
+      int entry = (a - 'h300) / 8;
+      if (a % 8 == 0) begin
+        value = m_tree_lo[entry];
+        mask  = 32'hFFFF_FFFF;
+      end else begin
+        value = m_tree_hi[entry];
+        mask  = 32'hBFFF_FFFF;
+      end
+      return K_RW;
+    end
     case (a)
       'h000: begin
-        value = 32'h4154_0102;
+        value = 32'h4154_0103;
         return K_RO;
       end
       'h004: begin
@@ -504,14 +534,33 @@ module tb_ath_regs;
       return new_min > new_max || new_max == 0 || new_max > 2048 || total > 1024;
     end
 
-    // CTX_KEY: DIR_BITS 1 to 5, and only for a DISABLED context that holds no slot, whatever
-    // the strobes
+    // CTX_KEY: MODE 0 to 2, DIR_BITS 1 to 5, and only for a DISABLED context that holds no
+    // slot, whatever the strobes
     if (a >= 'h100 && a < 'h180 && a % 'h20 == 'h1C) begin
       int c = (a - 'h100) / 'h20;
-      return stored[6:4] < 1 || stored[6:4] > 5 || ctx_state[c] != CTX_DISABLED ||
-          occupancy[c] != 0;
+      return stored[1:0] == 2'd3 || stored[6:4] < 1 || stored[6:4] > 5 ||
+          ctx_state[c] != CTX_DISABLED || occupancy[c] != 0;
+    end
+
+    // Grid of a treelet-mode context
+    if (a >= 'h100 && a < 'h180 && a % 'h20 >= 'h04 && a % 'h20 <= 'h10) begin
+      return ctx_locked((a - 'h100) / 'h20);
+    end
+
+    // Treelet table: the entry's owner before and after the merged write
+    if (a >= 'h300 && a < 'h380) begin
+      int entry = (a - 'h300) / 8;
+      logic [31:0] lo_after = (a % 8 == 0) ? stored : m_tree_lo[entry];
+      logic [31:0] hi_after = (a % 8 == 0) ? m_tree_hi[entry] : stored;
+      return (m_tree_hi[entry][31] && ctx_locked(int'(m_tree_lo[entry][31:30]))) ||
+          (hi_after[31] && ctx_locked(int'(lo_after[31:30])));
     end
     return 0;
+  endfunction
+
+  // Locked for the treelet table and its own grid
+  function automatic bit ctx_locked(input int c);
+    return m_ctx_key[c][1:0] == 2'd2 && (ctx_state[c] != CTX_DISABLED || occupancy[c] != 0);
   endfunction
 
   // Apply a legal write to the model
@@ -527,6 +576,11 @@ module tb_ath_regs;
         'h1C: m_ctx_key[c] = stored;
         default: ;
       endcase
+      return;
+    end
+    if (a >= 'h300 && a < 'h380) begin
+      if (a % 8 == 0) m_tree_lo[(a-'h300)/8] = stored;
+      else m_tree_hi[(a-'h300)/8] = stored;
       return;
     end
     case (a)
@@ -598,10 +652,15 @@ module tb_ath_regs;
       end
       model_check(quota_min[c] === m_ctx_quota[c][11:0], $sformatf("o_quota_min[%0d]", c));
       model_check(quota_max[c] === m_ctx_quota[c][27:16], $sformatf("o_quota_max[%0d]", c));
-      model_check(ctx_key_mode[c] === key_mode_e'(m_ctx_key[c][0]), $sformatf(
-                  "o_ctx_key_mode[%0d] %0d, model %0d", c, ctx_key_mode[c], m_ctx_key[c][0]));
+      model_check(ctx_key_mode[c] === key_mode_e'(m_ctx_key[c][1:0]), $sformatf(
+                  "o_ctx_key_mode[%0d] %0d, model %0d", c, ctx_key_mode[c], m_ctx_key[c][1:0]));
       model_check(ctx_dir_bits[c] === m_ctx_key[c][6:4], $sformatf(
                   "o_ctx_dir_bits[%0d] %0d, model %0d", c, ctx_dir_bits[c], m_ctx_key[c][6:4]));
+    end
+    for (int i = 0; i < N_TREELETS; i++) begin
+      model_check(entry_matches(treelets[i], m_tree_lo[i], m_tree_hi[i]), $sformatf(
+                  "o_treelets[%0d] %016h, model LO %08h HI %08h", i, treelets[i], m_tree_lo[i],
+                  m_tree_hi[i]));
     end
     model_check(irq === m_irq, "o_irq");
     model_check(cmd_valid === m_cmd_valid, "o_cmd_valid");
@@ -672,7 +731,9 @@ module tb_ath_regs;
         m_cnt[16] += 32'(ev.hit_out);
         m_cnt[17] += 32'(ev.hit_packet);
         m_cnt[18] += 32'(ev.hit_drop_in) + 32'(ev.hit_drop_out);
-        if (ev.hit_close && ev.hit_close_cause <= 5) m_cnt[19+ev.hit_close_cause] += 1;
+        if (ev.hit_close && (ev.hit_close_cause <= 3 || ev.hit_close_cause == 5)) begin
+          m_cnt[19+ev.hit_close_cause] += 1;
+        end
         m_cnt[25] += 32'(ev.hit_out_stall);
         if (!m_clear_prev) begin
           m_cnt[1] += 32'(ev.ray_out);
@@ -888,7 +949,7 @@ module tb_ath_regs;
   endtask
 
   task automatic test_reset_values();
-    apb_read(REG_ID, 32'h4154_0102);
+    apb_read(REG_ID, 32'h4154_0103);
     apb_read(REG_CTRL, 32'h0);
     apb_read(REG_THRESHOLD, 32'd1024);
     apb_read(REG_TIMEOUT, 32'd0);
@@ -919,6 +980,7 @@ module tb_ath_regs;
       apb_read(CTX_BLOCK[c] + REG_CTX_KEY, 32'h30);
     end
     for (int i = 0; i < N_COUNTERS; i++) apb_read(counter_addr(i), 32'd0);
+    check_table_reset();
     check(threshold == 11'd1024 && timeout == 0 && watermark == 12'd64 && prefix_len == 0,
           "global configuration outputs at reset");
     check(hit_threshold == 8'd128 && hit_timeout == 16'd0 && hit_flush == 1'b0,
@@ -1158,9 +1220,9 @@ module tb_ath_regs;
           check(ctx_key_mode[c] == mode_before && ctx_dir_bits[c] == bits_before, $sformatf(
                 "context %0d key outputs unchanged by a refused write", c));
         end else begin
-          check(ctx_key_mode[c] == key_mode_e'(data[0]) && ctx_dir_bits[c] == data[6:4], $sformatf(
-                "context %0d key outputs %0d, %0d after decode, expected %0d, %0d", c,
-                ctx_key_mode[c], ctx_dir_bits[c], data[0], data[6:4]));
+          check(ctx_key_mode[c] == key_mode_e'(data[1:0]) && ctx_dir_bits[c] == data[6:4],
+                $sformatf("context %0d key outputs %0d, %0d after decode, expected %0d, %0d", c,
+                          ctx_key_mode[c], ctx_dir_bits[c], data[1:0], data[6:4]));
         end
       end
     join
@@ -1178,7 +1240,8 @@ module tb_ath_regs;
     for (int c = 0; c < N_CTX; c++) apb_write(key_addr(c), written[c]);
     for (int c = 0; c < N_CTX; c++) begin
       apb_read(key_addr(c), written[c]);
-      check(ctx_key_mode[c] == key_mode_e'(written[c][0]) && ctx_dir_bits[c] == written[c][6:4],
+      check(ctx_key_mode[c] == key_mode_e'(written[c][1:0]) &&
+                ctx_dir_bits[c] == written[c][6:4],
             $sformatf("context %0d key outputs after its write", c));
     end
 
@@ -1186,13 +1249,16 @@ module tb_ath_regs;
     apb_write(key_addr(0), 32'hFFFF_FFD1);
     apb_read(key_addr(0), 32'h51);
     apb_write(key_addr(0), 32'hFFFF_FF3E);
+    apb_read(key_addr(0), 32'h32);
+    check(ctx_key_mode[0] == KEY_TREELET, "context 0 in treelet mode");
+    apb_write(key_addr(0), 32'hFFFF_FF3C);
     apb_read(key_addr(0), 32'h30);
 
-    // Every DIR_BITS value in both modes, refused outside 1 to 5
+    // Every DIR_BITS value in every mode, refused outside 1 to 5 and for MODE 3
     expect_value = 32'h20;
-    for (int mode = 0; mode < 2; mode++) begin
+    for (int mode = 0; mode < 4; mode++) begin
       for (int bits = 0; bits < 8; bits++) begin
-        bit legal = bits >= 1 && bits <= 5;
+        bit legal = bits >= 1 && bits <= 5 && mode != 3;
         apb_write(key_addr(1), 32'(bits << 4) | 32'(mode), 4'hF, !legal);
         if (legal) expect_value = 32'(bits << 4) | 32'(mode);
         apb_read(key_addr(1), expect_value);
@@ -1212,6 +1278,23 @@ module tb_ath_regs;
     apb_read(key_addr(2), 32'h41);
     apb_write(key_addr(2), 32'h1234_5651, 4'b0001);
     apb_read(key_addr(2), 32'h51);
+
+    // MODE 3 with every legal DIR_BITS, and beside bits that would be refused anyway
+    for (int bits = 0; bits < 8; bits++) begin
+      apb_write(key_addr(3), 32'(bits << 4) | 32'h3, 4'hF, 1'b1);
+      apb_write(key_addr(3), 32'hFFFF_FF03 | 32'(bits << 4), 4'b0001, 1'b1);
+      apb_read(key_addr(3), 32'h50);
+      check(ctx_key_mode[3] == KEY_ORIGIN && ctx_dir_bits[3] == 3'd5,
+            "context 3 key outputs kept by a MODE 3 write");
+    end
+    apb_write(key_addr(3), 32'h0000_0033, 4'b1110);
+    apb_read(key_addr(3), 32'h50);
+    apb_write(key_addr(3), 32'h0000_0032);
+    apb_read(key_addr(3), 32'h32);
+    check(ctx_key_mode[3] == KEY_TREELET && ctx_dir_bits[3] == 3'd3, "context 3 in treelet mode");
+    apb_write(key_addr(3), 32'h0000_0033, 4'b0001, 1'b1);
+    apb_read(key_addr(3), 32'h32);
+    apb_write(key_addr(3), 32'h0000_0050);
 
     // Refused unless the context is DISABLED and holds no slot, whatever the other contexts do
     for (int c = 0; c < N_CTX; c++) key_refusals(c, busy, held);
@@ -1262,7 +1345,7 @@ module tb_ath_regs;
     @(posedge clk);
     apb_write(key_addr(c), taken);
     apb_read(key_addr(c), taken);
-    check(ctx_key_mode[c] == key_mode_e'(taken[0]) && ctx_dir_bits[c] == taken[6:4], $sformatf(
+    check(ctx_key_mode[c] == key_mode_e'(taken[1:0]) && ctx_dir_bits[c] == taken[6:4], $sformatf(
           "context %0d key outputs after a write beside busy contexts", c));
     drive_status_defaults();
     @(posedge clk);
@@ -1281,13 +1364,19 @@ module tb_ath_regs;
         12'h26C,
         12'h27C,
         12'h280,
-        12'h300,
+        12'h2FC,
+        12'h380,
+        12'h384,
+        12'h3FC,
         12'hFFC,
         12'h001,
         12'h00A,
         12'h102,
         12'h201,
-        12'h243
+        12'h243,
+        12'h301,
+        12'h306,
+        12'h37F
     };
     logic [11:0] read_only[$] = '{
         REG_ID,
@@ -1310,7 +1399,7 @@ module tb_ath_regs;
       apb_write(read_only[i], 32'h0000_0000, 4'hF, 1'b1);
       apb_write(read_only[i], 32'hFFFF_FFFF, 4'b0000, 1'b1);
     end
-    apb_read(REG_ID, 32'h4154_0102);
+    apb_read(REG_ID, 32'h4154_0103);
     for (int i = 0; i < N_COUNTERS; i++) begin
       apb_write(counter_addr(i), 32'h1234_5678, 4'hF, 1'b1);
       apb_read(counter_addr(i), 32'd0);
@@ -1559,6 +1648,7 @@ module tb_ath_regs;
       one.push_back(e);
       map.push_back(18);
       for (int cause = 0; cause < 6; cause++) begin
+        if (cause == 4) continue;
         e = '0;
         e.hit_close = 1;
         e.hit_close_cause = 3'(cause);
@@ -1584,12 +1674,6 @@ module tb_ath_regs;
       e = '0;
       e.close = 1;
       e.close_cause = 3'(cause);
-      pulse(e);
-    end
-    for (int cause = 6; cause < 8; cause++) begin
-      e = '0;
-      e.hit_close = 1;
-      e.hit_close_cause = 3'(cause);
       pulse(e);
     end
     e = '0;
@@ -1960,6 +2044,506 @@ module tb_ath_regs;
     @(posedge clk);
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // Treelet table and the grid of treelet-mode contexts
+  // ---------------------------------------------------------------------------------------------
+  function automatic logic [11:0] tree_addr(input int entry, input bit high);
+    return 12'(12'h300 + 8 * entry + (high ? 4 : 0));
+  endfunction
+
+  function automatic logic [31:0] lo_word(input logic [1:0] owner, input int x, input int y,
+                                          input int z);
+    return {owner, 10'(z), 10'(y), 10'(x)};
+  endfunction
+
+  function automatic logic [31:0] hi_word(input bit enable, input int x, input int y,
+                                          input int z);
+    return {enable, 1'b0, 10'(z), 10'(y), 10'(x)};
+  endfunction
+
+  // Cells that tell the entries apart
+  function automatic logic [31:0] lo_of(input int entry, input logic [1:0] owner);
+    return lo_word(owner, 10 * entry + 1, 10 * entry + 2, 10 * entry + 3);
+  endfunction
+
+  function automatic logic [31:0] hi_of(input int entry, input bit enable);
+    return hi_word(enable, 500 + 10 * entry + 1, 500 + 10 * entry + 2, 500 + 10 * entry + 3);
+  endfunction
+
+  task automatic apb_peek(input logic [11:0] addr, output logic [31:0] value);
+    apb_request(1'b0, addr, 32'd0, 4'd0, 1'b0, 1'b0, 32'd0);
+    value = last_rdata;
+  endtask
+
+  task automatic check_table_reset();
+    for (int i = 0; i < N_TREELETS; i++) begin
+      apb_read(tree_addr(i, 0), 32'h3FFF_FFFF);
+      apb_read(tree_addr(i, 1), 32'h0000_0000);
+      check(treelets[i].enable === 1'b0 && treelets[i].owner === 2'd0 &&
+                treelets[i].low[0] === 10'd1023 && treelets[i].low[1] === 10'd1023 &&
+                treelets[i].low[2] === 10'd1023 && treelets[i].high[0] === 10'd0 &&
+                treelets[i].high[1] === 10'd0 && treelets[i].high[2] === 10'd0,
+            $sformatf("o_treelets[%0d] at reset: %016h", i, treelets[i]));
+    end
+  endtask
+
+  // Key modes, written while every context is DISABLED and empty
+  task automatic set_modes(input logic [1:0] modes[N_CTX]);
+    drive_status_defaults();
+    @(posedge clk);
+    for (int c = 0; c < N_CTX; c++) apb_write(key_addr(c), 32'h30 | 32'(modes[c]));
+  endtask
+
+  task automatic set_status(input ctx_state_e states[N_CTX],
+                            input logic [COUNT_W-1:0] slots[N_CTX]);
+    for (int c = 0; c < N_CTX; c++) begin
+      ctx_state[c] <= states[c];
+      occupancy[c] <= slots[c];
+    end
+    @(posedge clk);
+  endtask
+
+  task automatic set_context(input int c, input ctx_state_e state, input logic [COUNT_W-1:0] slots);
+    ctx_state[c] <= state;
+    occupancy[c] <= slots;
+    @(posedge clk);
+  endtask
+
+  // Both words of an entry, written while no context is locked
+  task automatic tree_load(input int entry, input logic [31:0] lo, input logic [31:0] hi);
+    apb_write(tree_addr(entry, 0), lo);
+    apb_write(tree_addr(entry, 1), hi);
+    apb_read(tree_addr(entry, 0), lo);
+    apb_read(tree_addr(entry, 1), hi);
+  endtask
+
+  task automatic tree_accepted(input int entry, input bit high, input logic [31:0] data,
+                               input logic [3:0] strobe, input logic [31:0] expect_lo,
+                               input logic [31:0] expect_hi, input string what);
+    apb_write(tree_addr(entry, high), data, strobe);
+    apb_read(tree_addr(entry, 0), expect_lo);
+    apb_read(tree_addr(entry, 1), expect_hi);
+    check(entry_matches(treelets[entry], expect_lo, expect_hi), $sformatf(
+          "%s: o_treelets[%0d] %016h after the write", what, entry, treelets[entry]));
+  endtask
+
+  // A refused write leaves both words of the entry and the whole of o_treelets as they were
+  task automatic tree_refused(input int entry, input bit high, input logic [31:0] data,
+                              input logic [3:0] strobe, input string what);
+    treelet_entry_t kept[N_TREELETS];
+    logic [31:0] lo;
+    logic [31:0] hi;
+    apb_peek(tree_addr(entry, 0), lo);
+    apb_peek(tree_addr(entry, 1), hi);
+    kept = treelets;
+    apb_write(tree_addr(entry, high), data, strobe, 1'b1);
+    apb_read(tree_addr(entry, 0), lo);
+    apb_read(tree_addr(entry, 1), hi);
+    for (int i = 0; i < N_TREELETS; i++) begin
+      check(treelets[i] === kept[i], $sformatf("%s: o_treelets[%0d] %016h, was %016h", what, i,
+                                               treelets[i], kept[i]));
+    end
+  endtask
+
+  task automatic test_tree_strobes();
+    logic [31:0] lo;
+    logic [31:0] hi;
+    drive_status_defaults();
+    @(posedge clk);
+
+    // Every lane of both words on its own
+    lo = lo_word(2'd1, 1023, 0, 512);
+    tree_accepted(10, 0, lo, 4'hF, lo, 32'h0, "full TREE_LO write");
+    tree_accepted(10, 0, 32'h1234_5678, 4'b0001, {lo[31:8], 8'h78}, 32'h0, "TREE_LO lane 0");
+    lo = {lo[31:8], 8'h78};
+    tree_accepted(10, 0, 32'h1234_5678, 4'b0010, {lo[31:16], 8'h56, lo[7:0]}, 32'h0,
+                  "TREE_LO lane 1");
+    lo = {lo[31:16], 8'h56, lo[7:0]};
+    tree_accepted(10, 0, 32'h1234_5678, 4'b0100, {lo[31:24], 8'h34, lo[15:0]}, 32'h0,
+                  "TREE_LO lane 2");
+    lo = {lo[31:24], 8'h34, lo[15:0]};
+    tree_accepted(10, 0, 32'hC234_5678, 4'b1000, {8'hC2, lo[23:0]}, 32'h0, "TREE_LO lane 3");
+    lo = {8'hC2, lo[23:0]};
+    tree_accepted(10, 0, 32'h0000_0000, 4'b0000, lo, 32'h0, "TREE_LO with no strobe");
+
+    // Bit 30 of TREE_HI reads 0
+    tree_accepted(10, 1, 32'hFFFF_FFFF, 4'hF, lo, 32'hBFFF_FFFF, "TREE_HI all ones");
+    tree_accepted(10, 1, 32'h4000_0000, 4'b1000, lo, 32'h00FF_FFFF, "TREE_HI bit 30 alone");
+    tree_accepted(10, 1, 32'h8765_4321, 4'b0110, lo, 32'h0065_43FF, "TREE_HI lanes 1 and 2");
+    tree_accepted(10, 1, 32'hC0A9_8700, 4'b1001, lo, 32'h8065_4300, "TREE_HI lanes 0 and 3");
+    tree_accepted(10, 1, 32'h7FFF_FFFF, 4'b1000, lo, 32'h3F65_4300, "TREE_HI ENABLE cleared");
+
+    // Back to the reset values
+    tree_accepted(10, 0, 32'h3FFF_FFFF, 4'hF, 32'h3FFF_FFFF, 32'h3F65_4300, "TREE_LO reset value");
+    tree_accepted(10, 1, 32'h0, 4'hF, 32'h3FFF_FFFF, 32'h0, "TREE_HI reset value");
+  endtask
+
+  // The write rule of the treelet table. Context 0 runs in origin mode, 1 and 2 are in
+  // treelet mode and 3 runs in direction mode.
+  task automatic test_tree_writes();
+    ctx_state_e lock_states[8] = '{
+        CTX_ACTIVE,
+        CTX_ACTIVE,
+        CTX_ABORTING,
+        CTX_ABORTING,
+        CTX_SAVING,
+        CTX_SAVING,
+        CTX_DISABLED,
+        CTX_DISABLED
+    };
+    logic [COUNT_W-1:0] lock_slots[8] = '{0, 12, 0, 30, 0, 2048, 1, 2048};
+    logic [31:0] lo;
+    logic [31:0] hi;
+
+    set_modes('{2'd0, 2'd2, 2'd2, 2'd1});
+
+    // Entries 0 to 8, loaded while nothing is locked
+    tree_load(0, lo_of(0, 0), hi_of(0, 1));
+    tree_load(1, lo_of(1, 0), hi_of(1, 0));
+    tree_load(2, lo_of(2, 0), hi_of(2, 1));
+    tree_load(3, lo_of(3, 1), hi_of(3, 0));
+    tree_load(4, lo_of(4, 1), hi_of(4, 1));
+    tree_load(5, lo_of(5, 3), hi_of(5, 1));
+    tree_load(6, lo_of(6, 1), hi_of(6, 0));
+    tree_load(7, lo_of(7, 2), hi_of(7, 1));
+    tree_load(8, lo_of(8, 2), hi_of(8, 0));
+
+    // Every context runs but context 2, which is DISABLED and empty
+    set_status('{CTX_ACTIVE, CTX_ACTIVE, CTX_DISABLED, CTX_ACTIVE},
+               '{12'd40, 12'd12, 12'd0, 12'd9});
+
+    // The examples of the specification
+    tree_refused(0, 0, lo_of(0, 1), 4'hF, "enabled owner 0 to locked owner 1");
+    tree_accepted(1, 0, lo_of(1, 1), 4'hF, lo_of(1, 1), hi_of(1, 0),
+                  "disabled owner 0 to locked owner 1");
+    tree_refused(1, 1, hi_of(1, 1), 4'hF, "ENABLE set for locked owner 1");
+    hi = hi_word(1, 1000, 1001, 1002);
+    tree_accepted(2, 1, hi, 4'hF, lo_of(2, 0), hi, "new high cells for origin-mode owner 0");
+    tree_accepted(3, 0, lo_of(3, 0), 4'hF, lo_of(3, 0), hi_of(3, 0),
+                  "disabled owner 1 to owner 0");
+    tree_accepted(3, 1, hi_of(3, 1), 4'hF, lo_of(3, 0), hi_of(3, 1), "ENABLE set for owner 0");
+    tree_refused(4, 1, hi_of(4, 0), 4'hF, "ENABLE cleared for locked owner 1");
+
+    // Handed over from running origin-mode and direction-mode contexts
+    tree_accepted(0, 0, lo_of(0, 2), 4'hF, lo_of(0, 2), hi_of(0, 1),
+                  "enabled entry of running origin-mode context 0 to free context 2");
+    tree_accepted(5, 0, lo_of(5, 0), 4'hF, lo_of(5, 0), hi_of(5, 1),
+                  "enabled entry of running direction-mode context 3 to context 0");
+
+    // Disabled entries of the running treelet-mode context 1 are free
+    lo = lo_word(2'd1, 60, 61, 62);
+    tree_accepted(6, 0, lo, 4'hF, lo, hi_of(6, 0), "new low cells of a disabled entry of owner 1");
+    hi = hi_word(0, 70, 71, 72);
+    tree_accepted(6, 1, hi, 4'hF, lo, hi, "new high cells of a disabled entry of owner 1");
+    tree_accepted(6, 0, lo_of(6, 2), 4'hF, lo_of(6, 2), hi, "disabled entry of owner 1 to owner 2");
+    tree_accepted(6, 1, hi_of(6, 1), 4'hF, lo_of(6, 2), hi_of(6, 1), "ENABLE set for free owner 2");
+
+    // Enabled entries of context 1 are refused before the write, whatever it writes
+    tree_refused(4, 0, lo_word(2'd1, 0, 0, 0), 4'hF, "new low cells of locked owner 1");
+    tree_refused(4, 0, lo_of(4, 0), 4'hF, "locked owner 1 to origin-mode owner 0");
+    tree_refused(4, 0, lo_of(4, 2), 4'hF, "locked owner 1 to free owner 2");
+    tree_refused(4, 0, lo_of(4, 1), 4'hF, "same value for locked owner 1");
+    tree_refused(4, 1, hi_word(1, 0, 0, 0), 4'hF, "new high cells of locked owner 1");
+    tree_refused(4, 0, 32'h0, 4'b0000, "TREE_LO with no strobe for locked owner 1");
+    tree_refused(4, 1, 32'h0, 4'b0000, "TREE_HI with no strobe for locked owner 1");
+
+    // and after it
+    tree_accepted(8, 0, lo_of(8, 1), 4'hF, lo_of(8, 1), hi_of(8, 0),
+                  "disabled entry of owner 2 to owner 1");
+    tree_refused(8, 1, hi_of(8, 1), 4'hF, "ENABLE set for locked owner 1");
+    tree_refused(7, 0, lo_of(7, 1), 4'hF, "enabled free owner 2 to locked owner 1");
+
+    // An owner change with one of the two contexts free is refused in both directions, for
+    // every way of being locked. Occupancy alone locks a DISABLED context.
+    for (int locked = 1; locked <= 2; locked++) begin
+      int free = 3 - locked;
+      set_context(1, CTX_DISABLED, 12'd0);
+      set_context(2, CTX_DISABLED, 12'd0);
+      tree_load(9, lo_of(9, 2'(locked)), hi_of(9, 1));
+      tree_load(11, lo_of(11, 2'(free)), hi_of(11, 1));
+      tree_load(12, lo_of(12, 2'(free)), hi_of(12, 0));
+      tree_load(13, lo_of(13, 2'(locked)), hi_of(13, 0));
+      foreach (lock_states[v]) begin
+        set_context(locked, lock_states[v], lock_slots[v]);
+        set_context(free, CTX_DISABLED, 12'd0);
+        tree_refused(9, 0, lo_of(9, 2'(free)), 4'hF, $sformatf(
+                     "locked owner %0d (%s, %0d slots) to free owner %0d", locked,
+                     lock_states[v].name(), lock_slots[v], free));
+        tree_refused(11, 0, lo_of(11, 2'(locked)), 4'hF, $sformatf(
+                     "free owner %0d to locked owner %0d (%s, %0d slots)", free, locked,
+                     lock_states[v].name(), lock_slots[v]));
+        tree_refused(11, 0, lo_of(11, 2'(locked)), 4'b1000, $sformatf(
+                     "TREE_LO lane 3 of an enabled entry to locked owner %0d (%s, %0d slots)",
+                     locked, lock_states[v].name(), lock_slots[v]));
+        tree_refused(13, 1, hi_of(13, 1), 4'hF, $sformatf(
+                     "ENABLE set for locked owner %0d (%s, %0d slots)", locked,
+                     lock_states[v].name(), lock_slots[v]));
+        tree_refused(9, 1, hi_of(9, 0), 4'hF, $sformatf(
+                     "ENABLE cleared for locked owner %0d (%s, %0d slots)", locked,
+                     lock_states[v].name(), lock_slots[v]));
+      end
+
+      // Taken once both are free. Entry 12 is disabled, so its owner may move to a locked
+      // context.
+      set_context(locked, CTX_DISABLED, 12'd0);
+      tree_accepted(9, 0, lo_of(9, 2'(free)), 4'hF, lo_of(9, 2'(free)), hi_of(9, 1), $sformatf(
+                    "owner %0d to %0d, both free", locked, free));
+      tree_accepted(11, 0, lo_of(11, 2'(locked)), 4'hF, lo_of(11, 2'(locked)), hi_of(11, 1),
+                    $sformatf("owner %0d to %0d, both free", free, locked));
+      set_context(locked, CTX_SAVING, 12'd5);
+      tree_accepted(12, 0, lo_of(12, 2'(locked)), 4'b1000, lo_of(12, 2'(locked)), hi_of(12, 0),
+                    $sformatf("disabled entry to locked owner %0d", locked));
+      tree_accepted(12, 1, hi_of(12, 0) | 32'h4000_0000, 4'hF, lo_of(12, 2'(locked)),
+                    hi_of(12, 0), $sformatf("disabled entry of locked owner %0d kept disabled",
+                                            locked));
+      set_context(locked, CTX_DISABLED, 12'd0);
+    end
+
+    // Strobes: the rule reads OWNER' and ENABLE' from the merged word. Context 1 runs, 2 is
+    // free.
+    set_status('{CTX_ACTIVE, CTX_ACTIVE, CTX_DISABLED, CTX_ACTIVE},
+               '{12'd40, 12'd12, 12'd0, 12'd9});
+    lo = lo_of(7, 2);
+    tree_accepted(7, 0, 32'h7ABC_DEF0, 4'b0111, {lo[31:24], 24'hBC_DEF0}, hi_of(7, 1),
+                  "TREE_LO without lane 3, OWNER 1 in the data");
+    lo = {lo[31:24], 24'hBC_DEF0};
+    tree_refused(7, 0, 32'h4000_0000, 4'b1000, "TREE_LO lane 3 to locked owner 1");
+    tree_accepted(7, 0, 32'hBF00_0000, 4'b1000, {8'hBF, lo[23:0]}, hi_of(7, 1),
+                  "TREE_LO lane 3, owner 2 kept");
+    tree_refused(4, 1, 32'h0012_3456, 4'b0111, "TREE_HI without lane 3 for locked owner 1");
+    tree_refused(4, 1, 32'h0000_0000, 4'b1000, "TREE_HI lane 3 clears ENABLE of locked owner 1");
+    tree_refused(4, 0, 32'h0012_3456, 4'b0111, "TREE_LO without lane 3 for locked owner 1");
+    hi = hi_of(6, 1);
+    hi[31:24] = 8'h00;
+    tree_accepted(6, 1, 32'h0000_0000, 4'b1000, lo_of(6, 2), hi,
+                  "TREE_HI lane 3 clears ENABLE of owner 2");
+    lo = lo_of(6, 2);
+    lo[31:30] = 2'd1;
+    tree_accepted(6, 0, lo_of(6, 1), 4'b1000, lo, hi, "disabled entry to locked owner 1 by lane 3");
+    hi[23:0] = 24'hAB_CDEF;
+    tree_accepted(6, 1, 32'hFFAB_CDEF, 4'b0111, lo, hi,
+                  "TREE_HI without lane 3, ENABLE in the data");
+    tree_refused(6, 1, 32'h8000_0000, 4'b1000, "TREE_HI lane 3 sets ENABLE for locked owner 1");
+    hi[31:24] = 8'h3F;
+    tree_accepted(6, 1, 32'h7F00_0000, 4'b1000, lo, hi,
+                  "TREE_HI lane 3 with ENABLE clear and bit 30 set");
+
+    // The states of the decode cycle decide, not those of the cycles around it
+    drive_status_defaults();
+    @(posedge clk);
+    tree_load(14, lo_of(14, 1), hi_of(14, 1));
+    write_around_decode(tree_addr(14, 1), hi_of(14, 0), 1, CTX_DISABLED, 0, CTX_ACTIVE, 0,
+                        CTX_DISABLED, 0, 1'b1);
+    write_around_decode(tree_addr(14, 1), hi_of(14, 0), 1, CTX_DISABLED, 0, CTX_DISABLED, 1,
+                        CTX_DISABLED, 0, 1'b1);
+    write_around_decode(tree_addr(14, 0), lo_of(14, 2), 1, CTX_ACTIVE, 3, CTX_DISABLED, 0,
+                        CTX_ACTIVE, 3, 1'b0);
+    apb_read(tree_addr(14, 0), lo_of(14, 2));
+    write_around_decode(tree_addr(14, 0), lo_of(14, 1), 1, CTX_DISABLED, 0, CTX_SAVING, 0,
+                        CTX_DISABLED, 0, 1'b1);
+    apb_read(tree_addr(14, 0), lo_of(14, 2));
+
+    // Back to origin mode and the reset values
+    set_modes('{2'd0, 2'd0, 2'd0, 2'd0});
+    for (int i = 0; i < N_TREELETS; i++) tree_load(i, 32'h3FFF_FFFF, 32'h0);
+    check_table_reset();
+  endtask
+
+  // A write with context c's state and occupancy set for its setup cycle, changed in its decode
+  // cycle and again in its PREADY cycle. The model follows every output through all three.
+  task automatic write_around_decode(
+      input logic [11:0] addr, input logic [31:0] data, input int c,
+      input ctx_state_e setup_state, input logic [COUNT_W-1:0] setup_slots,
+      input ctx_state_e decode_state, input logic [COUNT_W-1:0] decode_slots,
+      input ctx_state_e ready_state, input logic [COUNT_W-1:0] ready_slots,
+      input bit expect_error);
+    ctx_state[c] <= setup_state;
+    occupancy[c] <= setup_slots;
+    @(posedge clk);
+    fork
+      apb_write(addr, data, 4'hF, expect_error);
+      begin
+        @(posedge clk iff (psel === 1'b1 && penable === 1'b0));
+        #1;
+        ctx_state[c] = decode_state;
+        occupancy[c] = decode_slots;
+        @(posedge clk);
+        #1;
+        ctx_state[c] = ready_state;
+        occupancy[c] = ready_slots;
+      end
+    join
+    drive_status_defaults();
+    @(posedge clk);
+  endtask
+
+  // CTX_EXP and CTX_BASE of a treelet-mode context are written only while it is DISABLED and
+  // empty. The other contexts are in treelet mode and running, which must not matter.
+  task automatic test_grid_lock();
+    ctx_state_e lock_states[9] = '{
+        CTX_ACTIVE,
+        CTX_ACTIVE,
+        CTX_ACTIVE,
+        CTX_ABORTING,
+        CTX_ABORTING,
+        CTX_SAVING,
+        CTX_SAVING,
+        CTX_DISABLED,
+        CTX_DISABLED
+    };
+    logic [COUNT_W-1:0] lock_slots[9] = '{0, 1, 2048, 0, 77, 0, 300, 1, 2048};
+    logic [11:0] offsets[4] = '{REG_CTX_EXP, REG_CTX_BASE_X, REG_CTX_BASE_Y, REG_CTX_BASE_Z};
+    logic [31:0] masks[4] = '{32'hFF, 32'hFF_FFFF, 32'hFF_FFFF, 32'hFF_FFFF};
+
+    for (int c = 0; c < N_CTX; c++) begin
+      for (int mode = 0; mode < 3; mode++) begin
+        logic [1:0] modes[N_CTX];
+        logic [31:0] grid[4];
+        for (int other = 0; other < N_CTX; other++) modes[other] = 2'd2;
+        modes[c] = 2'(mode);
+        set_modes(modes);
+        foreach (offsets[r]) begin
+          grid[r] = $urandom & masks[r];
+          apb_write(CTX_BLOCK[c] + offsets[r], grid[r]);
+        end
+        for (int v = 0; v <= 9; v++) begin
+          bit refuse = (mode == 2) && (v < 9);
+          for (int other = 0; other < N_CTX; other++) begin
+            if (other == c) continue;
+            ctx_state[other] <= CTX_ACTIVE;
+            occupancy[other] <= 12'(10 + other);
+          end
+          if (v < 9) set_context(c, lock_states[v], lock_slots[v]);
+          else set_context(c, CTX_DISABLED, 12'd0);
+          foreach (offsets[r]) begin
+            logic [31:0] data;
+            data = $urandom;
+            if ((data & masks[r]) == grid[r]) data ^= 32'h1;
+            apb_write(CTX_BLOCK[c] + offsets[r], data, 4'hF, refuse);
+            if (!refuse) grid[r] = data & masks[r];
+            apb_read(CTX_BLOCK[c] + offsets[r], grid[r]);
+            check(32'(ctx_exp[c]) == grid[0] && 32'(ctx_base[c][0]) == grid[1] &&
+                      32'(ctx_base[c][1]) == grid[2] && 32'(ctx_base[c][2]) == grid[3],
+                  $sformatf("context %0d mode %0d, %s with %0d slots: grid after a %s write", c,
+                            mode, (v < 9) ? lock_states[v].name() : "DISABLED",
+                            (v < 9) ? lock_slots[v] : 0, refuse ? "refused" : "taken"));
+          end
+          apb_write(CTX_BLOCK[c] + REG_CTX_EXP, 32'h0, 4'b0000, refuse);
+          apb_write(CTX_BLOCK[c] + REG_CTX_BASE_Z, 32'h0, 4'b0110, refuse);
+          if (!refuse) grid[3] &= 32'h0000_00FF;
+          apb_read(CTX_BLOCK[c] + REG_CTX_BASE_Z, grid[3]);
+        end
+        drive_status_defaults();
+        @(posedge clk);
+      end
+    end
+
+    // The decode cycle decides
+    write_around_decode(CTX_BLOCK[1] + REG_CTX_EXP, 32'h55, 1, CTX_DISABLED, 0, CTX_DISABLED, 0,
+                        CTX_DISABLED, 0, 1'b0);
+    set_modes('{2'd0, 2'd2, 2'd0, 2'd0});
+    write_around_decode(CTX_BLOCK[1] + REG_CTX_EXP, 32'h66, 1, CTX_DISABLED, 0, CTX_DISABLED, 1,
+                        CTX_DISABLED, 0, 1'b1);
+    write_around_decode(CTX_BLOCK[1] + REG_CTX_BASE_Y, 32'h12_3456, 1, CTX_ABORTING, 4,
+                        CTX_DISABLED, 0, CTX_ABORTING, 4, 1'b0);
+    write_around_decode(CTX_BLOCK[1] + REG_CTX_BASE_X, 32'h65_4321, 1, CTX_DISABLED, 0,
+                        CTX_ACTIVE, 0, CTX_DISABLED, 0, 1'b1);
+    apb_read(CTX_BLOCK[1] + REG_CTX_EXP, 32'h55);
+    apb_read(CTX_BLOCK[1] + REG_CTX_BASE_Y, 32'h12_3456);
+    set_modes('{2'd0, 2'd0, 2'd0, 2'd0});
+  endtask
+
+  // Random table, CTX_KEY and grid writes and reads with random states and occupancies
+  task automatic test_tree_random(input int accesses);
+    int taken[3] = '{0, 0, 0};
+    int refused[3] = '{0, 0, 0};
+    for (int n = 0; n < accesses; n++) begin
+      int unsigned pick;
+      logic [11:0] addr;
+      logic [31:0] data;
+      logic [3:0] strobe;
+      logic [31:0] value;
+      logic [31:0] mask;
+      logic [31:0] stored;
+      int group;
+      bit error;
+      pick = $urandom_range(0, 99);
+      if ($urandom_range(0, 3) == 0) begin
+        for (int c = 0; c < N_CTX; c++) begin
+          ctx_state[c] <= ctx_state_e'($urandom_range(0, 3));
+          occupancy[c] <= ($urandom_range(0, 1) == 0) ? 12'd0 : 12'($urandom_range(1, 2048));
+        end
+        @(posedge clk);
+      end
+      if (pick < 30) begin
+        addr = tree_addr($urandom_range(0, N_TREELETS - 1), 1'($urandom));
+        data = $urandom;
+        group = 0;
+      end else if (pick < 45) begin
+        addr = key_addr($urandom_range(0, N_CTX - 1));
+        data = ($urandom & ~32'h70) | (32'($urandom_range(1, 5)) << 4);
+        group = 1;
+      end else if (pick < 55) begin
+        addr = CTX_BLOCK[$urandom_range(0, N_CTX-1)] + 12'(4 * $urandom_range(1, 4));
+        data = $urandom;
+        group = 2;
+      end else begin
+        addr = (pick < 85) ? tree_addr($urandom_range(0, N_TREELETS - 1), 1'($urandom)) :
+            CTX_BLOCK[$urandom_range(0, N_CTX-1)] + 12'(4 * $urandom_range(1, 7));
+        group = -1;
+      end
+      strobe = ($urandom_range(0, 1) == 0) ? 4'hF : 4'($urandom);
+      if (group < 0) begin
+        void'(model_lookup(addr, value, mask));
+        apb_request(1'b0, addr, 32'd0, 4'd0, 1'b1, 1'b0, value);
+      end else begin
+        error = model_write_error(addr, data, strobe, stored);
+        apb_request(1'b1, addr, data, strobe, 1'b1, error, 32'd0);
+        if (error) refused[group]++;
+        else taken[group]++;
+      end
+    end
+    for (int group = 0; group < 3; group++) begin
+      check(taken[group] > 20 && refused[group] > 20, $sformatf(
+            "random %s writes: %0d taken, %0d refused", group == 0 ? "table" :
+            group == 1 ? "CTX_KEY" : "grid", taken[group], refused[group]));
+    end
+    drive_status_defaults();
+    @(posedge clk);
+  endtask
+
+  // 0x260 is a reserved counter word between BINS and TIMEOUT. Code 4 of the cause is never
+  // driven with a hand-over, because it is not a value of hit_close_e.
+  task automatic test_reserved_counter();
+    events_t e;
+    int expect_close[6] = '{1, 2, 3, 4, 0, 5};
+    apb_write(REG_CTRL, 32'h1);
+    e = '0;
+    foreach (expect_close[cause]) begin
+      if (cause == 4) continue;
+      e.hit_close = 1;
+      e.hit_close_cause = 3'(cause);
+      repeat (expect_close[cause]) pulse(e);
+    end
+    e = '0;
+    e.hit_close_cause = 3'd4;
+    pulse(e);
+    e = all_events();
+    access_events = e;
+    apb_read(12'h260, 32'd0);
+    for (int cause = 0; cause < 6; cause++) begin
+      apb_read(counter_addr(19 + cause), 32'(expect_close[cause]) + ((cause == 5) ? 32'd1 : 32'd0));
+    end
+    apb_write(12'h260, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    apb_write(12'h260, 32'h0000_0001, 4'b0001, 1'b1);
+    apb_write(12'h260, 32'h0000_0000, 4'b0000, 1'b1);
+    apb_read(12'h260, 32'd0);
+    apb_read(REG_CNT_HIT_CLOSE_BINS, 32'd4);
+    apb_read(REG_CNT_HIT_CLOSE_TIMEOUT, 32'd6);
+    apb_read(REG_ID, 32'h4154_0103);
+    apb_write(REG_CTRL, 32'h1);
+  endtask
+
   // Random accesses and events against the model
   logic [11:0] random_addrs[$];
 
@@ -2021,6 +2605,10 @@ module tb_ath_regs;
       random_addrs.push_back(CTX_BLOCK[c] + 12'(offset));
     end
     for (int i = 0; i < N_COUNTERS; i++) random_addrs.push_back(counter_addr(i));
+    for (int i = 0; i < N_TREELETS; i++) begin
+      random_addrs.push_back(tree_addr(i, 0));
+      random_addrs.push_back(tree_addr(i, 1));
+    end
     fork
       begin
         for (int n = 0; n < accesses; n++) begin
@@ -2051,9 +2639,13 @@ module tb_ath_regs;
       begin
         while (!stop_events) begin
           @(negedge clk);
-          // Events sparse enough that W1C clears are seen to work
+          // Events sparse enough that W1C clears are seen to work. A hand-over carries a cause
+          // of hit_close_e only, because the counter unit asserts on any other code.
           if ($urandom_range(0, 3) == 0) ev = events_t'(EVENTS_W'({$urandom, $urandom}));
           else ev = '0;
+          if (ev.hit_close && ev.hit_close_cause inside {3'd4, 3'd6, 3'd7}) begin
+            ev.hit_close_cause = 3'($urandom_range(0, 3));
+          end
         end
         @(negedge clk);
         ev = '0;
@@ -2071,6 +2663,9 @@ module tb_ath_regs;
     apb_write(REG_IRQ_ENABLE, 32'hFFFF);
     apb_write(CTX_BLOCK[1] + REG_CTX_KEY, 32'h41);
     apb_read(CTX_BLOCK[1] + REG_CTX_KEY, 32'h41);
+    apb_write(tree_addr(5, 0), lo_word(2'd3, 7, 8, 9));
+    apb_write(tree_addr(5, 1), hi_word(1, 17, 18, 19));
+    apb_write(CTX_BLOCK[2] + REG_CTX_KEY, 32'h32);
     e = '0;
     e.ray_in = 1;
     e.nan = 1;
@@ -2096,7 +2691,10 @@ module tb_ath_regs;
     apb_read(REG_IRQ_ENABLE, 32'd0);
     apb_read(REG_CNT_RAYS_IN, 32'd0);
     apb_read(CTX_BLOCK[1] + REG_CTX_KEY, 32'h30);
+    apb_read(CTX_BLOCK[2] + REG_CTX_KEY, 32'h30);
     check(ctx_key_mode[1] == KEY_ORIGIN && ctx_dir_bits[1] == 3'd3, "key outputs after reset");
+    check(ctx_key_mode[2] == KEY_ORIGIN, "treelet mode cleared by reset");
+    check_table_reset();
     check(irq == 1'b0, "o_irq low after reset");
     // Write in the first cycle after reset
     reset_dut(2);
@@ -2156,6 +2754,11 @@ module tb_ath_regs;
     test_commands();
     test_command_readback();
     test_wait_state();
+    test_reserved_counter();
+    test_tree_strobes();
+    test_tree_writes();
+    test_grid_lock();
+    test_tree_random(RANDOM_TABLE_ACCESSES);
     test_random(RANDOM_ACCESSES);
     test_reset_mid_traffic();
     idle(4);
