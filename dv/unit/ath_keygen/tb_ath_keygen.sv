@@ -7,7 +7,6 @@ module tb_ath_keygen;
   localparam int WATCHDOG_CYCLES = 6_000_000;
   localparam int STALL_LIMIT = 10_000;
   localparam int MAX_REPORTS = 20;
-  localparam int N_AXES = 3;
   localparam int GRID_MAX = 1023;
   localparam int BASE_MIN = -(1 << 23);
   localparam int BASE_MAX = (1 << 23) - 1;
@@ -34,6 +33,11 @@ module tb_ath_keygen;
     int config_base[N_AXES];
     key_mode_e config_mode;
     int config_dir_bits;
+    bit is_table;
+    int table_index;
+    treelet_entry_t table_entry;
+    bit literal;
+    logic [KEY_W-1:0] literal_key;
     kg_in_t item;
   } stim_t;
 
@@ -44,6 +48,10 @@ module tb_ath_keygen;
     int base[N_AXES];
     key_mode_e mode;
     int dir_bits;
+    treelet_entry_t treelets[N_TREELETS];
+    int treelet;
+    bit literal;
+    logic [KEY_W-1:0] literal_key;
     int accept_cycle;
     int first_valid;
     bit stalled;
@@ -68,6 +76,7 @@ module tb_ath_keygen;
   logic [BASE_W-1:0] cfg_base[N_CTX][3];
   key_mode_e cfg_mode[N_CTX];
   logic [DIR_BITS_W-1:0] cfg_dir_bits[N_CTX];
+  treelet_entry_t cfg_treelets[N_TREELETS];
   logic out_valid;
   logic out_ready;
   kg_out_t out_data;
@@ -100,6 +109,19 @@ module tb_ath_keygen;
   int latency_seen_max;
   int covered[string];
 
+  // Treelet stimulus state: what the builders have queued, and what the source last accepted
+  treelet_entry_t planned_treelets[N_TREELETS];
+  int planned_exp[N_CTX];
+  int planned_base[N_CTX][N_AXES];
+  int table_churn_pct;
+  bit presented_literal;
+  logic [KEY_W-1:0] presented_key;
+  int literal_checked;
+  int treelet_exact;
+  bit last_was_ray;
+  key_mode_e last_mode;
+  int last_accept;
+
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -113,6 +135,7 @@ module tb_ath_keygen;
       .i_ctx_base    (cfg_base),
       .i_ctx_key_mode(cfg_mode),
       .i_ctx_dir_bits(cfg_dir_bits),
+      .i_treelets    (cfg_treelets),
       .o_valid       (out_valid),
       .i_ready       (out_ready),
       .o_data        (out_data)
@@ -148,14 +171,14 @@ module tb_ath_keygen;
     return not_smaller(a, b) && not_smaller(b, a);
   endfunction
 
-  // Cell model: floor(o × 2^-e) - base, clamped to the grid, in integers
-  function automatic int cell_model(logic [FLOAT_W-1:0] bits, int exponent, int base);
+  // Offset model: floor(o × 2^-e) - base in integers, before the clamp. Infinities are
+  // placed far beyond either end of the grid.
+  function automatic longint offset_model(logic [FLOAT_W-1:0] bits, int exponent, int base);
     magnitude_t mag;
     magnitude_t whole;
     int shift;
     longint floored;
-    longint offset;
-    if (is_inf(bits)) return bits[31] ? 0 : GRID_MAX;
+    if (is_inf(bits)) return bits[31] ? -(longint'(1) << 48) : (longint'(1) << 48);
     mag   = magnitude(bits);
     shift = 149 + exponent;
     whole = mag >> shift;
@@ -165,10 +188,22 @@ module tb_ath_keygen;
       if ((mag & ((magnitude_t'(1) << shift) - 1)) != 0) floored++;
       floored = -floored;
     end
-    offset = floored - longint'(base);
+    return floored - longint'(base);
+  endfunction
+
+  function automatic int cell_model(logic [FLOAT_W-1:0] bits, int exponent, int base);
+    longint offset;
+    offset = offset_model(bits, exponent, base);
     if (offset < 0) return 0;
     if (offset > GRID_MAX) return GRID_MAX;
     return int'(offset);
+  endfunction
+
+  // The cell was not clamped
+  function automatic bit on_grid(logic [FLOAT_W-1:0] bits, int exponent, int base);
+    longint offset;
+    offset = offset_model(bits, exponent, base);
+    return offset >= 0 && offset <= GRID_MAX;
   endfunction
 
   // Direction model: face, minor bins and the low 30 key bits
@@ -224,8 +259,40 @@ module tb_ath_keygen;
     return {item.dir_z, item.dir_y, item.dir_x};
   endfunction
 
+  function automatic triple_t origin_floats(kg_in_t item);
+    return {item.origin_z, item.origin_y, item.origin_x};
+  endfunction
+
+  // Treelet model: box test, owner and enable, then the lowest matching index
+  function automatic bit box_holds(treelet_entry_t entry, int cells[N_AXES]);
+    for (int axis = 0; axis < N_AXES; axis++) begin
+      if (cells[axis] < int'(entry.low[axis]) || cells[axis] > int'(entry.high[axis])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit treelet_match(treelet_entry_t entry, int ctx, int cells[N_AXES]);
+    return entry.enable && int'(entry.owner) == ctx && box_holds(entry, cells);
+  endfunction
+
+  function automatic int treelet_model(kg_in_t item, int exponent, int base[N_AXES],
+                                       treelet_entry_t treelets[N_TREELETS]);
+    triple_t origin;
+    int cells[N_AXES];
+    origin = origin_floats(item);
+    for (int axis = 0; axis < N_AXES; axis++) begin
+      if (!on_grid(origin[axis], exponent, base[axis])) return int'(TREELET_NONE);
+      cells[axis] = cell_model(origin[axis], exponent, base[axis]);
+    end
+    for (int index = 0; index < N_TREELETS; index++) begin
+      if (treelet_match(treelets[index], int'(item.ctx), cells)) return index;
+    end
+    return int'(TREELET_NONE);
+  endfunction
+
   function automatic kg_out_t key_model(kg_in_t item, int exponent, int base[N_AXES],
-                                        key_mode_e mode, int bits);
+                                        key_mode_e mode, int bits,
+                                        treelet_entry_t treelets[N_TREELETS]);
     kg_out_t result;
     logic [MORTON_W-1:0] morton;
     result = '0;
@@ -245,8 +312,93 @@ module tb_ath_keygen;
     result.pair.key.octant = {item.dir_x[31], item.dir_y[31], item.dir_z[31]};
     if (mode == KEY_DIRECTION)
       result.pair.key.morton = direction_model(directions(item), morton, bits).low;
+    else if (mode == KEY_TREELET)
+      result.pair.key.morton = {
+        TREELET_W'(treelet_model(item, exponent, base, treelets)), morton[MORTON_W-1:TREELET_W]
+      };
     else result.pair.key.morton = morton;
     return result;
+  endfunction
+
+  // Table entries
+  function automatic treelet_entry_t reset_entry();
+    treelet_entry_t entry;
+    entry.enable = 1'b0;
+    entry.owner  = '0;
+    for (int axis = 0; axis < N_AXES; axis++) begin
+      entry.low[axis]  = TREE_LOW_RESET;
+      entry.high[axis] = TREE_HIGH_RESET;
+    end
+    return entry;
+  endfunction
+
+  function automatic treelet_entry_t make_entry(bit enable, int owner, int low_x, int low_y,
+                                                int low_z, int high_x, int high_y, int high_z);
+    treelet_entry_t entry;
+    entry.enable = enable;
+    entry.owner = CTX_W'(owner);
+    entry.low = {cell_t'(low_z), cell_t'(low_y), cell_t'(low_x)};
+    entry.high = {cell_t'(high_z), cell_t'(high_y), cell_t'(high_x)};
+    return entry;
+  endfunction
+
+  // A cube of side 2 × radius + 1 around one cell, cut at the grid's edge
+  function automatic treelet_entry_t cube_entry(int owner, int centre, int radius);
+    int low;
+    int high;
+    low  = (centre - radius < 0) ? 0 : centre - radius;
+    high = (centre + radius > GRID_MAX) ? GRID_MAX : centre + radius;
+    return make_entry(1'b1, owner, low, low, low, high, high, high);
+  endfunction
+
+  // Worked examples of the treelet keys: context 1, e = 0, base 0, direction (1, 1, 1)
+  localparam int N_EXAMPLES = 6;
+
+  function automatic triple_t example_origin(int index);
+    case (index)
+      0: return {32'h421F_999A, 32'h41A0_0000, 32'h4148_0000};
+      1: return {32'h420C_0000, 32'h41C8_0000, 32'h4170_0000};
+      2: return {32'h4248_0000, 32'h4248_0000, 32'h4248_0000};
+      3: return {32'h420C_0000, 32'h41C8_0000, 32'h411F_D70A};
+      4: return {32'h420C_0000, 32'h41C8_0000, 32'hBF80_0000};
+      default: return {32'h420C_0000, 32'h41C8_0000, PLUS_INF};
+    endcase
+  endfunction
+
+  function automatic logic [KEY_W-1:0] example_key(int index);
+    case (index)
+      0: return 35'h2_0000_054E;
+      1: return 35'h2_0000_0569;
+      2: return 35'h2_0600_1F81;
+      3: return 35'h2_3E00_0560;
+      4: return 35'h2_3E00_0520;
+      default: return 35'h2_3F24_9769;
+    endcase
+  endfunction
+
+  // The first example with entry 0 given to context 2 or disabled: t = 31
+  localparam logic [KEY_W-1:0] EXAMPLE_UNMATCHED_KEY = 35'h2_3E00_054E;
+
+  function automatic void example_table(ref treelet_entry_t treelets[N_TREELETS]);
+    foreach (treelets[index]) treelets[index] = reset_entry();
+    treelets[0] = make_entry(1'b1, 1, 10, 20, 30, 19, 29, 39);
+    treelets[3] = make_entry(1'b1, 1, 15, 0, 0, 100, 100, 100);
+  endfunction
+
+  function automatic kg_in_t example_ray(int index);
+    kg_in_t  item;
+    triple_t origin;
+    item = '0;
+    origin = example_origin(index);
+    item.ctx = 2'd1;
+    item.slot = slot_t'(index);
+    item.origin_x = origin[0];
+    item.origin_y = origin[1];
+    item.origin_z = origin[2];
+    item.dir_x = ONE;
+    item.dir_y = ONE;
+    item.dir_z = ONE;
+    return item;
   endfunction
 
   // Model against the worked examples of the specification
@@ -262,6 +414,7 @@ module tb_ath_keygen;
     kg_in_t item;
     kg_out_t key;
     int base[N_AXES];
+    treelet_entry_t treelets[N_TREELETS];
     origins = '{32'h40B8_0000, 32'hC0B8_0000, 32'h3E99_999A, 32'h8000_0000, 32'h7149_F2CA, 1};
     exponents = '{1, 1, -2, 0, 0, -127};
     bases = '{0, -10, 0, -4, 0, 0};
@@ -301,7 +454,8 @@ module tb_ath_keygen;
     item.dir_y = 32'h3F00_0000;
     item.dir_z = 32'hBFC0_0000;
     base = '{0, 0, 0};
-    key = key_model(item, 0, base, KEY_DIRECTION, 3);
+    foreach (treelets[index]) treelets[index] = reset_entry();
+    key = key_model(item, 0, base, KEY_DIRECTION, 3, treelets);
     if (key.pair.key != 35'h2_4720_0000) report_failure("direction key example");
     item.ctx = 2'd2;
     item.origin_x = 32'hC040_0000;
@@ -311,11 +465,34 @@ module tb_ath_keygen;
     item.dir_y = 32'h4000_0000;
     item.dir_z = 32'h8000_0000;
     base = '{-4, 0, 0};
-    key = key_model(item, 0, base, KEY_ORIGIN, 3);
+    key = key_model(item, 0, base, KEY_ORIGIN, 3, treelets);
     if (key.pair.key != 35'h5_4000_001D) report_failure("origin key example");
+
+    base = '{0, 0, 0};
+    example_table(treelets);
+    for (int index = 0; index < N_EXAMPLES; index++) begin
+      key = key_model(example_ray(index), 0, base, KEY_TREELET, 3, treelets);
+      if (key.pair.key != example_key(index))
+        report_failure($sformatf("treelet example %0d gives key %h", index, key.pair.key));
+    end
+    treelets[0].owner = 2'd2;
+    key = key_model(example_ray(0), 0, base, KEY_TREELET, 3, treelets);
+    if (key.pair.key != EXAMPLE_UNMATCHED_KEY) report_failure("treelet example with owner 2");
+    treelets[0].owner = 2'd1;
+    treelets[0].enable = 1'b0;
+    key = key_model(example_ray(0), 0, base, KEY_TREELET, 3, treelets);
+    if (key.pair.key != EXAMPLE_UNMATCHED_KEY) report_failure("treelet example disabled");
   endfunction
 
   // Classes of checked cases
+  function automatic string mode_label(key_mode_e mode);
+    case (mode)
+      KEY_DIRECTION: return "direction";
+      KEY_TREELET: return "treelet";
+      default: return "origin";
+    endcase
+  endfunction
+
   function automatic void hit(string name);
     if (!covered.exists(name)) covered[name] = 0;
     covered[name]++;
@@ -337,7 +514,7 @@ module tb_ath_keygen;
       hit("marker");
       return;
     end
-    mode_name = (entry.mode == KEY_DIRECTION) ? "direction" : "origin";
+    mode_name = mode_label(entry.mode);
     lanes = '{item.origin_x, item.origin_y, item.origin_z, item.dir_x, item.dir_y, item.dir_z};
     lane_names = '{"origin x", "origin y", "origin z", "direction x", "direction y", "direction z"};
     if (item.nan) begin
@@ -354,6 +531,10 @@ module tb_ath_keygen;
     end
     if (entry.mode == KEY_ORIGIN) begin
       hit($sformatf("context %0d origin mode", item.ctx));
+      return;
+    end
+    if (entry.mode == KEY_TREELET) begin
+      classify_treelet(entry);
       return;
     end
 
@@ -410,6 +591,80 @@ module tb_ath_keygen;
       if (minor[30:0] != 0 && !same_magnitude(minor, major) && remainder == 0)
         hit($sformatf("b = %0d, exact bin boundary", bits));
       if (bin == 0 && minor[30:0] != 0) hit($sformatf("b = %0d, non-zero minor in bin 0", bits));
+    end
+  endfunction
+
+  function automatic void classify_treelet(expect_t entry);
+    string axis_names[N_AXES];
+    triple_t origin;
+    int cells[N_AXES];
+    int ctx;
+    bit grid;
+    int matching;
+    axis_names = '{"x", "y", "z"};
+    origin = origin_floats(entry.item);
+    ctx = int'(entry.item.ctx);
+    hit($sformatf("context %0d treelet mode", ctx));
+    grid = 1'b1;
+    for (int axis = 0; axis < N_AXES; axis++) begin
+      cells[axis] = cell_model(origin[axis], entry.exponent, entry.base[axis]);
+      if (!on_grid(origin[axis], entry.exponent, entry.base[axis])) grid = 1'b0;
+      if (is_inf(origin[axis])) hit("treelet mode, infinite origin");
+    end
+
+    // Clamped cells that a box would hold if the clamp were ignored
+    if (!grid) begin
+      hit("treelet none, off grid");
+      foreach (entry.treelets[index]) begin
+        if (treelet_match(entry.treelets[index], ctx, cells)) begin
+          hit("clamped origin, clamped cells inside a box");
+          break;
+        end
+      end
+      return;
+    end
+
+    if (entry.treelet == int'(TREELET_NONE)) hit("treelet none, on grid");
+    else hit($sformatf("treelet t = %0d", entry.treelet));
+    matching = 0;
+    foreach (entry.treelets[index]) begin
+      if (treelet_match(entry.treelets[index], ctx, cells)) matching++;
+    end
+    if (matching > 1) hit("overlapping entries, lower index wins");
+    if (entry.treelet != int'(TREELET_NONE)) begin
+      treelet_entry_t found;
+      found = entry.treelets[entry.treelet];
+      for (int axis = 0; axis < N_AXES; axis++) begin
+        if (cells[axis] == int'(found.low[axis])) hit({"on low face ", axis_names[axis]});
+        if (cells[axis] == int'(found.high[axis])) hit({"on high face ", axis_names[axis]});
+        if (origin[axis] == 32'h0000_0000) hit("+0 origin in a box");
+        if (origin[axis] == 32'h8000_0000) hit("-0 origin in a box");
+      end
+    end
+
+    // Entries that miss the ray for exactly one reason
+    foreach (entry.treelets[index]) begin
+      treelet_entry_t box;
+      int outside;
+      int missed;
+      box = entry.treelets[index];
+      outside = 0;
+      missed = 0;
+      for (int axis = 0; axis < N_AXES; axis++) begin
+        if (cells[axis] < int'(box.low[axis]) || cells[axis] > int'(box.high[axis])) begin
+          outside++;
+          missed = axis;
+        end
+      end
+      if (outside == 0 && !box.enable && int'(box.owner) == ctx) hit("disabled box");
+      if (outside == 0 && box.enable && int'(box.owner) != ctx) hit("box of another context");
+      if (outside == 1 && box.enable && int'(box.owner) == ctx) begin
+        if (box.low[missed] > box.high[missed]) hit("entry empty on an axis");
+        else if (cells[missed] == int'(box.low[missed]) - 1)
+          hit({"one cell below low face ", axis_names[missed]});
+        else if (cells[missed] == int'(box.high[missed]) + 1)
+          hit({"one cell above high face ", axis_names[missed]});
+      end
     end
   endfunction
 
@@ -510,12 +765,17 @@ module tb_ath_keygen;
     return item;
   endfunction
 
-  task automatic push_item(kg_in_t item);
+  // A literal key from the specification is checked besides the model's
+  task automatic push_item(kg_in_t item, bit literal = 1'b0, logic [KEY_W-1:0] literal_key = '0);
     stim_t entry;
     entry.is_config = 1'b0;
+    entry.is_table = 1'b0;
+    entry.literal = literal;
+    entry.literal_key = literal_key;
     entry.item = item;
     stim_q.push_back(entry);
     if ($urandom_range(99) < 6) begin
+      entry.literal = 1'b0;
       entry.item = make_marker();
       stim_q.push_back(entry);
     end
@@ -525,13 +785,174 @@ module tb_ath_keygen;
                              int dir_bits = DIR_BITS_RESET);
     stim_t entry;
     entry.is_config = 1'b1;
+    entry.is_table = 1'b0;
+    entry.literal = 1'b0;
     entry.config_ctx = ctx;
     entry.config_exp = exponent;
     entry.config_base = base;
     entry.config_mode = mode;
     entry.config_dir_bits = dir_bits;
     stim_q.push_back(entry);
+    planned_exp[ctx]  = exponent;
+    planned_base[ctx] = base;
   endtask
+
+  // Table writes wait at the head of the stimulus until no ray in flight could match the
+  // entry before or after the write, as the register file guarantees in the block
+  task automatic push_entry(int index, treelet_entry_t value);
+    stim_t entry;
+    entry.is_config = 1'b0;
+    entry.is_table = 1'b1;
+    entry.literal = 1'b0;
+    entry.table_index = index;
+    entry.table_entry = value;
+    stim_q.push_back(entry);
+    planned_treelets[index] = value;
+  endtask
+
+  task automatic push_table(treelet_entry_t treelets[N_TREELETS]);
+    for (int index = 0; index < N_TREELETS; index++) push_entry(index, treelets[index]);
+  endtask
+
+  task automatic clear_table();
+    for (int index = 0; index < N_TREELETS; index++) push_entry(index, reset_entry());
+  endtask
+
+  function automatic key_mode_e random_mode();
+    int pick;
+    pick = $urandom_range(3);
+    case (pick)
+      0: return KEY_ORIGIN;
+      3: return KEY_TREELET;
+      default: return KEY_DIRECTION;
+    endcase
+  endfunction
+
+  // Random box, sometimes empty on an axis, thin, at the grid's edge or the whole grid
+  function automatic treelet_entry_t random_treelet_entry();
+    treelet_entry_t entry;
+    entry.enable = $urandom_range(99) < 80;
+    entry.owner  = CTX_W'($urandom);
+    for (int axis = 0; axis < N_AXES; axis++) begin
+      int low;
+      int size;
+      int pick;
+      pick = $urandom_range(7);
+      case (pick)
+        0: size = 0;
+        1, 2: size = $urandom_range(15);
+        3, 4: size = $urandom_range(127);
+        default: size = $urandom_range(1023);
+      endcase
+      low  = $urandom_range(GRID_MAX);
+      pick = $urandom_range(9);
+      if (pick == 0) low = 0;
+      if (pick == 1) low = GRID_MAX - size;
+      if (low < 0) low = 0;
+      entry.low[axis]  = cell_t'(low);
+      entry.high[axis] = cell_t'((low + size > GRID_MAX) ? GRID_MAX : low + size);
+      if ($urandom_range(29) == 0) begin
+        entry.high[axis] = cell_t'($urandom_range(GRID_MAX - 1));
+        entry.low[axis]  = entry.high[axis] + 1;
+      end
+    end
+    return entry;
+  endfunction
+
+  task automatic push_random_entries(int count);
+    repeat (count) push_entry($urandom_range(N_TREELETS - 1), random_treelet_entry());
+  endtask
+
+  // Floats of a cell on the grid of e and base: its lowest, its highest, or one inside
+  function automatic logic [FLOAT_W-1:0] cell_low_float(int position, int exponent, int base);
+    return real_to_f32((real'(base) + real'(position)) * (2.0 ** exponent));
+  endfunction
+
+  function automatic logic [FLOAT_W-1:0] cell_high_float(int position, int exponent, int base);
+    logic [FLOAT_W-1:0] next;
+    next = cell_low_float(position + 1, exponent, base);
+    if (next[30:0] == 0) return 32'h8000_0001;
+    return next[31] ? next + 1 : next - 1;
+  endfunction
+
+  function automatic logic [FLOAT_W-1:0] cell_float(int position, int exponent, int base);
+    int  pick;
+    real fraction;
+    pick = $urandom_range(3);
+    fraction = real'($urandom_range(1023) + 1) / 1025.0;
+    case (pick)
+      0: return cell_low_float(position, exponent, base);
+      1: return cell_high_float(position, exponent, base);
+      default: return real_to_f32((real'(base) + real'(position) + fraction) * (2.0 ** exponent));
+    endcase
+  endfunction
+
+  function automatic triple_t cells_origin(int ctx, int x, int y, int z);
+    triple_t origin;
+    int cells[N_AXES];
+    cells = '{x, y, z};
+    for (int axis = 0; axis < N_AXES; axis++) begin
+      origin[axis] = cell_float(cells[axis], planned_exp[ctx], planned_base[ctx][axis]);
+    end
+    return origin;
+  endfunction
+
+  function automatic triple_t random_direction();
+    return {random_float(), random_float(), random_float()};
+  endfunction
+
+  // Ray whose origin lies in the given cells of its context's grid
+  task automatic push_cells(int ctx, int x, int y, int z);
+    push_item(make_full_ray(ctx, cells_origin(ctx, x, y, z), random_direction(), 1'b0));
+  endtask
+
+  task automatic push_origin(int ctx, logic [FLOAT_W-1:0] x, logic [FLOAT_W-1:0] y,
+                             logic [FLOAT_W-1:0] z);
+    push_item(make_full_ray(ctx, {z, y, x}, random_direction(), 1'b0));
+  endtask
+
+  // Origin in, on or next to a box of the planned table, preferably one the context owns
+  function automatic triple_t treelet_origin(int ctx);
+    triple_t origin;
+    treelet_entry_t box;
+    int pick;
+    pick = $urandom_range(N_TREELETS - 1);
+    for (int tries = 0; tries < 16; tries++) begin
+      if (planned_treelets[pick].enable && int'(planned_treelets[pick].owner) == ctx) break;
+      pick = $urandom_range(N_TREELETS - 1);
+    end
+    box = planned_treelets[pick];
+    for (int axis = 0; axis < N_AXES; axis++) begin
+      int low;
+      int high;
+      int position;
+      int choice;
+      low = int'(box.low[axis]);
+      high = int'(box.high[axis]);
+      choice = $urandom_range(9);
+      case (choice)
+        0: position = low;
+        1: position = high;
+        2: position = low - 1;
+        3: position = high + 1;
+        4: position = $urandom_range(GRID_MAX + 8) - 4;
+        default: position = (low <= high) ? $urandom_range(high, low) : $urandom_range(GRID_MAX);
+      endcase
+      origin[axis] = cell_float(position, planned_exp[ctx], planned_base[ctx][axis]);
+      choice = $urandom_range(239);
+      if (choice < 6) begin
+        case (choice)
+          0: origin[axis] = 32'h0000_0000;
+          1: origin[axis] = 32'h8000_0000;
+          2: origin[axis] = PLUS_INF;
+          3: origin[axis] = MINUS_INF;
+          4: origin[axis] = 32'h8000_0001;
+          default: origin[axis] = random_sign(FLT_MAX);
+        endcase
+      end
+    end
+    return origin;
+  endfunction
 
   function automatic int random_base();
     case ($urandom_range(
@@ -877,8 +1298,10 @@ module tb_ath_keygen;
     end
   endtask
 
-  // Whole encoding space in every lane, random mode and b per context
-  task automatic build_random_keys(int count);
+  // Whole encoding space in every lane, random mode and b per context. Table writes can
+  // hold the input while treelet-mode rays are in flight, so a run at full rate writes the
+  // table only before its first ray.
+  task automatic build_random_keys(int count, bit rewrites = 1'b1);
     int ctx;
     triple_t origin;
     triple_t dir;
@@ -887,9 +1310,9 @@ module tb_ath_keygen;
         for (int ctx = 0; ctx < N_CTX; ctx++) begin
           int base[N_AXES];
           base = '{random_base(), random_base(), random_base()};
-          push_config(ctx, $urandom_range(255) - 128, base, key_mode_e'($urandom_range(3) != 0),
-                      random_dir_bits());
+          push_config(ctx, $urandom_range(255) - 128, base, random_mode(), random_dir_bits());
         end
+        if (index == 0 || rewrites) push_random_entries(4);
       end
       ctx = $urandom_range(N_CTX - 1);
       origin = {$urandom, $urandom, $urandom};
@@ -922,10 +1345,392 @@ module tb_ath_keygen;
     end
   endtask
 
+  // Treelet builders. Every table write goes through push_entry, so no entry that a ray in
+  // flight could match changes under it.
+  task automatic set_modes(key_mode_e mode0, key_mode_e mode1, key_mode_e mode2, key_mode_e mode3);
+    int zero[N_AXES];
+    zero = '{0, 0, 0};
+    push_config(0, 0, zero, mode0);
+    push_config(1, 0, zero, mode1);
+    push_config(2, 0, zero, mode2);
+    push_config(3, 0, zero, mode3);
+  endtask
+
+  // Worked examples, checked against the literal keys as well as the model
+  task automatic build_treelet_examples();
+    treelet_entry_t treelets[N_TREELETS];
+    kg_in_t item;
+    set_modes(KEY_ORIGIN, KEY_TREELET, KEY_DIRECTION, KEY_TREELET);
+    example_table(treelets);
+    push_table(treelets);
+    repeat (4) begin
+      for (int index = 0; index < N_EXAMPLES; index++) begin
+        item = example_ray(index);
+        item.slot = slot_t'($urandom);
+        push_item(item, 1'b1, example_key(index));
+      end
+    end
+
+    // Same origins from the other contexts
+    for (int ctx = 0; ctx < N_CTX; ctx++) begin
+      if (ctx == 1) continue;
+      for (int index = 0; index < N_EXAMPLES; index++) begin
+        item = example_ray(index);
+        item.ctx = CTX_W'(ctx);
+        push_item(item);
+      end
+    end
+
+    // Entry 0 handed to context 2, then disabled
+    push_entry(0, make_entry(1'b1, 2, 10, 20, 30, 19, 29, 39));
+    repeat (3) push_item(example_ray(0), 1'b1, EXAMPLE_UNMATCHED_KEY);
+    push_entry(0, make_entry(1'b0, 1, 10, 20, 30, 19, 29, 39));
+    repeat (3) push_item(example_ray(0), 1'b1, EXAMPLE_UNMATCHED_KEY);
+  endtask
+
+  // Each face of a box at its lowest and highest float, and the cells just outside
+  task automatic build_treelet_faces();
+    int boxes[4];
+    int zero[N_AXES];
+    int offset[N_AXES];
+    zero   = '{0, 0, 0};
+    offset = '{-100, 250, -7};
+    push_config(0, 0, zero, KEY_ORIGIN);
+    push_config(1, 0, zero, KEY_TREELET);
+    push_config(2, 0, zero, KEY_DIRECTION, 2);
+    push_config(3, -3, offset, KEY_TREELET);
+    clear_table();
+    push_entry(5, make_entry(1'b1, 1, 100, 200, 300, 199, 299, 399));
+    push_entry(11, make_entry(1'b1, 3, 0, 40, 900, 63, 40, 1023));
+    push_entry(12, make_entry(1'b1, 1, 700, 700, 700, 700, 700, 700));
+    push_entry(2, make_entry(1'b1, 3, 512, 0, 7, 515, 1023, 9));
+    boxes = '{5, 11, 12, 2};
+    foreach (boxes[b]) begin
+      treelet_entry_t box;
+      int ctx;
+      int base[N_AXES];
+      box  = planned_treelets[boxes[b]];
+      ctx  = int'(box.owner);
+      base = planned_base[ctx];
+      for (int axis = 0; axis < N_AXES; axis++) begin
+        int edges[4];
+        edges = '{
+            int'(box.low[axis]) - 1,
+            int'(box.low[axis]),
+            int'(box.high[axis]),
+            int'(box.high[axis]) + 1
+        };
+        foreach (edges[k]) begin
+          for (int top = 0; top < 2; top++) begin
+            triple_t origin;
+            for (int other = 0; other < N_AXES; other++) begin
+              int interior;
+              interior = $urandom_range(int'(box.high[other]), int'(box.low[other]));
+              origin[other] = cell_float(interior, planned_exp[ctx], base[other]);
+            end
+            if (top) origin[axis] = cell_high_float(edges[k], planned_exp[ctx], base[axis]);
+            else origin[axis] = cell_low_float(edges[k], planned_exp[ctx], base[axis]);
+            push_item(make_full_ray(ctx, origin, random_direction(), 1'b0));
+          end
+        end
+      end
+    end
+  endtask
+
+  // Overlaps, empty axes, other owners, disabled entries, the grid's edge and nested boxes
+  task automatic build_treelet_cases();
+    treelet_entry_t treelets[N_TREELETS];
+    treelet_entry_t whole;
+    logic [FLOAT_W-1:0] below[6];
+    logic [FLOAT_W-1:0] above[6];
+    logic [FLOAT_W-1:0] shifted[9];
+    int cells[3][N_AXES];
+    set_modes(KEY_ORIGIN, KEY_TREELET, KEY_DIRECTION, KEY_TREELET);
+    whole = make_entry(1'b1, 1, 0, 0, 0, GRID_MAX, GRID_MAX, GRID_MAX);
+
+    // Overlapping boxes, the lower index wins whatever the sizes
+    foreach (treelets[index]) treelets[index] = reset_entry();
+    treelets[1] = cube_entry(1, 150, 50);
+    treelets[2] = cube_entry(1, 510, 10);
+    treelets[3] = cube_entry(1, 750, 50);
+    treelets[4] = cube_entry(1, 750, 5);
+    treelets[6] = cube_entry(1, 520, 70);
+    treelets[9] = cube_entry(1, 500, 200);
+    push_table(treelets);
+    push_cells(1, 510, 510, 510);
+    push_cells(1, 500, 520, 519);
+    push_cells(1, 460, 589, 455);
+    push_cells(1, 310, 690, 300);
+    push_cells(1, 750, 750, 750);
+    push_cells(1, 700, 700, 700);
+    push_cells(1, 100, 150, 200);
+    push_cells(1, 99, 150, 150);
+    repeat (40)
+      push_cells(1, $urandom_range(800, 250), $urandom_range(800, 250), $urandom_range(800, 250));
+
+    // Entries empty on one axis, the reset box enabled, and one ordinary box
+    foreach (treelets[index]) treelets[index] = reset_entry();
+    treelets[0] = make_entry(1'b1, 1, 0, 500, 0, GRID_MAX, 499, GRID_MAX);
+    treelets[1] = make_entry(1'b1, 1, 100, 100, 100, 99, 200, 200);
+    treelets[2] = make_entry(1'b1, 1, 0, 0, 601, GRID_MAX, GRID_MAX, 600);
+    treelets[3] = reset_entry();
+    treelets[3].enable = 1'b1;
+    treelets[3].owner = 2'd1;
+    treelets[4] = cube_entry(1, 805, 5);
+    push_table(treelets);
+    push_cells(1, 512, 499, 512);
+    push_cells(1, 512, 500, 512);
+    push_cells(1, 99, 150, 150);
+    push_cells(1, 100, 150, 150);
+    push_cells(1, 150, 150, 150);
+    push_cells(1, 5, 5, 600);
+    push_cells(1, 5, 5, 601);
+    push_cells(1, 0, 0, 0);
+    push_cells(1, GRID_MAX, GRID_MAX, GRID_MAX);
+    push_cells(1, 805, 805, 805);
+    repeat (20)
+      push_cells(1, $urandom_range(GRID_MAX), $urandom_range(GRID_MAX), $urandom_range(GRID_MAX));
+
+    // Whole-grid entries of the other contexts ahead of the context's own box
+    foreach (treelets[index]) treelets[index] = reset_entry();
+    treelets[0] = whole;
+    treelets[0].owner = 2'd2;
+    treelets[1] = whole;
+    treelets[1].owner = 2'd3;
+    treelets[2] = whole;
+    treelets[2].owner = 2'd0;
+    treelets[7] = cube_entry(1, 250, 50);
+    treelets[8] = cube_entry(0, 250, 50);
+    push_table(treelets);
+    cells[0] = '{250, 250, 250};
+    cells[1] = '{50, 50, 50};
+    cells[2] = '{GRID_MAX, 0, 512};
+    for (int round = 0; round < 2; round++) begin
+      if (round == 1) set_modes(KEY_TREELET, KEY_TREELET, KEY_TREELET, KEY_TREELET);
+      repeat (3) begin
+        foreach (cells[i]) begin
+          for (int ctx = 0; ctx < N_CTX; ctx++) begin
+            push_cells(ctx, cells[i][0], cells[i][1], cells[i][2]);
+          end
+        end
+      end
+    end
+    set_modes(KEY_ORIGIN, KEY_TREELET, KEY_DIRECTION, KEY_TREELET);
+
+    // Disabled entries ahead of an enabled one, then that one disabled too
+    foreach (treelets[index]) treelets[index] = reset_entry();
+    for (int index = 0; index < 4; index++) begin
+      treelets[index] = whole;
+      treelets[index].enable = 1'b0;
+    end
+    treelets[4] = cube_entry(1, 15, 5);
+    treelets[5] = whole;
+    treelets[5].enable = 1'b0;
+    push_table(treelets);
+    repeat (2) begin
+      push_cells(1, 15, 15, 15);
+      push_cells(1, 10, 20, 10);
+      push_cells(1, 500, 500, 500);
+    end
+    push_entry(4, make_entry(1'b0, 1, 10, 10, 10, 20, 20, 20));
+    repeat (2) begin
+      push_cells(1, 15, 15, 15);
+      push_cells(1, 10, 20, 10);
+    end
+
+    // Boxes at the grid's corners. Origins clamped onto the edge from outside miss them, and
+    // zeros of either sign hit them.
+    foreach (treelets[index]) treelets[index] = reset_entry();
+    treelets[0] = make_entry(1'b1, 1, 0, 0, 0, 10, 10, 10);
+    treelets[1] = make_entry(1'b1, 1, 1013, 1013, 1013, GRID_MAX, GRID_MAX, GRID_MAX);
+    treelets[2] = make_entry(1'b1, 3, 0, 0, 0, 14, 14, 14);
+    push_table(treelets);
+    push_config(3, 0, '{-4, -4, -4}, KEY_TREELET);
+    below = '{32'hBF80_0000, 32'hBF00_0000, 32'h8000_0001, 32'hF149_F2CA, MINUS_INF, 32'hFF7F_FFFF};
+    above = '{32'h4480_0000, 32'h4480_1000, 32'h459C_4000, FLT_MAX, PLUS_INF, 32'h7149_F2CA};
+    shifted = '{
+        32'h0000_0000,
+        32'h8000_0000,
+        32'h8000_0001,
+        32'hC080_0000,
+        32'hC080_0001,
+        32'h4128_0000,
+        32'h4130_0000,
+        PLUS_INF,
+        MINUS_INF
+    };
+    for (int axis = 0; axis < N_AXES; axis++) begin
+      triple_t origin;
+      foreach (below[i]) begin
+        origin = {32'h40B0_0000, 32'h40B0_0000, 32'h40B0_0000};
+        origin[axis] = below[i];
+        push_origin(1, origin[0], origin[1], origin[2]);
+        origin = {32'h447F_2000, 32'h447F_2000, 32'h447F_2000};
+        origin[axis] = above[i];
+        push_origin(1, origin[0], origin[1], origin[2]);
+      end
+      origin = {32'h40B0_0000, 32'h40B0_0000, 32'h40B0_0000};
+      origin[axis] = 32'h0000_0000;
+      push_origin(1, origin[0], origin[1], origin[2]);
+      origin[axis] = 32'h8000_0000;
+      push_origin(1, origin[0], origin[1], origin[2]);
+      origin = {32'h447F_2000, 32'h447F_2000, 32'h447F_2000};
+      origin[axis] = 32'h447F_C000;
+      push_origin(1, origin[0], origin[1], origin[2]);
+      origin[axis] = 32'h447F_FFFF;
+      push_origin(1, origin[0], origin[1], origin[2]);
+      foreach (shifted[i]) begin
+        origin = {32'h4020_0000, 32'h4020_0000, 32'h4020_0000};
+        origin[axis] = shifted[i];
+        push_origin(3, origin[0], origin[1], origin[2]);
+      end
+    end
+    push_origin(1, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000);
+    push_origin(1, 32'h8000_0000, 32'h8000_0000, 32'h8000_0000);
+    push_origin(3, 32'h8000_0000, 32'h8000_0000, 32'h8000_0000);
+    push_origin(1, PLUS_INF, PLUS_INF, PLUS_INF);
+    push_origin(1, MINUS_INF, MINUS_INF, MINUS_INF);
+    push_config(3, 0, '{0, 0, 0}, KEY_TREELET);
+
+    // Nested cubes around one cell, entry 15 the whole grid. A ray just outside cube k - 1
+    // and inside cube k gets t = k, and the centre lies in all 16.
+    for (int index = 0; index < N_TREELETS - 1; index++)
+      treelets[index] = cube_entry(1, 512, 4 * (index + 1));
+    treelets[N_TREELETS-1] = whole;
+    push_table(treelets);
+    repeat (3) push_cells(1, 512, 512, 512);
+    for (int k = 0; k < N_TREELETS; k++) begin
+      repeat (2) begin
+        int point[N_AXES];
+        int axis;
+        int sign;
+        axis = $urandom_range(N_AXES - 1);
+        sign = $urandom_range(1) ? 1 : -1;
+        point = '{512, 512, 512};
+        point[axis] = 512 + sign * (4 * k + 1);
+        push_cells(1, point[0], point[1], point[2]);
+        if (k < N_TREELETS - 1) begin
+          point[axis] = 512 + sign * 4 * (k + 1);
+          push_cells(1, point[0], point[1], point[2]);
+        end
+      end
+    end
+    push_cells(1, 5, 5, 5);
+    push_cells(1, GRID_MAX, 0, GRID_MAX);
+    push_cells(3, 512, 512, 512);
+  endtask
+
+  // A NaN in each float and in tmin or tmax alone, with origins in the context's boxes
+  task automatic build_treelet_nan();
+    set_modes(KEY_TREELET, KEY_TREELET, KEY_TREELET, KEY_TREELET);
+    for (int index = 0; index < N_TREELETS; index++) begin
+      treelet_entry_t entry;
+      entry = random_treelet_entry();
+      if (index < N_CTX) entry = make_entry(1'b1, index, 0, 0, 0, GRID_MAX, GRID_MAX, GRID_MAX);
+      push_entry(index, entry);
+    end
+    for (int ctx = 0; ctx < N_CTX; ctx++) begin
+      for (int lane = 0; lane <= 6; lane++) begin
+        repeat (8) begin
+          triple_t origin;
+          triple_t dir;
+          origin = treelet_origin(ctx);
+          dir = random_direction();
+          if (lane < 3) origin[lane] = random_nan();
+          else if (lane < 6) dir[lane-3] = random_nan();
+          push_item(make_full_ray(ctx, origin, dir, lane == 6));
+        end
+      end
+    end
+  endtask
+
+  // Random tables, grids and modes, origins around the boxes
+  task automatic build_random_treelets(int count, bit treelet_only = 1'b0, bit rewrites = 1'b1);
+    for (int index = 0; index < count; index++) begin
+      int ctx;
+      int base[N_AXES];
+      triple_t origin;
+      if (index == 0 || (rewrites && index % 128 == 0)) begin
+        for (int config_ctx = 0; config_ctx < N_CTX; config_ctx++) begin
+          key_mode_e mode;
+          int pick;
+          pick = $urandom_range(3);
+          case (pick)
+            0: base = '{0, 0, 0};
+            1: base = '{random_base(), random_base(), random_base()};
+            default:
+            base = '{
+                $urandom_range(2047) - 1024,
+                $urandom_range(2047) - 1024,
+                $urandom_range(2047) - 1024
+            };
+          endcase
+          mode = $urandom_range(1) ? KEY_TREELET : random_mode();
+          if (treelet_only) mode = KEY_TREELET;
+          push_config(config_ctx, $urandom_range(6) - 3, base, mode, random_dir_bits());
+        end
+        push_random_entries($urandom_range(8, 1));
+      end
+      ctx  = $urandom_range(N_CTX - 1);
+      base = planned_base[ctx];
+      if ($urandom_range(9) == 0) origin = grid_origin(planned_exp[ctx], base);
+      else origin = treelet_origin(ctx);
+      push_item(make_full_ray(ctx, origin, random_direction(), $urandom_range(99) < 2));
+    end
+  endtask
+
+  // Contexts 0 to 3 in origin, treelet, direction and treelet mode, rays round robin
+  task automatic build_mode_interleave(int count);
+    int zero[N_AXES];
+    zero = '{0, 0, 0};
+    push_config(0, 0, zero, KEY_ORIGIN);
+    push_config(1, 0, zero, KEY_TREELET);
+    push_config(2, 0, zero, KEY_DIRECTION, random_dir_bits());
+    push_config(3, -1, '{-300, 0, 200}, KEY_TREELET);
+    for (int index = 0; index < N_TREELETS; index++) begin
+      treelet_entry_t entry;
+      entry = random_treelet_entry();
+      entry.owner = (index % 2 == 0) ? 2'd1 : 2'd3;
+      push_entry(index, entry);
+    end
+    for (int index = 0; index < count; index++) begin
+      int ctx;
+      ctx = ($urandom_range(3) == 0) ? $urandom_range(N_CTX - 1) : index % N_CTX;
+      push_item(make_full_ray(ctx, treelet_origin(ctx), random_direction(), 1'b0));
+    end
+  endtask
+
+  // An entry is in use while a treelet-mode ray of its owner is in flight
+  function automatic bit entry_in_use(treelet_entry_t entry);
+    if (!entry.enable) return 1'b0;
+    foreach (expect_q[i]) begin
+      if (!expect_q[i].item.marker && expect_q[i].mode == KEY_TREELET &&
+          expect_q[i].item.ctx == entry.owner)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit table_write_allowed(int index, treelet_entry_t value);
+    return !entry_in_use(cfg_treelets[index]) && !entry_in_use(value);
+  endfunction
+
   // Source, sink and checker
   function automatic void present_next();
-    while (stim_q.size() > 0 && stim_q[0].is_config) begin
+    while (stim_q.size() > 0 && (stim_q[0].is_config || stim_q[0].is_table)) begin
       stim_t entry;
+      if (stim_q[0].is_table) begin
+        if (!table_write_allowed(stim_q[0].table_index, stim_q[0].table_entry)) begin
+          hit("table write waits for rays in flight");
+          in_valid <= 1'b0;
+          in_data  <= random_item();
+          force_present = 1'b0;
+          return;
+        end
+        entry = stim_q.pop_front();
+        cfg_treelets[entry.table_index] <= entry.table_entry;
+        continue;
+      end
       entry = stim_q.pop_front();
       cfg_exp[entry.config_ctx] <= EXP_W'(entry.config_exp);
       for (int axis = 0; axis < N_AXES; axis++) begin
@@ -939,6 +1744,8 @@ module tb_ath_keygen;
       entry = stim_q.pop_front();
       in_valid <= 1'b1;
       in_data  <= entry.item;
+      presented_literal = entry.literal;
+      presented_key = entry.literal_key;
       presenting = 1'b1;
     end else begin
       if (stim_q.size() > 0) hit("input gap");
@@ -987,13 +1794,31 @@ module tb_ath_keygen;
         end
         entry.mode = cfg_mode[ctx];
         entry.dir_bits = int'(cfg_dir_bits[ctx]);
+        entry.treelets = cfg_treelets;
         entry.item = in_data;
-        entry.data = key_model(in_data, entry.exponent, entry.base, entry.mode, entry.dir_bits);
+        entry.data = key_model(in_data, entry.exponent, entry.base, entry.mode, entry.dir_bits,
+                               entry.treelets);
+        entry.treelet = -1;
+        if (entry.mode == KEY_TREELET && !in_data.marker && !in_data.nan)
+          entry.treelet = treelet_model(in_data, entry.exponent, entry.base, entry.treelets);
+        entry.literal = presented_literal;
+        entry.literal_key = presented_key;
         entry.accept_cycle = cycles;
         entry.first_valid = -1;
         entry.stalled = 1'b0;
         expect_q.push_back(entry);
         presenting = 1'b0;
+
+        // Rays of two modes in consecutive cycles
+        if (!in_data.marker) begin
+          if (last_was_ray && last_accept == cycles - 1 && last_mode != entry.mode)
+            hit($sformatf(
+                "%s mode after %s mode back to back", mode_label(entry.mode), mode_label(last_mode)
+                ));
+          last_mode   = entry.mode;
+          last_accept = cycles;
+        end
+        last_was_ray = !in_data.marker;
       end
       if (!presenting) present_next();
 
@@ -1007,8 +1832,20 @@ module tb_ath_keygen;
       if ($urandom_range(99) < key_churn_pct) begin
         int ctx;
         ctx = $urandom_range(N_CTX - 1);
-        cfg_mode[ctx] <= key_mode_e'($urandom_range(1));
+        cfg_mode[ctx] <= random_mode();
         cfg_dir_bits[ctx] <= DIR_BITS_W'(random_dir_bits());
+      end
+
+      // Table churn under traffic, held back where a ray in flight could match the entry
+      if ($urandom_range(99) < table_churn_pct) begin
+        int index;
+        treelet_entry_t value;
+        index = $urandom_range(N_TREELETS - 1);
+        value = random_treelet_entry();
+        if (table_write_allowed(index, value)) begin
+          cfg_treelets[index] <= value;
+          hit("table write under traffic");
+        end
       end
 
       // Latency: an item may leave no earlier than KEY_LATENCY edges after its handshake, and
@@ -1070,6 +1907,10 @@ module tb_ath_keygen;
                      ));
     end else if (!entry.stalled && previous_taken < entry.accept_cycle + KEY_LATENCY) begin
       hit("latency exact");
+      if (entry.mode == KEY_TREELET && !entry.item.marker) begin
+        hit("latency exact, treelet mode");
+        treelet_exact++;
+      end
       if (latency != KEY_LATENCY)
         report_failure($sformatf(
                        "item accepted at edge %0d offered after %0d edges with the sink ready, not %0d",
@@ -1093,8 +1934,51 @@ module tb_ath_keygen;
       count_cells(expected);
     end
     classify(expected);
+    if (expected.literal) begin
+      literal_checked++;
+      if (actual.pair.key == expected.literal_key && !actual.marker) passed++;
+      else
+        report_failure($sformatf(
+                       "specification example: origin %h %h %h expected key %h got %h",
+                       expected.item.origin_x,
+                       expected.item.origin_y,
+                       expected.item.origin_z,
+                       expected.literal_key,
+                       actual.pair.key
+                       ));
+    end
     if (match) begin
       passed++;
+    end else if (expected.mode == KEY_TREELET && !expected.data.marker && !expected.data.nan) begin
+      string clamp_note;
+      triple_t origin;
+      int cells[N_AXES];
+      origin = origin_floats(expected.item);
+      for (int axis = 0; axis < N_AXES; axis++) begin
+        cells[axis] = cell_model(origin[axis], expected.exponent, expected.base[axis]);
+      end
+      clamp_note = "";
+      if (!origin_on_grid(expected)) clamp_note = " (clamped)";
+      report_failure($sformatf(
+                     "treelet key expected %h got %h: context %0d, t %0d seen %0d, cells %0d %0d %0d%s, origin %h %h %h, e %0d, base %0d %0d %0d",
+                     expected.data.pair.key,
+                     actual.pair.key,
+                     expected.item.ctx,
+                     expected.treelet,
+                     actual.pair.key.morton[MORTON_W-1-:TREELET_W],
+                     cells[0],
+                     cells[1],
+                     cells[2],
+                     clamp_note,
+                     expected.item.origin_x,
+                     expected.item.origin_y,
+                     expected.item.origin_z,
+                     expected.exponent,
+                     expected.base[0],
+                     expected.base[1],
+                     expected.base[2]
+                     ));
+      if (failed <= MAX_REPORTS) print_table(expected);
     end else begin
       report_failure($sformatf(
                      "expected %h got %h (%s mode, b %0d, origin %h %h %h, direction %h %h %h, e %0d, base %0d %0d %0d)",
@@ -1113,6 +1997,35 @@ module tb_ath_keygen;
                      expected.base[1],
                      expected.base[2]
                      ));
+    end
+  endfunction
+
+  function automatic bit origin_on_grid(expect_t expected);
+    triple_t origin;
+    origin = origin_floats(expected.item);
+    for (int axis = 0; axis < N_AXES; axis++) begin
+      if (!on_grid(origin[axis], expected.exponent, expected.base[axis])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void print_table(expect_t expected);
+    foreach (expected.treelets[index]) begin
+      treelet_entry_t entry;
+      entry = expected.treelets[index];
+      if (entry.enable || int'(entry.owner) == int'(expected.item.ctx))
+        $display(
+            "  entry %2d enable %0d owner %0d low %0d %0d %0d high %0d %0d %0d",
+            index,
+            entry.enable,
+            entry.owner,
+            entry.low[0],
+            entry.low[1],
+            entry.low[2],
+            entry.high[0],
+            entry.high[1],
+            entry.high[2]
+        );
     end
   endfunction
 
@@ -1141,18 +2054,61 @@ module tb_ath_keygen;
   endtask
 
   task automatic run_phase(string name, int valid_pct, int ready_pct, int churn_pct,
-                           int key_churn = 0);
+                           int key_churn = 0, int table_churn = 0);
     int start_checked;
     start_checked = rays_out + markers_out;
     in_valid_pct = valid_pct;
     out_ready_pct = ready_pct;
     config_churn_pct = churn_pct;
     key_churn_pct = key_churn;
+    table_churn_pct = table_churn;
     drain();
     $display("phase %-22s %0d items checked", name, rays_out + markers_out - start_checked);
     if (rays_out + markers_out == start_checked) begin
       report_failure({"phase ", name, " checked nothing"});
     end
+  endtask
+
+  // Sink always ready, and every treelet-mode ray must leave exactly five cycles after entry
+  task automatic run_treelet_latency(string name, int valid_pct);
+    int start_rays;
+    int start_exact;
+    start_rays  = rays_out;
+    start_exact = treelet_exact;
+    run_phase(name, valid_pct, 100, 0);
+    if (treelet_exact - start_exact != rays_out - start_rays) begin
+      report_failure($sformatf(
+                     "%s: %0d of %0d treelet-mode rays had the exact latency checked",
+                     name,
+                     treelet_exact - start_exact,
+                     rays_out - start_rays
+                     ));
+    end else begin
+      passed++;
+    end
+  endtask
+
+  // One item per cycle on both sides
+  task automatic run_full_rate(string name);
+    int start_cycle;
+    int count;
+    in_valid_pct = 100;
+    out_ready_pct = 100;
+    config_churn_pct = 0;
+    key_churn_pct = 0;
+    table_churn_pct = 0;
+    @(posedge clk);
+    start_cycle = cycles;
+    count = 0;
+    foreach (stim_q[i]) if (!stim_q[i].is_config && !stim_q[i].is_table) count++;
+    drain();
+    if (cycles - start_cycle > count + KEY_LATENCY + 2) begin
+      report_failure($sformatf("%0d items took %0d cycles at full rate", count, cycles - start_cycle
+                     ));
+    end else begin
+      passed++;
+    end
+    $display("phase %-22s %0d items in %0d cycles", name, count, cycles - start_cycle);
   endtask
 
   task automatic apply_reset(int length);
@@ -1165,9 +2121,13 @@ module tb_ath_keygen;
 
   // Every class must have been checked at least once
   task automatic check_classes();
-    string required  [$];
+    string required[$];
     string lane_names[7];
+    string axis_names[N_AXES];
+    string mode_names[3];
     string missing;
+    axis_names = '{"x", "y", "z"};
+    mode_names = '{"origin", "direction", "treelet"};
     required = '{
         "face 0",
         "face 1",
@@ -1219,6 +2179,40 @@ module tb_ath_keygen;
     foreach (lane_names[lane]) begin
       required.push_back($sformatf("origin mode, NaN in %s", lane_names[lane]));
       required.push_back($sformatf("direction mode, NaN in %s", lane_names[lane]));
+      required.push_back($sformatf("treelet mode, NaN in %s", lane_names[lane]));
+    end
+
+    // Treelet keys
+    for (int ctx = 0; ctx < N_CTX; ctx++)
+      required.push_back($sformatf("context %0d treelet mode", ctx));
+    for (int index = 0; index < N_TREELETS; index++)
+      required.push_back($sformatf("treelet t = %0d", index));
+    foreach (axis_names[axis]) begin
+      required.push_back({"on low face ", axis_names[axis]});
+      required.push_back({"on high face ", axis_names[axis]});
+      required.push_back({"one cell below low face ", axis_names[axis]});
+      required.push_back({"one cell above high face ", axis_names[axis]});
+    end
+    required.push_back("treelet none, on grid");
+    required.push_back("treelet none, off grid");
+    required.push_back("clamped origin, clamped cells inside a box");
+    required.push_back("overlapping entries, lower index wins");
+    required.push_back("entry empty on an axis");
+    required.push_back("box of another context");
+    required.push_back("disabled box");
+    required.push_back("+0 origin in a box");
+    required.push_back("-0 origin in a box");
+    required.push_back("treelet mode, infinite origin");
+    required.push_back("latency exact, treelet mode");
+    required.push_back("table write waits for rays in flight");
+    required.push_back("table write under traffic");
+    foreach (mode_names[first]) begin
+      foreach (mode_names[second]) begin
+        if (first != second)
+          required.push_back(
+              $sformatf("%s mode after %s mode back to back", mode_names[second], mode_names[first]
+              ));
+      end
     end
 
     foreach (covered[name]) $display("class %-44s %0d", name, covered[name]);
@@ -1256,6 +2250,14 @@ module tb_ath_keygen;
     cells_high = 0;
     cells_inside = 0;
     previous_taken = -1;
+    table_churn_pct = 0;
+    presented_literal = 1'b0;
+    presented_key = '0;
+    literal_checked = 0;
+    treelet_exact = 0;
+    last_was_ray = 1'b0;
+    last_mode = KEY_ORIGIN;
+    last_accept = -2;
     latency_seen_min = 1 << 30;
     latency_seen_max = -1;
     in_data = '0;
@@ -1264,6 +2266,12 @@ module tb_ath_keygen;
       for (int axis = 0; axis < N_AXES; axis++) cfg_base[ctx][axis] = '0;
       cfg_mode[ctx] = KEY_ORIGIN;
       cfg_dir_bits[ctx] = DIR_BITS_RESET;
+      planned_exp[ctx] = 0;
+      for (int axis = 0; axis < N_AXES; axis++) planned_base[ctx][axis] = 0;
+    end
+    for (int index = 0; index < N_TREELETS; index++) begin
+      cfg_treelets[index] = reset_entry();
+      planned_treelets[index] = reset_entry();
     end
     if (KEY_LATENCY < 1) report_failure("KEY_LATENCY is not set from the specification");
     model_selftest();
@@ -1302,6 +2310,31 @@ module tb_ath_keygen;
     build_random_keys(10_000);
     run_phase("key mode churn", 80, 70, 30, 30);
 
+    build_treelet_examples();
+    run_phase("treelet examples", 100, 100, 0);
+    build_treelet_faces();
+    run_phase("treelet faces", 100, 100, 0);
+    build_treelet_faces();
+    run_phase("treelet faces stalls", 70, 40, 0);
+    build_treelet_cases();
+    run_phase("treelet cases", 100, 100, 0);
+    build_treelet_cases();
+    run_phase("treelet cases stalls", 60, 50, 0);
+    build_treelet_nan();
+    run_phase("treelet NaN", 80, 70, 0);
+    build_mode_interleave(2_000);
+    run_phase("modes interleaved", 100, 100, 0);
+    build_mode_interleave(2_000);
+    run_phase("modes interleaved stalls", 90, 60, 0);
+    build_random_treelets(2_000, 1'b1);
+    run_treelet_latency("treelet latency", 100);
+    build_random_treelets(500, 1'b1);
+    run_treelet_latency("treelet latency sparse", 15);
+    build_random_treelets(20_000);
+    run_phase("random treelets", 80, 60, 0);
+    build_random_treelets(10_000);
+    run_phase("treelet table churn", 80, 60, 20, 20, 30);
+
     // Reset with traffic in every stage, then a ray in the first cycle after reset
     build_random_grid(2_000);
     in_valid_pct  = 100;
@@ -1312,28 +2345,10 @@ module tb_ath_keygen;
     build_random_grid(200);
     run_phase("short bursts", 30, 20, 10);
 
-    // Full rate both sides: one item per cycle
-    begin
-      int start_cycle;
-      int count;
-      build_random_keys(4_000);
-      in_valid_pct = 100;
-      out_ready_pct = 100;
-      config_churn_pct = 0;
-      key_churn_pct = 0;
-      @(posedge clk);
-      start_cycle = cycles;
-      count = 0;
-      foreach (stim_q[i]) if (!stim_q[i].is_config) count++;
-      drain();
-      if (cycles - start_cycle > count + KEY_LATENCY + 2) begin
-        report_failure($sformatf(
-                       "%0d items took %0d cycles at full rate", count, cycles - start_cycle));
-      end else begin
-        passed++;
-      end
-      $display("phase %-22s %0d items in %0d cycles", "full rate", count, cycles - start_cycle);
-    end
+    build_random_keys(4_000, 1'b0);
+    run_full_rate("full rate");
+    build_random_treelets(4_000, 1'b1, 1'b0);
+    run_full_rate("treelet full rate");
 
     $display("rays %0d, markers %0d, NaN rays %0d, cells low %0d, high %0d, inside %0d", rays_out,
              markers_out, nan_out, cells_low, cells_high, cells_inside);
@@ -1343,6 +2358,9 @@ module tb_ath_keygen;
         markers_out < 1_000) begin
       report_failure("stimulus missed a class of cells, NaN rays or markers");
     end
+    $display("specification examples checked %0d", literal_checked);
+    if (literal_checked < 4 * N_EXAMPLES + 6)
+      report_failure("treelet examples were not all checked");
     check_classes();
     $display("ath_keygen: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
