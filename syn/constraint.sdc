@@ -29,11 +29,11 @@ if { [info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "ath_rsu" } {
         [get_ports {i_threshold* i_timeout*}]
     }
     ath_ingest {
-      # The input unit's write data reaches the store's macros, whose clock comes late
-      # through the store's tree, so its outputs hold for 200 ps. A tenth of the period, as
-      # the inputs assume, took more hold buffers than the fast corner could place (10.7 ps
-      # short).
-      set_output_delay -min -200 -clock core_clock [all_outputs]
+      # The store's macros take their clock late through the store's own tree, so its write
+      # inputs need 259 ps of hold at BC from the edge at its port (the store's routed
+      # layout with an input delay of 0, timed by OpenSTA). Only the store write port gets
+      # that budget, and HOLD_SLACK_MARGIN adds 20 ps. The other outputs keep the block's.
+      set_output_delay -min -260 -clock core_clock [get_ports {o_store_wr_*}]
     }
   }
 }
