@@ -30,10 +30,10 @@ if { [info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "ath_rsu" } {
     }
     ath_ingest {
       # The store's macros take their clock late through the store's own tree, so its write
-      # inputs need 259 ps of hold at BC from the edge at its port (the store's routed
-      # layout with an input delay of 0, timed by OpenSTA). Only the store write port gets
-      # that budget, and HOLD_SLACK_MARGIN adds 20 ps. The other outputs keep the block's.
-      set_output_delay -min -260 -clock core_clock [get_ports {o_store_wr_*}]
+      # inputs need 182 ps of hold at BC from the edge at its port (its routed layout timed
+      # with an input delay of 0). The store write port holds for 200 ps, which leaves 18 ps,
+      # and the other outputs keep the block's budget.
+      set_output_delay -min -200 -clock core_clock [get_ports {o_store_wr_*}]
     }
   }
 }
