@@ -4,17 +4,24 @@
 Reads NAME.vec and writes NAME.expected beside it: one line per ray in sorted
 order with the ray's index in the file, its 35-bit key in hex and its NaN flag.
 
-A vector file holds comment lines (starting with #), context lines and ray lines:
+A vector file holds comment lines (starting with #), context lines, treelet
+entry lines, box lines and ray lines:
 
-    context N exp E base X Y Z [key origin [B] | key direction B]
+    context N exp E base X Y Z [key origin [B] | key direction B | key treelet [B]]
+    treelet I owner C low X Y Z high X Y Z [disabled]
+    box I owner C min X Y Z max X Y Z
     ray N ox oy oz dx dy dz tmin tmax
 
 A context line gives the grid of context N (CTX_EXP and CTX_BASE_X, _Y, _Z) and,
 optionally, its key mode (CTX_KEY). Without a key clause the context sorts by
 origin. With "key direction B" it sorts by direction keys with DIR_BITS B from 1
-to 5, and "key origin B" sets DIR_BITS B for a context that still sorts by
-origin. A ray line gives the ray's context and its eight floats as raw hex
-float32 words.
+to 5, and "key origin B" or "key treelet B" sets DIR_BITS B for a context that
+sorts by origin or by treelet. A treelet line gives entry I of the treelet table
+in cells, enabled unless it ends in "disabled". A box line gives entry I as a
+float box, min and max as raw hex float32 words, which the driver converts to
+the grid of its owner C (see driver_box). Entries without a line stay at their
+reset value, disabled. A ray line gives the ray's context and its eight floats
+as raw hex float32 words.
 
 Cells come from float64, which holds a single times 2^-e exactly. Direction
 keys are computed on the decoded floats with Python integers only.
@@ -25,15 +32,29 @@ from pathlib import Path
 import numpy as np
 
 DIR_BITS_MIN, DIR_BITS_MAX = 1, 5
+N_TREELETS = 16
+NO_TREELET = 31
+MODES = ("origin", "direction", "treelet")
+
+
+def scaled_floor(origin, exponent, base):
+    """floor(o x 2^-e) - base before the clamp, +-inf for infinite origins."""
+    with np.errstate(invalid="ignore"):
+        scaled = np.ldexp(np.asarray(origin).astype(np.float64), -exponent)
+        return np.floor(scaled) - np.float64(base)
 
 
 def cells(origin, exponent, base):
     # Exact in float64: a single times 2^-e stays inside float64's range
-    with np.errstate(invalid="ignore"):
-        scaled = np.ldexp(origin.astype(np.float64), -exponent)
-        cell = np.floor(scaled) - np.float64(base)
-        cell = np.nan_to_num(cell, nan=0.0, posinf=1023.0, neginf=0.0)
+    cell = np.nan_to_num(scaled_floor(origin, exponent, base), nan=0.0, posinf=1023.0,
+                         neginf=0.0)
     return np.clip(cell, 0, 1023).astype(np.int64)
+
+
+def on_grid(origin, exponent, base):
+    """True where no clamp acts: the unclamped cell lies in 0 to 1023."""
+    value = scaled_floor(origin, exponent, base)
+    return (value >= 0) & (value <= 1023)
 
 
 def morton(x, y, z):
@@ -83,33 +104,111 @@ def direction_low(words, code, bits):
     return face << 28 | pairs << (28 - 2 * bits) | code >> (2 * bits + 2)
 
 
+def treelet_index(origins, context, exponent, base, table):
+    """Lowest matching entry per ray of one context, or 31.
+
+    origins holds one row of three float32 origins per ray. An entry matches when it
+    is enabled and owned by the context, no origin cell was clamped, and the cells lie
+    inside its box on every axis, bounds included.
+    """
+    inside = np.ones(len(origins), dtype=bool)
+    axis_cells = []
+    for k in range(3):
+        inside &= on_grid(origins[:, k], exponent, base[k])
+        axis_cells.append(cells(origins[:, k], exponent, base[k]))
+    index = np.full(len(origins), NO_TREELET, dtype=np.int64)
+    for i in range(N_TREELETS):
+        entry = table.get(i)
+        if entry is None or not entry["enable"] or entry["owner"] != context:
+            continue
+        match = inside.copy()
+        for k in range(3):
+            match &= (axis_cells[k] >= entry["low"][k]) & (axis_cells[k] <= entry["high"][k])
+        index = np.where((index == NO_TREELET) & match, i, index)
+    return index
+
+
+def driver_box(minimum, maximum, exponent, base):
+    """Driver conversion of a float box to cells: (enable, low, high).
+
+    Each bound is clamped to the grid. A box that lies wholly off the grid on some
+    axis is left disabled, since its clamped slab along the grid's edge would claim
+    on-grid rays of other boxes.
+    """
+    words = np.array([minimum, maximum], dtype=np.uint32).view(np.float32)
+    if np.isnan(words).any():
+        raise ValueError("NaN bound in a box")
+    low, high = [], []
+    enable = True
+    for k in range(3):
+        below = scaled_floor(words[0, k], exponent, base[k])
+        above = scaled_floor(words[1, k], exponent, base[k])
+        if above < 0 or below > 1023:
+            enable = False
+        low.append(int(np.clip(below, 0, 1023)))
+        high.append(int(np.clip(above, 0, 1023)))
+    return enable, low, high
+
+
 def parse_context(fields):
-    """(context, exponent, base, direction, bits) of a context line, or None."""
+    """(context, exponent, base, mode, bits) of a context line, or None."""
     if len(fields) < 8 or fields[0] != "context" or fields[2] != "exp" or fields[4] != "base":
         return None
     grid = int(fields[1]), int(fields[3]), [int(v) for v in fields[5:8]]
     key = fields[8:]
     if not key:
-        return (*grid, False, 3)
-    if key == ["key", "origin"]:
-        return (*grid, False, 3)
-    if len(key) == 3 and key[0] == "key" and key[1] in ("origin", "direction"):
+        return (*grid, "origin", 3)
+    if key in (["key", "origin"], ["key", "treelet"]):
+        return (*grid, key[1], 3)
+    if len(key) == 3 and key[0] == "key" and key[1] in MODES:
         bits = int(key[2])
         if DIR_BITS_MIN <= bits <= DIR_BITS_MAX:
-            return (*grid, key[1] == "direction", bits)
+            return (*grid, key[1], bits)
     return None
+
+
+def parse_entry(fields):
+    """(index, owner, kind, first, second, enable) of a treelet or box line, or None."""
+    if fields[0] == "treelet":
+        names = ["treelet", None, "owner", None, "low", None, None, None, "high"]
+        if len(fields) not in (12, 13) or (len(fields) == 13 and fields[12] != "disabled"):
+            return None
+        radix = 10
+    elif fields[0] == "box":
+        names = ["box", None, "owner", None, "min", None, None, None, "max"]
+        if len(fields) != 12:
+            return None
+        radix = 16
+    else:
+        return None
+    if any(name is not None and fields[k] != name for k, name in enumerate(names)):
+        return None
+    index, owner = int(fields[1]), int(fields[3])
+    first = [int(v, radix) for v in fields[5:8]]
+    second = [int(v, radix) for v in fields[9:12]]
+    if not 0 <= index < N_TREELETS or not 0 <= owner < 4:
+        return None
+    if radix == 10 and not all(0 <= v <= 1023 for v in first + second):
+        return None
+    return index, owner, fields[0], first, second, len(fields) == 12
 
 
 def main(path):
     grids = {}
+    entries = {}
     contexts, words = [], []
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         fields = line.split()
         if not fields or fields[0].startswith("#"):
             continue
         context = parse_context(fields)
+        entry = None if context is not None else parse_entry(fields)
         if context is not None:
             grids[context[0]] = context[1:]
+        elif entry is not None:
+            if entry[0] in entries:
+                sys.exit(f"{path}:{number}: entry {entry[0]} given twice")
+            entries[entry[0]] = entry
         elif fields[0] == "ray" and len(fields) == 10:
             contexts.append(int(fields[1]))
             words.append([int(v, 16) for v in fields[2:10]])
@@ -117,6 +216,16 @@ def main(path):
             sys.exit(f"{path}:{number}: cannot parse: {line}")
     if not words:
         sys.exit(f"{path}: no rays")
+
+    # Treelet table in cells, boxes converted on the grid of their owner
+    table = {}
+    for index, owner, kind, first, second, enable in entries.values():
+        if kind == "box":
+            if owner not in grids:
+                sys.exit(f"{path}: box {index} of context {owner} has no context line")
+            exponent, base = grids[owner][0], grids[owner][1]
+            enable, first, second = driver_box(first, second, exponent, base)
+        table[index] = {"owner": owner, "enable": enable, "low": first, "high": second}
 
     floats = np.array(words, dtype=np.uint32).view(np.float32)
     context = np.array(contexts, dtype=np.int64)
@@ -129,14 +238,17 @@ def main(path):
     for c in np.unique(context):
         if int(c) not in grids:
             sys.exit(f"{path}: context {c} has rays but no context line")
-        exponent, base, direction, bits = grids[int(c)]
+        exponent, base, mode, bits = grids[int(c)]
         rows = np.flatnonzero(context == c)
         axis = [cells(floats[rows, k], exponent, base[k]) for k in range(3)]
         code[rows] = morton(*axis)
-        if direction:
+        if mode == "direction":
             for row in rows:
                 if not nan[row]:
                     code[row] = direction_low(words[row][3:6], int(code[row]), bits)
+        elif mode == "treelet":
+            index = treelet_index(floats[rows, 0:3], int(c), exponent, base, table)
+            code[rows] = index << 25 | code[rows] >> 5
 
     octant = np.where(nan, 7, octant)
     code = np.where(nan, (1 << 30) - 1, code)

@@ -9,48 +9,64 @@ package tb_model_pkg;
     int unsigned dir_bits;
   } grid_t;
 
+  // Treelet table as the registers hold it, TREE_LO and TREE_HI of each entry
+  typedef struct {
+    logic [31:0] low_word[N_TREELETS];
+    logic [31:0] high_word[N_TREELETS];
+  } treelet_table_t;
+
+  localparam logic [31:0] TREE_LO_RESET = {2'd0, {3{10'd1023}}};
+  localparam logic [31:0] TREE_HI_RESET = 32'd0;
+  // TREE_HI bit 30 reads 0
+  localparam logic [31:0] TREE_HI_MASK = 32'hBFFF_FFFF;
+  localparam int unsigned NO_TREELET = 31;
+
   function automatic bit is_nan(input logic [31:0] f);
     /*verilator no_inline_task*/
     return f[30:23] == 8'hFF && f[22:0] != 0;
   endfunction
 
-  // Exact cell: floor(o * 2^-e) - base, clamped to 0..1023, in integer arithmetic
-  function automatic int unsigned cell_of(input logic [31:0] f, input int exponent,
-                                          input int base);
+  // Exact floor(o * 2^-e) in integer arithmetic. Infinities and values past 2^40 give
+  // +-2^62, which is beyond every base plus 1023.
+  function automatic longint signed floor_scaled(input logic [31:0] f, input int exponent);
     /*verilator no_inline_task*/
-    longint signed floor_value;
-    longint unsigned mantissa;
+    longint unsigned mantissa, quotient;
     int scale;
-    bit negative;
-    longint signed result;
+    bit negative, inexact;
     negative = f[31];
 
-    if (f[30:23] == 8'hFF) begin
-      return negative ? 0 : 1023;
-    end
+    if (f[30:23] == 8'hFF) return negative ? -(64'sd1 <<< 62) : (64'sd1 <<< 62);
     split_float(f, mantissa, scale);
     scale -= exponent;
 
-    if (mantissa == 0) begin
-      floor_value = 0;
-    end else if (scale >= 0) begin
-      // Anything past 2^40 is beyond every base plus 1023
-      if (scale > 38) floor_value = negative ? -(64'sd1 <<< 62) : (64'sd1 <<< 62);
-      else floor_value = negative ? -longint'(mantissa << scale) : longint'(mantissa << scale);
-    end else if (-scale >= 40) begin
-      floor_value = negative ? -1 : 0;
-    end else begin
-      longint unsigned quotient;
-      bit inexact;
-      quotient = mantissa >> (-scale);
-      inexact = (mantissa & ((64'd1 << (-scale)) - 1)) != 0;
-      floor_value = negative ? -longint'(quotient + inexact) : longint'(quotient);
+    if (mantissa == 0) return 0;
+    if (scale >= 0) begin
+      if (scale > 38) return negative ? -(64'sd1 <<< 62) : (64'sd1 <<< 62);
+      return negative ? -longint'(mantissa << scale) : longint'(mantissa << scale);
     end
+    if (-scale >= 40) return negative ? -1 : 0;
+    quotient = mantissa >> (-scale);
+    inexact = (mantissa & ((64'd1 << (-scale)) - 1)) != 0;
+    return negative ? -longint'(quotient + inexact) : longint'(quotient);
+  endfunction
 
-    result = floor_value - longint'(base);
+  // Exact cell: floor(o * 2^-e) - base, clamped to 0..1023
+  function automatic int unsigned cell_of(input logic [31:0] f, input int exponent,
+                                          input int base);
+    /*verilator no_inline_task*/
+    longint signed result;
+    result = floor_scaled(f, exponent) - longint'(base);
     if (result < 0) return 0;
     if (result > 1023) return 1023;
     return int'(result);
+  endfunction
+
+  // No clamp acts: floor(o * 2^-e) - base lies in 0..1023
+  function automatic bit cell_on_grid(input logic [31:0] f, input int exponent, input int base);
+    /*verilator no_inline_task*/
+    longint signed result;
+    result = floor_scaled(f, exponent) - longint'(base);
+    return result >= 0 && result <= 1023;
   endfunction
 
   function automatic logic [MORTON_W-1:0] interleave(input int unsigned x, input int unsigned y,
@@ -146,7 +162,76 @@ package tb_model_pkg;
     return (face << (2 * bits)) | dir;
   endfunction
 
-  function automatic key_t key_of(input payload_t ray, input grid_t grid);
+  // Treelet table
+
+  function automatic treelet_table_t treelet_table_reset();
+    /*verilator no_inline_task*/
+    treelet_table_t treelets;
+    for (int i = 0; i < N_TREELETS; i++) begin
+      treelets.low_word[i] = TREE_LO_RESET;
+      treelets.high_word[i] = TREE_HI_RESET;
+    end
+    return treelets;
+  endfunction
+
+  function automatic logic [31:0] treelet_low_word(input int unsigned owner, input int unsigned x,
+                                                   input int unsigned y, input int unsigned z);
+    /*verilator no_inline_task*/
+    return {2'(owner), 10'(z), 10'(y), 10'(x)};
+  endfunction
+
+  function automatic logic [31:0] treelet_high_word(input bit enable, input int unsigned x,
+                                                    input int unsigned y, input int unsigned z);
+    /*verilator no_inline_task*/
+    return {enable, 1'b0, 10'(z), 10'(y), 10'(x)};
+  endfunction
+
+  function automatic bit treelet_enabled(input logic [31:0] high_word);
+    /*verilator no_inline_task*/
+    return high_word[31];
+  endfunction
+
+  function automatic int unsigned treelet_owner(input logic [31:0] low_word);
+    /*verilator no_inline_task*/
+    return int'(low_word[31:30]);
+  endfunction
+
+  // Cell bound of an axis in a TREE_LO or TREE_HI word, axis 0 is x
+  function automatic int unsigned treelet_bound(input logic [31:0] word, input int axis);
+    /*verilator no_inline_task*/
+    return int'(word[10*axis+:10]);
+  endfunction
+
+  // Lowest entry that is enabled, owned by the ray's context and holds its cells with no
+  // clamp on any axis, or 31
+  function automatic int unsigned treelet_of(input payload_t ray, input grid_t grid,
+                                             input treelet_table_t treelets);
+    /*verilator no_inline_task*/
+    int unsigned cells[3];
+    for (int axis = 0; axis < 3; axis++) begin
+      logic [31:0] origin;
+      origin = lane(ray.data, LANE_ORIGIN_X + axis);
+      if (!cell_on_grid(origin, int'(grid.exponent), int'(grid.base[axis]))) return NO_TREELET;
+      cells[axis] = cell_of(origin, int'(grid.exponent), int'(grid.base[axis]));
+    end
+    for (int i = 0; i < N_TREELETS; i++) begin
+      bit contains;
+      if (!treelet_enabled(treelets.high_word[i]) ||
+          treelet_owner(treelets.low_word[i]) != int'(ray.user.ctx))
+        continue;
+      contains = 1;
+      for (int axis = 0; axis < 3; axis++)
+        if (cells[axis] < treelet_bound(treelets.low_word[i], axis) ||
+            cells[axis] > treelet_bound(treelets.high_word[i], axis))
+          contains = 0;
+      if (contains) return i;
+    end
+    return NO_TREELET;
+  endfunction
+
+  // Key of a ray in any mode, with the treelet table of its key pipeline entry
+  function automatic key_t key_with_table(input payload_t ray, input grid_t grid,
+                                          input treelet_table_t treelets);
     /*verilator no_inline_task*/
     key_t key;
     int unsigned cells[3];
@@ -164,15 +249,117 @@ package tb_model_pkg;
       cells[axis] = cell_of(lane(ray.data, LANE_ORIGIN_X + axis), int'(grid.exponent),
                            int'(grid.base[axis]));
     key.morton = interleave(cells[0], cells[1], cells[2]);
-    if (grid.mode == KEY_ORIGIN) return key;
 
-    // Direction mode: {face, dir, top 28 - 2b bits of the Morton code}
-    bits = grid.dir_bits;
-    if (bits < DIR_BITS_MIN || bits > DIR_BITS_MAX)
-      $fatal(1, "model: DIR_BITS %0d in direction mode", bits);
-    key.morton = MORTON_W'(direction_of(ray.data, bits)) << (28 - 2 * bits) |
-        key.morton >> (2 * bits + 2);
+    case (grid.mode)
+      KEY_ORIGIN: ;
+
+      // {face, dir, top 28 - 2b bits of the Morton code}
+      KEY_DIRECTION: begin
+        bits = grid.dir_bits;
+        if (bits < DIR_BITS_MIN || bits > DIR_BITS_MAX)
+          $fatal(1, "model: DIR_BITS %0d in direction mode", bits);
+        key.morton = MORTON_W'(direction_of(ray.data, bits)) << (28 - 2 * bits) |
+            key.morton >> (2 * bits + 2);
+      end
+
+      // {t, top 25 bits of the Morton code}
+      KEY_TREELET:
+      key.morton = MORTON_W'(treelet_of(ray, grid, treelets)) << (MORTON_W - TREELET_W) |
+          key.morton >> TREELET_W;
+
+      default: $fatal(1, "model: key mode %0d", grid.mode);
+    endcase
     return key;
+  endfunction
+
+  // Key in origin or direction mode, which never read the treelet table
+  function automatic key_t key_of(input payload_t ray, input grid_t grid);
+    /*verilator no_inline_task*/
+    if (grid.mode == KEY_TREELET)
+      $fatal(1, "model: a treelet key needs the table (key_with_table)");
+    return key_with_table(ray, grid, treelet_table_reset());
+  endfunction
+
+  // Driver conversion of a float box to the cells of a grid. Each bound is clamped to the
+  // grid, and a box wholly off the grid on some axis is left disabled, because its clamped
+  // slab along the edge would take on-grid rays of other boxes.
+  function automatic void treelet_box(input logic [31:0] minimum[3],
+                                      input logic [31:0] maximum[3], input grid_t grid,
+                                      output bit enable,
+                                      output int unsigned low[3], output int unsigned high[3]);
+    /*verilator no_inline_task*/
+    enable = 1;
+    for (int axis = 0; axis < 3; axis++) begin
+      longint signed below, above;
+      if (is_nan(minimum[axis]) || is_nan(maximum[axis])) $fatal(1, "model: NaN box bound");
+      below = floor_scaled(minimum[axis], int'(grid.exponent)) - longint'(grid.base[axis]);
+      above = floor_scaled(maximum[axis], int'(grid.exponent)) - longint'(grid.base[axis]);
+      if (above < 0 || below > 1023) enable = 0;
+      low[axis] = cell_of(minimum[axis], int'(grid.exponent), int'(grid.base[axis]));
+      high[axis] = cell_of(maximum[axis], int'(grid.exponent), int'(grid.base[axis]));
+    end
+  endfunction
+
+  // Treelet key examples of the specification, with entries 0 and 3
+  localparam logic [31:0] TREELET_ORIGINS[6][3] = '{
+      '{32'h4148_0000, 32'h41A0_0000, 32'h421F_999A},
+      '{32'h4170_0000, 32'h41C8_0000, 32'h420C_0000},
+      '{32'h4248_0000, 32'h4248_0000, 32'h4248_0000},
+      '{32'h411F_D70A, 32'h41C8_0000, 32'h420C_0000},
+      '{32'hBF80_0000, 32'h41C8_0000, 32'h420C_0000},
+      '{32'h7F80_0000, 32'h41C8_0000, 32'h420C_0000}
+  };
+  localparam logic [KEY_W-1:0] TREELET_KEYS[6] = '{
+      35'h2_0000_054E, 35'h2_0000_0569, 35'h2_0600_1F81, 35'h2_3E00_0560, 35'h2_3E00_0520,
+      35'h2_3F24_9769
+  };
+
+  // Model arithmetic against the treelet examples and the driver conversion
+  function automatic void treelet_selftest();
+    /*verilator no_inline_task*/
+    treelet_table_t treelets;
+    grid_t grid;
+    payload_t ray;
+    key_t key;
+    bit enable;
+    int unsigned low[3], high[3];
+    treelets = treelet_table_reset();
+    treelets.low_word[0] = treelet_low_word(1, 10, 20, 30);
+    treelets.high_word[0] = treelet_high_word(1, 19, 29, 39);
+    treelets.low_word[3] = treelet_low_word(1, 15, 0, 0);
+    treelets.high_word[3] = treelet_high_word(1, 100, 100, 100);
+    grid.exponent = 0;
+    grid.base = '{0, 0, 0};
+    grid.mode = KEY_TREELET;
+    grid.dir_bits = 3;
+    ray = '0;
+    ray.user.ctx = 1;
+    for (int axis = 0; axis < 3; axis++) ray.data[32*(LANE_DIR_X+axis)+:32] = 32'h3F80_0000;
+    foreach (TREELET_KEYS[i]) begin
+      for (int axis = 0; axis < 3; axis++)
+        ray.data[32*(LANE_ORIGIN_X+axis)+:32] = TREELET_ORIGINS[i][axis];
+      key = key_with_table(ray, grid, treelets);
+      if (key != TREELET_KEYS[i]) $fatal(1, "model: treelet example %0d gives 0x%09h", i, key);
+    end
+
+    // Entry 0 owned by another context or disabled, and a NaN ray
+    for (int axis = 0; axis < 3; axis++)
+      ray.data[32*(LANE_ORIGIN_X+axis)+:32] = TREELET_ORIGINS[0][axis];
+    treelets.low_word[0] = treelet_low_word(2, 10, 20, 30);
+    if (treelet_of(ray, grid, treelets) != NO_TREELET)
+      $fatal(1, "model: entry of context 2 matches");
+    treelets.low_word[0] = treelet_low_word(1, 10, 20, 30);
+    treelets.high_word[0] = treelet_high_word(0, 19, 29, 39);
+    if (treelet_of(ray, grid, treelets) != NO_TREELET) $fatal(1, "model: disabled entry matches");
+    ray.data[32*LANE_TMIN+:32] = 32'hFFC0_0000;
+    if (key_with_table(ray, grid, treelets) != {2'd1, 3'b111, 30'h3FFF_FFFF})
+      $fatal(1, "model: NaN treelet key");
+
+    // A box with x from -5000 to -2000 at e 0 and base 0 is left disabled
+    treelet_box('{32'hC59C_4000, 32'h0000_0000, 32'h0000_0000},
+                '{32'hC4FA_0000, 32'h4348_0000, 32'h4348_0000}, grid, enable, low, high);
+    if (enable || low[0] != 0 || high[0] != 0 || high[1] != 200 || high[2] != 200)
+      $fatal(1, "model: off-grid box converts to enable %0d", enable);
   endfunction
 
   // Random finite float with a magnitude between 2^-4 and 2^10

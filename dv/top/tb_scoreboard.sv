@@ -79,6 +79,9 @@ module tb_scoreboard
     input logic [           1:0] rresp
 );
 
+  // ID of release 1.3, as the register table gives it
+  localparam logic [31:0] ID_READ = 32'h4154_0103;
+
   localparam int unsigned DRAIN_BOUND = 3500;
   localparam int unsigned BYPASS_SHARE_GAP = 48;
   // Cycles from acceptance within which a bypass ray may still be on its way to the FIFO
@@ -179,6 +182,7 @@ module tb_scoreboard
   logic [31:0] save_addr, restore_addr, restore_count;
   logic [IRQ_W-1:0] irq_enable;
   grid_t grid[N_CTX];
+  treelet_table_t tree;
   bit bypass[N_CTX];
   logic [COUNT_W-1:0] quota_min[N_CTX];
   logic [COUNT_W-1:0] quota_max[N_CTX];
@@ -342,6 +346,7 @@ module tb_scoreboard
     restore_addr = 0;
     restore_count = 0;
     irq_enable = 0;
+    tree = treelet_table_reset();
     for (int c = 0; c < N_CTX; c++) begin
       grid[c].exponent = 0;
       grid[c].base[0] = 0;
@@ -466,6 +471,7 @@ module tb_scoreboard
   always @(posedge clk) cycle++;
 
   initial begin
+    treelet_selftest();
     model_reset();
     clear_measurements();
     for (int c = 0; c < N_CTX; c++) occupancy_prev[c] = 0;
@@ -592,6 +598,7 @@ module tb_scoreboard
       read_only = 1;
       return 1;
     end
+    if (tree_register(a)) return 1;
     if (a >= REG_CTX_BASE && a < REG_CTX_BASE + N_CTX * REG_CTX_STRIDE) begin
       case (a[4:0])
         5'h00, 5'h04, 5'h08, 5'h0C, 5'h10, 5'h14, 5'h1C: return 1;
@@ -603,6 +610,15 @@ module tb_scoreboard
       endcase
     end
     return 0;
+  endfunction
+
+  // TREE_LO and TREE_HI of entries 0 to 15
+  function automatic bit tree_register(input logic [APB_ADDR_W-1:0] a);
+    return a[1:0] == 0 && a >= REG_TREE_BASE && a < REG_TREE_BASE + N_TREELETS * REG_TREE_STRIDE;
+  endfunction
+
+  function automatic int tree_entry(input logic [APB_ADDR_W-1:0] a);
+    return int'(a - REG_TREE_BASE) / REG_TREE_STRIDE;
   endfunction
 
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
@@ -627,6 +643,8 @@ module tb_scoreboard
       REG_IRQ_ENABLE: return 32'(irq_enable);
       default: ;
     endcase
+    if (tree_register(a))
+      return a[2] ? tree.high_word[tree_entry(a)] & TREE_HI_MASK : tree.low_word[tree_entry(a)];
     c = (a - REG_CTX_BASE) / REG_CTX_STRIDE;
     case (a[4:0])
       5'h00: return {26'd0, 2'(state[c]), 3'd0, bypass[c]};
@@ -635,9 +653,41 @@ module tb_scoreboard
       5'h0C: return 32'(unsigned'(grid[c].base[1]));
       5'h10: return 32'(unsigned'(grid[c].base[2]));
       5'h14: return {4'd0, quota_max[c], 4'd0, quota_min[c]};
-      5'h1C: return {25'd0, 3'(grid[c].dir_bits), 3'd0, 1'(grid[c].mode)};
+      5'h1C: return {25'd0, 3'(grid[c].dir_bits), 2'd0, 2'(grid[c].mode)};
       default: return 0;
     endcase
+  endfunction
+
+  // Context DISABLED and holding no slot in the decode cycle
+  function automatic bit context_idle(input int c, input longint when);
+    return state_at(c, when) == CTX_DISABLED && occupancy_now[c] == 0;
+  endfunction
+
+  // A treelet-mode context that is not idle locks the entries it owns
+  function automatic bit tree_locked(input int c, input longint when);
+    return grid[c].mode == KEY_TREELET && !context_idle(c, when);
+  endfunction
+
+  // A TREE_LO or TREE_HI write is refused when the entry is enabled for a locked owner
+  // before it or after it
+  function automatic bit tree_write(input logic [APB_ADDR_W-1:0] a, input logic [31:0] value,
+                                    input longint when);
+    int i;
+    logic [31:0] low_word, high_word;
+    i = tree_entry(a);
+    low_word = a[2] ? tree.low_word[i] : value;
+    high_word = a[2] ? value & TREE_HI_MASK : tree.high_word[i];
+    if (treelet_enabled(tree.high_word[i]) && tree_locked(treelet_owner(tree.low_word[i]), when))
+      return 1;
+    if (treelet_enabled(high_word) && tree_locked(treelet_owner(low_word), when)) return 1;
+    tree.low_word[i] = low_word;
+    tree.high_word[i] = high_word;
+    return 0;
+  endfunction
+
+  // Key a ray of the given context would take in the key pipeline now
+  function automatic key_t key_now(input payload_t ray);
+    return key_with_table(ray, grid[int'(ray.user.ctx)], tree);
   endfunction
 
   // Predicted PSLVERR of a write, applied to the mirror when legal
@@ -749,16 +799,24 @@ module tb_scoreboard
       default: ;
     endcase
 
+    if (tree_register(a)) return tree_write(a, value, when);
+
     c = (a - REG_CTX_BASE) / REG_CTX_STRIDE;
 
-    // CTX_KEY takes a legal DIR_BITS only while its context is DISABLED and holds no slot
+    // CTX_KEY takes a legal MODE and DIR_BITS only while its context is DISABLED and holds
+    // no slot
     if (a[4:0] == 5'h1C) begin
-      if (value[6:4] < DIR_BITS_MIN || value[6:4] > DIR_BITS_MAX ||
-          state_at(c, when) != CTX_DISABLED || occupancy_now[c] != 0)
+      if (value[1:0] == 2'd3 || value[6:4] < DIR_BITS_MIN || value[6:4] > DIR_BITS_MAX ||
+          !context_idle(c, when))
         return 1;
-      grid[c].mode = key_mode_e'(value[0]);
+      grid[c].mode = key_mode_e'(value[1:0]);
       grid[c].dir_bits = value[6:4];
     end
+
+    // In treelet mode the grid changes only while the context is DISABLED and empty
+    if (a[4:0] inside {5'h04, 5'h08, 5'h0C, 5'h10} && grid[c].mode == KEY_TREELET &&
+        !context_idle(c, when))
+      return 1;
 
     case (a[4:0])
       5'h00: bypass[c] = value[0];
@@ -773,7 +831,7 @@ module tb_scoreboard
     if (a[4:0] inside {5'h04, 5'h08, 5'h0C, 5'h10, 5'h1C})
       for (int i = rays.size() - 1; i >= 0 && rays[i].accept_cycle >= when - 1; i--)
         if (!rays[i].restored && int'(rays[i].payload.user.ctx) == c)
-          rays[i].key = key_of(rays[i].payload, grid[c]);
+          rays[i].key = key_with_table(rays[i].payload, grid[c], tree);
     case (a[4:0])
       5'h14: begin
         int min_sum;
@@ -811,7 +869,7 @@ module tb_scoreboard
     end
     case (a)
       REG_ID: begin
-        data = ID_VALUE;
+        data = ID_READ;
         mask = '1;
       end
       REG_SAVE_RECORDS: begin
@@ -841,6 +899,10 @@ module tb_scoreboard
       REG_STATUS: mask = 32'hFFFF_E000;
       default: ;
     endcase
+    if (tree_register(a)) begin
+      data = stored(a);
+      mask = '1;
+    end
     if (a >= REG_CTX_BASE && a < REG_CTX_BASE + N_CTX * REG_CTX_STRIDE) begin
       int c;
       c = (a - REG_CTX_BASE) / REG_CTX_STRIDE;
@@ -861,7 +923,7 @@ module tb_scoreboard
     ray.payload = payload;
     ray.raw_user = payload.user;
     ray.payload.user.flags[7:4] = 0;
-    ray.key = key_of(payload, grid[c]);
+    ray.key = key_with_table(payload, grid[c], tree);
     ray.nan = ray_has_nan(payload.data);
     ray.bypass = bypass[c];
     ray.restored = 0;
@@ -978,7 +1040,7 @@ module tb_scoreboard
     slot_owner[int'(item.slot)] = seq;
     rays[seq].slot = int'(item.slot);
     rays[seq].key_cycle = when;
-    rays[seq].key = key_of(rays[seq].payload, grid[c]);
+    rays[seq].key = key_with_table(rays[seq].payload, grid[c], tree);
     in_keypipe.push_back(seq);
   endfunction
 
@@ -1829,7 +1891,7 @@ module tb_scoreboard
     ray.payload = record;
     ray.raw_user = record.user;
     ray.payload.user.flags[7:4] = 0;
-    ray.key = key_of(record, grid[c]);
+    ray.key = key_with_table(record, grid[c], tree);
     ray.nan = ray_has_nan(record.data);
     ray.bypass = bypass[c];
     ray.restored = 1;

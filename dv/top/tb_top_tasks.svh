@@ -119,7 +119,7 @@ localparam int OP_SAVE = 5;
 localparam int OP_RESTORE = 6;
 
 // ID of release 1.2, as the register table gives it
-localparam logic [31:0] ID_RELEASE = 32'h4154_0102;
+localparam logic [31:0] ID_RELEASE = 32'h4154_0103;
 
 task automatic configure_context(input int c, input int exponent, input int base_x,
                                  input int base_y, input int base_z, input bit bypass = 0);
@@ -128,6 +128,44 @@ task automatic configure_context(input int c, input int exponent, input int base
   reg_write(ctx_reg(c, REG_CTX_BASE_Y), 32'(base_y) & 32'hFF_FFFF);
   reg_write(ctx_reg(c, REG_CTX_BASE_Z), 32'(base_z) & 32'hFF_FFFF);
   reg_write(ctx_reg(c, REG_CTX_CFG), 32'(bypass));
+endtask
+
+// Grid and treelet mode of a context that is DISABLED and holds no slot. It stays disabled,
+// so its entries can be written before the ENABLE.
+task automatic configure_treelet_context(input int c, input int exponent, input int base_x,
+                                         input int base_y, input int base_z,
+                                         input bit bypass = 0);
+  logic [31:0] key_word;
+  key_word = (32'(DIR_BITS_RESET) << 4) | 32'(KEY_TREELET);
+  configure_context(c, exponent, base_x, base_y, base_z, bypass);
+  reg_write(ctx_reg(c, REG_CTX_KEY), key_word);
+  u_apb.read_check(ctx_reg(c, REG_CTX_KEY), key_word);
+endtask
+
+function automatic logic [APB_ADDR_W-1:0] tree_reg(input int index,
+                                                   input logic [APB_ADDR_W-1:0] offset);
+  return REG_TREE_BASE + APB_ADDR_W'(index * REG_TREE_STRIDE) + offset;
+endfunction
+
+// Treelet entry as TREE_LO, then TREE_HI, each refused or not as the caller expects. Both
+// words are read back, against the written values when both writes are taken and against
+// the scoreboard's table otherwise.
+task automatic write_treelet_entry(input int index, input int owner, input int low_x,
+                                   input int low_y, input int low_z, input int high_x,
+                                   input int high_y, input int high_z, input bit enabled = 1,
+                                   input bit low_refused = 0, input bit high_refused = 0);
+  logic [31:0] low_word, high_word, value;
+  low_word = treelet_low_word(owner, low_x, low_y, low_z);
+  high_word = treelet_high_word(enabled, high_x, high_y, high_z);
+  reg_write(tree_reg(index, REG_TREE_LO), low_word, low_refused);
+  reg_write(tree_reg(index, REG_TREE_HI), high_word, high_refused);
+  if (!low_refused && !high_refused) begin
+    u_apb.read_check(tree_reg(index, REG_TREE_LO), low_word);
+    u_apb.read_check(tree_reg(index, REG_TREE_HI), high_word);
+  end else begin
+    reg_read(tree_reg(index, REG_TREE_LO), value);
+    reg_read(tree_reg(index, REG_TREE_HI), value);
+  end
 endtask
 
 task automatic random_configuration(input int c, input bit bypass = 0);

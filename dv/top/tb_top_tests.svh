@@ -688,13 +688,21 @@ endfunction
 // Directed vector file against the keys and order written by the independent script
 task automatic test_cells();
   string name, directory, path, expected_path, line, keyword;
-  int file, status, count, c, exponent, bx, by, bz, index, nan_flag, dir_bits;
+  int file, status, line_number, c, exponent, bx, by, bz, index, nan_flag, dir_bits, owner;
   string words[$];
   key_mode_e mode;
   logic [31:0] lanes[8];
   logic [63:0] key_value;
   payload_t vectors[$];
   grid_t grids[N_CTX];
+  bit configured[N_CTX];
+  bit keyed[N_CTX];
+  int entry_line[N_TREELETS];
+  int entry_owner[N_TREELETS];
+  bit entry_box[N_TREELETS];
+  bit entry_enable[N_TREELETS];
+  logic [31:0] entry_first[N_TREELETS][3];
+  logic [31:0] entry_second[N_TREELETS][3];
   int order[$];
   longint expected_keys[$];
   int expected_nan[$];
@@ -703,22 +711,28 @@ task automatic test_cells();
   if (!$value$plusargs("cases=%s", directory)) directory = "dv/tests/cases";
   path = {directory, "/", name, ".vec"};
   start_test(60_000);
+  foreach (configured[i]) configured[i] = 0;
+  foreach (entry_line[i]) entry_line[i] = 0;
   file = $fopen(path, "r");
   if (file == 0) $fatal(1, "cells: cannot open %s", path);
+  line_number = 0;
   while (!$feof(file)) begin
     status = $fgets(line, file);
-    if (status == 0 || line.len() < 2 || line[0] == "#") continue;
+    if (status == 0) continue;
+    line_number++;
+    if (line.len() < 2 || line[0] == "#") continue;
     if ($sscanf(line, "%s", keyword) != 1) continue;
+    split_words(line, words);
     if (keyword == "context") begin
-      // Optional key clause: key origin [B] or key direction B
-      split_words(line, words);
+      // Optional key clause: key origin [B], key direction B or key treelet [B]
       if ($sscanf(line, "context %d exp %d base %d %d %d", c, exponent, bx, by, bz) != 5 ||
           !(words.size() inside {8, 10, 11}) || c < 0 || c >= N_CTX)
         $fatal(1, "cells: bad line: %s", line);
       mode = KEY_ORIGIN;
       dir_bits = int'(DIR_BITS_RESET);
       if (words.size() > 8) begin
-        if (words[8] != "key" || (words[9] != "origin" && words[9] != "direction") ||
+        if (words[8] != "key" ||
+            (words[9] != "origin" && words[9] != "direction" && words[9] != "treelet") ||
             (words[9] == "direction" && words.size() != 11))
           $fatal(1, "cells: bad key clause: %s", line);
         if (words.size() == 11 && $sscanf(words[10], "%d", dir_bits) != 1)
@@ -726,6 +740,7 @@ task automatic test_cells();
         if (dir_bits < int'(DIR_BITS_MIN) || dir_bits > int'(DIR_BITS_MAX))
           $fatal(1, "cells: DIR_BITS outside 1 to 5: %s", line);
         if (words[9] == "direction") mode = KEY_DIRECTION;
+        if (words[9] == "treelet") mode = KEY_TREELET;
       end
       grids[c].exponent = exponent;
       grids[c].base[0] = bx;
@@ -733,10 +748,42 @@ task automatic test_cells();
       grids[c].base[2] = bz;
       grids[c].mode = mode;
       grids[c].dir_bits = dir_bits;
-      configure_context(c, exponent, bx, by, bz);
-      if (words.size() > 8)
-        reg_write(ctx_reg(c, REG_CTX_KEY), (32'(dir_bits) << 4) | 32'(mode));
-      enable(c);
+      configured[c] = 1;
+      keyed[c] = words.size() > 8;
+    end else if (keyword == "treelet" || keyword == "box") begin
+      // treelet I owner C low X Y Z high X Y Z [disabled], or box I owner C min X Y Z max X Y Z
+      // with float32 words
+      string first_name, second_name;
+      first_name = keyword == "treelet" ? "low" : "min";
+      second_name = keyword == "treelet" ? "high" : "max";
+      if (!(words.size() inside {12, 13}) || (words.size() == 13 && (keyword == "box" ||
+          words[12] != "disabled")) || words[2] != "owner" || words[4] != first_name ||
+          words[8] != second_name || $sscanf(words[1], "%d", index) != 1 ||
+          $sscanf(words[3], "%d", owner) != 1 || index < 0 || index >= N_TREELETS || owner < 0 ||
+          owner >= N_CTX)
+        $fatal(1, "cells: bad line: %s", line);
+      if (entry_line[index] != 0)
+        $fatal(1, "cells: entry %0d given on lines %0d and %0d", index, entry_line[index],
+               line_number);
+      for (int axis = 0; axis < 3; axis++) begin
+        int low_cell, high_cell;
+        if (keyword == "box") begin
+          if ($sscanf(words[5+axis], "%h", entry_first[index][axis]) != 1 ||
+              $sscanf(words[9+axis], "%h", entry_second[index][axis]) != 1)
+            $fatal(1, "cells: bad box bound: %s", line);
+        end else begin
+          if ($sscanf(words[5+axis], "%d", low_cell) != 1 ||
+              $sscanf(words[9+axis], "%d", high_cell) != 1 || low_cell < 0 || low_cell > 1023 ||
+              high_cell < 0 || high_cell > 1023)
+            $fatal(1, "cells: bad treelet cell: %s", line);
+          entry_first[index][axis] = 32'(low_cell);
+          entry_second[index][axis] = 32'(high_cell);
+        end
+      end
+      entry_line[index] = line_number;
+      entry_owner[index] = owner;
+      entry_box[index] = keyword == "box";
+      entry_enable[index] = words.size() == 12;
     end else if (keyword == "ray") begin
       payload_t ray;
       if ($sscanf(line, "ray %d %h %h %h %h %h %h %h %h", c, lanes[0], lanes[1], lanes[2],
@@ -750,6 +797,37 @@ task automatic test_cells();
     end else $fatal(1, "cells: bad line: %s", line);
   end
   $fclose(file);
+
+  // Contexts stay disabled until their entries are written, since an enabled treelet-mode
+  // context locks the entries it owns
+  for (c = 0; c < N_CTX; c++)
+    if (configured[c]) begin
+      configure_context(c, grids[c].exponent, grids[c].base[0], grids[c].base[1],
+                        grids[c].base[2]);
+      if (keyed[c])
+        reg_write(ctx_reg(c, REG_CTX_KEY), (32'(grids[c].dir_bits) << 4) | 32'(grids[c].mode));
+    end
+
+  // Treelet entries, boxes converted on the grid of their owner as the driver does
+  for (int i = 0; i < N_TREELETS; i++) begin
+    int unsigned low[3], high[3];
+    bit enabled;
+    if (entry_line[i] == 0) continue;
+    enabled = entry_enable[i];
+    if (entry_box[i]) begin
+      if (!configured[entry_owner[i]])
+        $fatal(1, "cells: box %0d of context %0d has no context line", i, entry_owner[i]);
+      treelet_box(entry_first[i], entry_second[i], grids[entry_owner[i]], enabled, low, high);
+    end else begin
+      for (int axis = 0; axis < 3; axis++) begin
+        low[axis] = entry_first[i][axis];
+        high[axis] = entry_second[i][axis];
+      end
+    end
+    write_treelet_entry(i, entry_owner[i], low[0], low[1], low[2], high[0], high[1], high[2],
+                        enabled);
+  end
+  for (c = 0; c < N_CTX; c++) if (configured[c]) enable(c);
 
   // Expected file: header, then index, key and NaN flag in sorted order
   expected_path = {path.substr(0, path.len() - 5), ".expected"};
@@ -767,10 +845,13 @@ task automatic test_cells();
   if (order.size() != vectors.size() || vectors.size() == 0 || vectors.size() > 1024)
     $fatal(1, "cells: %0d rays but %0d expected lines", vectors.size(), order.size());
 
-  // The model agrees with the script
+  // The model, with the grids and the table it learned from the writes, agrees with the script
   foreach (order[i]) begin
     key_t key;
-    key = key_of(vectors[order[i]], grids[vectors[order[i]].user.ctx]);
+    if (!configured[vectors[order[i]].user.ctx])
+      $fatal(1, "cells: ray %0d of context %0d, which has no context line", order[i],
+             vectors[order[i]].user.ctx);
+    key = u_scoreboard.key_now(vectors[order[i]]);
     if (longint'(key) != expected_keys[i] || ray_has_nan(vectors[order[i]].data) != expected_nan[i])
       $fatal(1, "cells: model key 0x%09h for ray %0d, the script gives 0x%09h", key, order[i],
              expected_keys[i]);
