@@ -367,3 +367,46 @@ misorders a ray. Rows D1 to D4 are its findings.
        steps per stage in five stages. The steps compare 25 bits, because the dividend
        is shifted instead of the divisor.
      - ``make synth`` timing of ``ath_keygen`` and ``make pnr`` of the unit (outside CI)
+
+Treelet keys
+------------
+
+Rows T1 to T3 are the failing cases found for the treelet keys, each with its fix and the
+tests that cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - After reset every entry is owned by context 0. Context 0 runs in origin mode and
+       context 1 is set to treelet mode while disabled. If any owner that is not disabled
+       and empty blocked a write, every write that gives context 1 an entry would be
+       refused, so context 1 would run with no boxes.
+     - High
+     - Each entry has its own ENABLE bit. A write is refused only when the entry is
+       enabled before or after it and its owner before or after it is a locked
+       treelet-mode context.
+     - ``treelet_write_rules``, ``treelet_registers``, ``test-ath_regs``
+   * - T2
+     - With e = 0 and base 0, a top-level box with x from -5000 to -2000 clamps to low
+       x = high x = 0. The slab claims the on-grid ray at (0.5, 100, 100) inside another
+       box, while the box's own rays are off the grid and get t = 31.
+     - Medium
+     - The driver leaves disabled a box that lies wholly off the grid on some axis, and
+       the specification says so.
+     - ``treelet_workload`` (two boxes off the grid left disabled, one reaching past its
+       edge), ``cells_tree_driver``
+   * - T3
+     - Context 1 runs in treelet mode with its boxes in its grid at e = 2. CTX_EXP written
+       to 3 while it runs moves later rays to a new grid where they miss their boxes, and
+       separate writes of e and the bases reach rays half applied.
+     - Medium
+     - In treelet mode a CTX_EXP or CTX_BASE write is refused unless the context is
+       disabled and holds no slot.
+     - ``treelet_grid_rules``, ``test-ath_regs``

@@ -98,6 +98,33 @@ Sorting and packets
        context stays in one face and bin), ``dirkey_random`` (four rounds of 3,000 rays
        with random modes and DIR_BITS, random backpressure and input gaps in one round,
        PREFIX 2 + 2b or a random PREFIX in two others)
+   * - Treelet keys: a ray matches an entry that is enabled, owned by its context and
+       holds its cells on every axis with both bounds inclusive, and only when no origin
+       cell was clamped. t is the lowest matching index or 31, above the top 25 bits of
+       the Morton code, and a NaN ray keeps the NaN key
+     - ``treelet_examples`` sends the examples of the specification in octants 0 and 5,
+       then again with entry 0 owned by context 2 and with entry 0 disabled. The
+       testbench computes every expected key from the key definition with floor and
+       match arithmetic of its own, apart from the reference model, and that arithmetic
+       must first give the keys the specification lists. ``treelet_corners`` sends
+       origins on every face of a box (the lowest and highest float of the face's cell)
+       and one cell outside, overlapping boxes, an entry empty on one axis, entries of
+       other contexts, a disabled entry under an enabled one, boxes on both edges of the
+       grid beside origins clamped onto them, a one-cell box in the grid's corner, ±0,
+       denormals, infinities, FLT_MAX and NaN. The expected treelet of each directed
+       origin is written into the test by hand. The second round nests all 16 entries,
+       so one point lies in every entry, each index wins once and one point lies in
+       entry 15 alone. Every key on the sorted stream is compared with the expected key,
+       and each round's output with a stable sort of the rays sent
+   * - Contexts of all three key modes share a batch, and PREFIX 5 keeps every packet of
+       a treelet-mode context inside one treelet
+     - ``treelet_mixed_batch`` (960 rays from one origin, one direction and two treelet
+       contexts with grids of their own, a random table with entries of all four
+       contexts, copies of earlier rays, rays on exact box faces and special origins,
+       PREFIX 5), ``treelet_random`` (four rounds of 2,500 rays with random modes, grids
+       and tables, random backpressure and input gaps in one round, PREFIX 5 in one and
+       a random PREFIX in another). Every key is checked, and at PREFIX 5 each packet of
+       a treelet-mode context must hold one treelet by the expected keys
    * - A configuration write, CTX_KEY included, applies to rays that enter keygen after it
      - ``test-ath_keygen`` (configuration changes between items, key mode churn)
    * - The key pipeline takes one item per cycle and offers it to the batch unit five
@@ -153,11 +180,22 @@ Sorting and packets
        direction mode at b = 5 and directions drawn uniformly over the sphere, so that
        the rays reach every face and spread over the whole bin range. It fails below 0.45 rays per cycle or above 3,500 cycles
        from close to dispatch, and prints ``MEASURE throughput_direction`` in the same form
+   * - The ray targets hold with treelet keys
+     - ``throughput_treelet`` runs 16,384 rays from random contexts at full rate with
+       every context in treelet mode on a random grid, four boxes per context around the
+       cells that the random origins reach most often, and 60% of the rays near a box.
+       It fails below 0.45 rays per cycle or above 3,500 cycles from close to dispatch,
+       and prints ``MEASURE throughput_treelet`` in the same form
    * - Packets of a coherent workload in origin and direction mode
      - ``glossy`` (see `Glossy workload`_) checks every packet through the scoreboard and
        prints the packet figures of each run. In direction mode it also checks that the
        output follows octant, face and dir, and with PREFIX 2 + 2b that no packet spans
        two direction bins
+   * - Packets of a treelet workload in origin and treelet mode
+     - ``treelet_workload`` (see `Treelet workload`_) checks every packet through the
+       scoreboard and every key, and prints the packet figures of each run. In treelet
+       mode the output must follow the treelet index, and with PREFIX 5 no packet may
+       span two treelets
    * - The 3,500-cycle bound holds with a save running
      - ``save_dispatch_bound`` runs the throughput traffic twice, the second time with
        a save of context 3 halfway through, and checks the bound in both runs
@@ -232,6 +270,70 @@ points.
 
 With the same seed ``throughput_direction`` gave 0.466 rays per cycle and at most 2,268
 cycles from close to last dispatch, against 0.467 and 2,264 for ``throughput``.
+
+Treelet workload
+~~~~~~~~~~~~~~~~
+
+``treelet_workload`` sends the secondary rays of a small scene, to show how well each key
+mode keeps a packet inside one treelet. The scene holds 16 top-level boxes in world units,
+of mixed sizes and at positions that follow no power-of-two grid: a statue, a car, a tree
+trunk and its canopy, a lamp cluster, an awning, a tower, a roof garden, two buildings, a
+wall, a bridge, a floor slab, a hill, a distant mountain and a box below the floor.
+Several overlap, such as the trunk and the canopy, the awning and a building, the roof
+garden and the other building, and the floor slab and every object standing on it. The
+entries are listed with small objects first, so they claim shared cells ahead of the large
+ones.
+
+The context uses CTX_EXP -3 and CTX_BASE (-480, -160, -480), so a cell is 1/8 unit and the
+grid spans x and z from -60 to 68 and y from -20 to 108. The test converts each box with
+the driver's rule. The hill lies wholly past the grid in x and the box below the floor
+wholly below it in y, so both stay disabled, and the mountain reaches past the grid in x
+and z and is clamped there. The test checks these three outcomes before it sends a ray.
+
+Each box holds three surfaces, planes across it at a quarter, half and three quarters of
+its extent along one axis. Each of the 1,024 rays starts at a random point of a random
+surface of a random box, so the rays arrive in no spatial order, and leaves in a random
+direction of octant 0. Rays of the two disabled boxes and of the mountain's part past the
+grid are off the grid and get t = 31. The testbench computes the treelet of each ray from
+the table and the grid with the rule of the specification, so it means the same in all
+three runs.
+
+The test sends the same rays three times, each run one batch closed by FILL: origin mode,
+treelet mode with PREFIX 0, and treelet mode with PREFIX 5. For every run it prints the
+mean rays per packet, the mean distinct treelets per packet, the share of packets that
+span more than one treelet and the distinct treelets of the run. These are figures with
+no target. The three runs gave these figures with seed 1. Each run holds the same 15
+distinct treelets, the 14 enabled entries and t = 31.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Rays per packet
+     - Treelets per packet
+     - Packets spanning treelets
+   * - Origin mode
+     - 16.00
+     - 2.02
+     - 65.6%
+   * - Treelet mode, PREFIX 0
+     - 16.00
+     - 1.22
+     - 20.3%
+   * - Treelet mode, PREFIX 5
+     - 14.42
+     - 1.00
+     - 0%
+
+In origin mode about two packets in three mix rays of two or more treelets, because rays
+in neighbouring cells of different boxes sort together. Treelet mode brings this down to
+one packet in five, the packets that straddle the boundary between two treelets in the
+sorted stream. PREFIX 5 ends those packets at the boundary, at the cost of about one
+packet in ten more. Seeds 2 and 3 gave the same picture, with 1.97 and 1.92 treelets per
+packet in origin mode and 1.19 and 1.17 in treelet mode at PREFIX 0.
+
+With seed 1 ``throughput_treelet`` gave 0.467 rays per cycle and at most 2,283 cycles
+from close to last dispatch, against the 0.467 recorded above for ``throughput``.
 
 Contexts, quotas and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -390,6 +492,39 @@ Contexts, quotas and registers
        read non-zero after the refused write. The register reads back unchanged, and
        the rays sent after a refusal must keep the old mode. The scoreboard predicts
        PSLVERR for every CTX_KEY write in every test
+   * - Treelet registers: ID 0x4154_0103, the reset values of every TREE_LO (0x3FFF_FFFF)
+       and TREE_HI (0), of CTX_KEY and of the grid, MODE 3 refused, the field layout,
+       TREE_HI bit 30 reading 0, byte strobes and the unmapped words around the table
+     - ``treelet_registers``: every word is read after reset, written with a pattern of
+       its own and read back with all the others, so no two words alias, and read again
+       after a second reset. MODE 3 is refused alone and with a bad DIR_BITS, and a
+       write whose strobes leave the MODE byte alone keeps the old MODE and is taken
+   * - Treelet writes: a write is refused only when the entry is enabled before or after
+       it and its owner before or after it is a locked treelet-mode context
+     - ``treelet_write_rules``, under traffic, with context 0 running in origin mode,
+       context 1 in treelet mode, context 2 in treelet mode and idle, and context 3 in
+       direction mode. It covers every case of the specification's table, an owner
+       change between the locked and the idle treelet-mode context in both directions
+       (refused), hand-overs from the running origin- and direction-mode contexts to each
+       other and to the idle context (taken), disabled entries of the locked context
+       changed (taken), and writes on an enabled entry of the locked context whose
+       strobes leave ENABLE or OWNER alone, or that strobe no byte (refused). The
+       refusals are repeated with context 1 DISABLED while its rays wait behind the
+       stalled output and with context 1 SAVING, and the same writes are taken once it
+       is idle or back in origin mode. A refused write must give PSLVERR and read back
+       unchanged, and rays at the centre of every box and one cell past it must keep
+       their keys. An accepted hand-over must reach the new owner's rays. The scoreboard
+       predicts PSLVERR for every TREE_LO and TREE_HI write in every test
+   * - In treelet mode CTX_EXP and CTX_BASE are refused unless the context is DISABLED
+       and holds no slot
+     - ``treelet_grid_rules``: refused while context 1 runs, while it is DISABLED with
+       rays behind the stalled output and while it is ABORTING, also with the value it
+       already holds and with no strobe, while the idle treelet-mode context 2 takes the
+       same writes. The later rays of context 1 must still find their boxes. Origin and
+       direction mode take the writes under full-rate traffic with their usual timing,
+       which the scoreboard checks ray by ray. Once context 1 is idle its grid moves to
+       e = 3 together with its boxes, MODE 3 is refused, and the next rays find the new
+       boxes
    * - THRESHOLD written below the open count, a marker behind the threshold ray, a
        context field written with rays inside
      - ``batch_close_rules``
@@ -549,6 +684,14 @@ Save and restore
        origin-mode context, then the reverse. The records must be in the saved context's
        key order and the restored batch in the target's, with every key on the sorted
        stream checked against the model
+   * - The records of a treelet-mode context follow its treelet keys, and restored rays
+       take the mode, grid and table of the context they are restored into
+     - ``treelet_save_restore``: a treelet-mode context saved and restored into an
+       origin-mode context, a direction-mode context saved and restored into a
+       treelet-mode context, and a treelet-mode context restored into another
+       treelet-mode context with a grid and entries of its own. Every save holds NaN
+       rays. The records must be in the saved context's key order and the restored batch
+       in the target's, with every key checked
    * - A bypass context is saved from the bypass FIFO and the sort, and a restore into
        the same context takes the CTX_KEY, grid and BYPASS written after the save
      - ``save_restore_rekey``: context 1 in origin mode holds 24 bypass rays behind the
@@ -596,10 +739,11 @@ specification. The cause must be possible in that cycle, and no cause of higher
 priority may be certain. FILL is certain when the count is at or above HIT_THRESHOLD,
 FLUSH when a hit admitted before a flush was still open four cycles after the flush,
 STANDING when the batch holds a hit of a context that is ABORTING or SAVING, and BINS
-when the batch holds 32 keys and an admitted hit with a new key waits. ENTRIES needs a
-waiting hit with the batch and the draining hits using all 224 entries, and TIMEOUT
-needs HIT_TIMEOUT cycles since the first hit, less four cycles of slack. A batch with
-more than 32 keys fails.
+when the batch holds 32 keys and an admitted hit with a new key waits. TIMEOUT needs
+HIT_TIMEOUT cycles since the first hit, less four cycles of slack. A batch with more
+than 32 keys fails, and so does a cause code outside the five. A hand-over with no free
+entry must take 224 hits and count as FILL, because the drain is idle only once it has
+freed every entry.
 
 In every cycle it also checks that the free, open and draining entries plus the 32
 reserved entries add up to 256 and that ``hit_open_count`` never exceeds the admitted
@@ -650,15 +794,18 @@ described below.
        drains once the output moves
      - ``hit_store_full`` (output stalled, 300 hits offered: HIT_STATUS shows no free
        entry, HIT_HELD adds up to the hits accepted, then all 300 leave)
-   * - Hand-over causes FILL, FLUSH, STANDING, BINS, ENTRIES and TIMEOUT, counted under
-       the first cause that holds
-     - Hit scoreboard on every hand-over. ``hit_causes`` reaches each cause on its own:
-       FILL at the threshold and after HIT_THRESHOLD is written below the open count,
-       FLUSH, TIMEOUT of a single hit (out no earlier than 60 and no later than 101
-       cycles after its handshake with HIT_TIMEOUT 60), STANDING through a SAVE, BINS
-       through a 33rd key. With a batch of 1, 2, 3, 4 or 60 hits held at the output while
-       the open batch fills the store, it checks that no hand-over counts by ENTRIES,
-       which the specification rules out
+   * - Hand-over causes FILL, FLUSH, STANDING, BINS and TIMEOUT, counted under the first
+       cause that holds. A hit that waits for a free entry is no cause of its own, and
+       the reserved counter word 0x260 reads 0 with no error and refuses writes
+     - Hit scoreboard on every hand-over and on every read of 0x260. ``hit_causes``
+       reaches each cause on its own: FILL at the threshold and after HIT_THRESHOLD is
+       written below the open count, FLUSH, TIMEOUT of a single hit (out no earlier than
+       60 and no later than 101 cycles after its handshake with HIT_TIMEOUT 60), STANDING
+       through a SAVE, BINS through a 33rd key. With a batch of 1, 2, 3, 4 or 60 hits held
+       at the output while the open batch fills the store, the input must stall with no
+       free entry, and once the output moves the waiting hits must join and a hand-over
+       of 224 hits with no free entry must count as FILL. Every test that used the hit
+       path ends by reading 0x260 twice around a refused write
    * - With HIT_TIMEOUT 0, a HIT_FLUSH in any cycle after the last hit's handshake
        sends every hit out
      - ``hit_flush_offsets`` decodes the flush 1 to 13 cycles after the last handshake,
@@ -1010,8 +1157,7 @@ has not been run since they were added.
    * - Name
      - What it shows
    * - ``cp_hit_close_fill``, ``_flush``, ``_standing``, ``_bins``, ``_timeout``
-     - A hit batch is handed over by that cause. ENTRIES has no cover point, because the
-       specification rules it out as a counted cause
+     - A hit batch is handed over by that cause
    * - ``cp_hit_close_one``
      - A hit batch of one hit is handed over
    * - ``cp_hit_close_224``
@@ -1020,17 +1166,51 @@ has not been run since they were added.
      - No hit store entry is free (cycles)
    * - ``cp_hit_input_stall``
      - Hit TVALID high and TREADY low (cycles)
+   * - ``cp_hit_entry_wait``
+     - Hit TVALID high and TREADY low with no free hit store entry (cycles)
    * - ``cp_hit_output_stall``
      - Hit packet TVALID high and TREADY low (cycles)
    * - ``cp_hit_packet``
      - A hit packet ends
 
-``dv/coverage/tb_cover_keys.sv`` holds ``cp_batch_both_modes``, a batch on the sorted
-stream with rays of both key modes. It follows each context's mode from the CTX_KEY
-writes that the block accepted at the APB port, which is exact because a context takes
-the write only while it holds no ray. It has not been counted in a full ``make coverage``
-run. ``dirkey_corners``, ``dirkey_mixed_batch``, ``dirkey_random`` and
-``dirkey_write_rules`` hit it.
+``dv/coverage/tb_cover_keys.sv`` follows each context's mode and grid and the treelet
+table from the writes that the block accepted at the APB port. This is exact, because a
+context takes CTX_KEY, and in treelet mode its grid and every entry it can match, only
+while it holds no ray. The treelet points look at each treelet-mode ray that enters the
+key pipeline, apart from NaN rays. None of these points has been counted in a full
+``make coverage`` run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Name
+     - What it shows
+   * - ``cp_batch_both_modes``
+     - A batch on the sorted stream holds rays of origin and direction mode
+   * - ``cp_batch_three_modes``
+     - A batch holds rays of all three key modes
+   * - ``cp_treelet_none``
+     - No entry matches a ray whose origin was not clamped
+   * - ``cp_treelet_one``
+     - Exactly one entry matches
+   * - ``cp_treelet_overlap``
+     - Two or more entries match
+   * - ``cp_treelet_entry_15``
+     - Entry 15 is the lowest match
+   * - ``cp_treelet_clamped``
+     - An enabled entry of the ray's context holds the cells of a clamped origin
+   * - ``cp_treelet_disabled``
+     - A disabled entry of the ray's context holds the cells
+   * - ``cp_treelet_other_owner``
+     - An enabled entry of another context holds the cells
+
+``dirkey_corners``, ``dirkey_mixed_batch``, ``dirkey_random`` and ``dirkey_write_rules``
+are written to reach ``cp_batch_both_modes``, and ``treelet_corners`` and
+``treelet_mixed_batch`` to reach ``cp_batch_three_modes``. The directed origins of
+``treelet_corners`` are placed to reach every treelet point: the overlap of two boxes,
+entry 15, an origin clamped onto the box of entry 7, a disabled entry and entries of
+contexts 0 and 2 around the rays of context 1.
 
 Code coverage
 -------------

@@ -315,6 +315,7 @@ module tb_top;
   `include "tb_top_tests_spec.svh"
   `include "tb_top_tests_review.svh"
   `include "tb_top_tests_restore.svh"
+  `include "tb_top_tests_treelet.svh"
 
   initial begin
     u_memory.expect_idle = 1;
@@ -400,6 +401,16 @@ module tb_top;
       "hit_held_out": fork test_hit_held_out(); join
       "hit_threshold_raise": fork test_hit_threshold_raise(); join
       "abort_restore_end": fork test_abort_restore_end(); join
+      "treelet_registers": fork test_treelet_registers(); join
+      "treelet_examples": fork test_treelet_examples(); join
+      "treelet_corners": fork test_treelet_corners(); join
+      "treelet_mixed_batch": fork test_treelet_mixed_batch(); join
+      "treelet_random": fork test_treelet_random(); join
+      "treelet_write_rules": fork test_treelet_write_rules(); join
+      "treelet_grid_rules": fork test_treelet_grid_rules(); join
+      "treelet_save_restore": fork test_treelet_save_restore(); join
+      "throughput_treelet": fork test_throughput_treelet(); join
+      "treelet_workload": fork test_treelet_workload(); join
       default: run_hit_test(test_name);
     endcase
     finish(test_name);

@@ -4,7 +4,7 @@ TOP_DIR := $(BUILD)/top
 TOP_BIN := $(TOP_DIR)/Vtb_top
 TOP_SOURCES := $(shell cat $(RTL_F)) $(RTL_F) $(wildcard dv/top/*.sv dv/top/*.svh dv/top/tb.f)
 
-TOP_CASES := spec_examples corner_octant corner_far random_mix dir_spec_examples dir_corners dir_corners_fine dir_random
+TOP_CASES := spec_examples corner_octant corner_far random_mix dir_spec_examples dir_corners dir_corners_fine dir_random tree_spec_examples tree_corners tree_overlap tree_owners tree_grid_edge tree_all16 tree_driver tree_mix tree_random
 
 TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1024 timeout_one \
 	flush_after_last abort_after_last abort_output_held abort_pass2_stalled quota_max pressure_stall reset_mid \
@@ -25,7 +25,9 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 	bypass_nan_packets save_error_held_hits command_meets_end markers_held save_restore_rekey \
 	irq_set_meets_clear restore_done_waiting \
 	hit_drop_clear hit_held_drop hit_out_clear hit_held_out \
-	hit_threshold_raise abort_restore_end
+	hit_threshold_raise abort_restore_end \
+	treelet_registers treelet_examples treelet_corners treelet_mixed_batch treelet_random \
+	treelet_write_rules treelet_grid_rules treelet_save_restore throughput_treelet treelet_workload
 
 # Make targets (top-test-NAME) whose failure is reported but does not fail the run
 KNOWN_FAIL_TESTS ?=
