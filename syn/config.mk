@@ -62,6 +62,9 @@ endif
 # store would be flattened into the top).
 ifeq ($(DESIGN_NAME),ath_rsu)
 export PDN_TCL = $(PROJECT_ROOT)/syn/pdn.tcl
+# At 40% the macro placer left a 1.1 um channel across the core that the grid could not
+# repair (PDN-0179), so the block's floorplan is a little larger
+export CORE_UTILIZATION = 38
 HIT_UNITS = hit_gather hit_store hit_drain
 export SYNTH_KEEP_MODULES = $(foreach unit,$(HIT_UNITS),ath_$(unit)$$ath_rsu.u_$(unit))
 endif

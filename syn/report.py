@@ -31,7 +31,7 @@ REGS_HIT_REGISTERS = (
     ("HIT_THRESHOLD", ("hit_threshold_r", "o_hit_threshold"), 8),
     ("HIT_TIMEOUT", ("hit_timeout_r", "o_hit_timeout"), 16),
     ("hit-flush state", ("hit_flush_r",), 1),
-    ("hit counters", ("u_counters.hit_cnt_r",), 11 * 32),
+    ("hit counters", ("u_counters.hit_cnt_r",), 10 * 32),
 )
 
 # Module and instance statements of a netlist written by yosys. A cell with parameters names its
