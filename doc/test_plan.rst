@@ -763,15 +763,10 @@ path, the held counts, HIT_STATUS and every hit counter are read and compared wi
 model. A drain drop counts in CNT_HITS_DROPPED in its take cycle, so a counter clear
 decoded in that cycle loses it.
 
-On this release the drain's drop event comes one cycle after the take. ``hits_held``
-therefore goes down two cycles after the drain takes a hit that it drops, one cycle later
-than the specification gives, while a hit that leaves is counted out in the next cycle as
-specified. CNT_HITS_DROPPED also keeps a drop taken in the decode cycle of a counter
-clear. Every test that drops hits at the drain fails on the held count:
-``hit_abort_save``, ``hit_disable``, ``hit_state_edge`` and ``hit_drain_edge``, which are
-listed in ``KNOWN_FAIL_TESTS``. On seeds 1 to 5 every other check of these tests passed
-before the verdict at their end, apart from the counter reads of ``hit_drain_edge``
-described below.
+The drain reports a drop in its take cycle, so ``hits_held`` goes down in the cycle
+after the take whether the hit leaves or is dropped. ``hit_abort_save``, ``hit_disable``,
+``hit_state_edge`` and ``hit_drain_edge`` check this on every drop, and none of them is a
+listed known failure.
 
 .. list-table::
    :header-rows: 1
