@@ -31,6 +31,26 @@ foreach path_end $path_ends {
   lappend pairs [list $end $start]
 }
 
+# Treelet match stage and the APB write into the treelet table, timed at WC for the README
+foreach {label from_pins to_cells} {
+  "treelet match" {} u_keygen/treelet4_r*
+  "APB into the treelet table" i_apb_paddr* u_regs/u_tree/o_treelets*
+} {
+  set to_pins [get_pins -quiet -of_objects [get_cells -quiet $to_cells] -filter "direction == input"]
+  if { [llength $to_pins] == 0 } {
+    puts "watched path: FAIL, no cells match $to_cells"
+    exit 1
+  }
+  if { $from_pins eq "" } {
+    set path [find_timing_paths -path_delay max -to $to_pins -scene WC]
+  } else {
+    set path [find_timing_paths -path_delay max -from [get_ports $from_pins] -to $to_pins -scene WC]
+  }
+  puts [format "watched path: %s, slack %.1f ps at WC, %s to %s" $label \
+    [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+    [get_full_name [get_property $path endpoint]]]
+}
+
 puts "port paths: [llength $inputs] input bits, [llength $outputs] output bits, $design_file"
 if { [llength $pairs] == 0 } {
   puts "port paths: no path from an input port to an output port"
