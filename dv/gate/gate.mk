@@ -3,6 +3,7 @@
 GATE_DIR := $(BUILD)/gate
 GATE_SYN_NETLIST := $(BUILD)/syn/results/asap7/ath_rsu/full/1_2_yosys.v
 GATE_NETLIST ?= $(GATE_SYN_NETLIST)
+GATE_WRAPPER ?= dv/gate/tb_gate_rsu.sv
 GATE_TEST ?= smoke
 
 # RVT cell models of the PDK as the flow installs them, and our own fakeram models
@@ -26,10 +27,14 @@ GATE_PROBES = rst_n_r free_count* occupancy* ev_close* sorted_valid sorted_ready
 	ev_ray_in ev_restored ev_drop_in kg_in_* kg_out_* byp_valid byp_ready byp_data* free_valid \
 	free_slot* hit_rd_valid hit_rd_data*
 
+# Kept for the net order check only
+GATE_ORDER_NETS = hit_hand_valid save_ready cfg_prefix_len*
+
 GATE_SIM_DIR := $(GATE_DIR)/sim
 GATE_SIM_BIN := $(GATE_SIM_DIR)/Vtb_top
 GATE_FLAT := $(GATE_DIR)/ath_rsu_gates.v
 GATE_RESET_DIR := $(GATE_DIR)/reset
+GATE_ORDER_LOG := $(GATE_DIR)/order.log
 
 # Verilator runs the netlist as plain gates, not on the PDK's cell models. Their UDP
 # flip-flops race in Verilator, so some flip-flops take the value that their D input gets at
@@ -37,7 +42,7 @@ GATE_RESET_DIR := $(GATE_DIR)/reset
 # without optimization.
 GATE_SIM_FLAGS = $(SIM_FLAGS) -CFLAGS -O0
 
-.PHONY: gate-flow-home gate-sim gate-reset
+.PHONY: gate-flow-home gate-order gate-sim gate-reset
 
 gate-flow-home:
 	@test -n "$(FLOW_HOME)" && test -d "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
@@ -55,26 +60,39 @@ $(GATE_FLAT): $(GATE_NETLIST) | gate-flow-home
 	@start=$$(date +%s); \
 	yosys -q -l $(GATE_DIR)/flatten.log -p "read_liberty -overwrite -ignore_miss_func $(GATE_LIBS); \
 		read_liberty -lib $(GATE_RAM_LIBS); read_verilog $(GATE_NETLIST); hierarchy -top ath_rsu; \
-		setattr -mod -unset keep_hierarchy; setattr -set keep 1 $(addprefix ath_rsu/w:,$(GATE_PROBES)); \
+		setattr -mod -unset keep_hierarchy; \
+		setattr -set keep 1 $(addprefix ath_rsu/w:,$(GATE_PROBES) $(GATE_ORDER_NETS)); \
 		flatten -noscopeinfo; opt_clean -purge; stat; write_verilog -noattr $@" \
 		> /dev/null || { tail -20 $(GATE_DIR)/flatten.log; exit 1; }; \
 	echo "gate: flattened $(GATE_NETLIST) in $$(( $$(date +%s) - start )) s"
 
+# Net order of the observation points that the wrapper rebuilds, proven with Yosys sat on the
+# same flattened netlist. It runs before every simulation, and a failed, undecided or timed-out
+# proof stops the run.
+gate-order: $(GATE_FLAT)
+	@start=$$(date +%s); \
+	GATE_NETLIST=$(GATE_FLAT) GATE_WRAPPER=$(GATE_WRAPPER) timeout 1800 \
+		yosys -q -l $(GATE_ORDER_LOG) -c dv/gate/gate_order.tcl || { \
+		grep -s -E "^gate-order: |ERROR" $(GATE_ORDER_LOG) | tail -3; \
+		echo "FAIL gate-order, see $(GATE_ORDER_LOG)"; \
+		exit 1; }; \
+	echo "gate-order: took $$(( $$(date +%s) - start )) s"
+
 # Verilator: the top-level testbench around the netlist, with the observation points taken
 # from netlist nets
-$(GATE_SIM_BIN): $(GATE_FLAT) dv/gate/tb_gate_rsu.sv $(wildcard dv/top/*.sv dv/top/*.svh dv/top/tb.f) \
+$(GATE_SIM_BIN): $(GATE_FLAT) $(GATE_WRAPPER) $(wildcard dv/top/*.sv dv/top/*.svh dv/top/tb.f) \
 		syn/fakeram_models.v | gate-flow-home
 	@mkdir -p $(GATE_SIM_DIR)
 	@echo "gate-sim: building $(GATE_SIM_BIN) from $(GATE_FLAT)"
 	@start=$$(date +%s); \
 	$(VERILATOR) $(GATE_SIM_FLAGS) --timescale 1ps/1ps -Wno-TIMESCALEMOD -DGATE_LEVEL \
 		--Mdir $(GATE_SIM_DIR) --top-module tb_top rtl/ath_pkg.sv $(GATE_FLAT) syn/fakeram_models.v \
-		dv/gate/tb_gate_rsu.sv -f dv/top/tb.f -o Vtb_top \
+		$(GATE_WRAPPER) -f dv/top/tb.f -o Vtb_top \
 		> $(GATE_SIM_DIR)/build.log 2>&1 || { tail -40 $(GATE_SIM_DIR)/build.log; exit 1; }; \
 	echo "gate-sim: build took $$(( $$(date +%s) - start )) s"
 
 # GATE_TEST can name several tests, which run one after another on the same build
-gate-sim: $(GATE_SIM_BIN)
+gate-sim: gate-order $(GATE_SIM_BIN)
 	@failed=0; \
 	for test in $(GATE_TEST); do \
 		start=$$(date +%s); \
