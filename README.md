@@ -10,11 +10,12 @@ restored later, under the same or another context number, through a 128-bit AXI4
 master. On the way back, a hit return path regroups the traversal unit's hit results
 into packets of up to 16 that share a context and a shader ID. A context can also sort
 by direction first, for glossy reflection rays that leave one small patch in a spread of
-directions.
+directions, or by the treelet of the traversal unit's BVH whose top-level box holds the
+ray's origin, so each packet starts in one treelet.
 
-This is release 1.2, which adds direction-bin keys to release 1.1 and its hit return
-path. The ID register reads 0x4154_0102, the block code "AT" followed by major version 1
-and minor version 2.
+This is release 1.3, which adds treelet keys to release 1.2 and its direction-bin keys
+and hit return path. The ID register reads 0x4154_0103, the block code "AT" followed by
+major version 1 and minor version 3.
 
 ```
  rays (AXI4-Stream) ──► ath_ingest ──payload──► ath_store (4 banks) ◄──read── ath_dispatch ──► packets (AXI4-Stream)
@@ -27,6 +28,7 @@ and minor version 2.
                                        │                              │ pass 1 ─► bank 1 (runs of 128)
                                        └──────────────────────────────┴ pass 2 ─► ath_dispatch
  APB4 ──► ath_regs ──► ath_ctx (context states, close markers)
+           └─ treelet table (16 boxes) ──► ath_keygen
                           ├─ ath_ctx_save: diverted rays ──► 48-byte records ──► AXI4 AW, W, B
                           └─ ath_ctx_restore: AXI4 AR, R ──► records ──► ath_ingest restore port
 
@@ -46,6 +48,11 @@ and minor version 2.
   bins of 1 to 5 bits from the other axes, exact for every float with no multiplier or
   divider, above the top bits of the origin's Morton code. Both key modes take the same
   five cycles, and contexts of both modes share a batch.
+- Treelet keys per context (CTX_KEY.MODE 2): a 16-entry table of top-level BVH boxes in
+  cells (TREE_LO, TREE_HI) gives the lowest-index box that holds the ray's origin, above
+  the top 25 bits of its Morton code. Table and grid writes that could change a key of a
+  ray inside the block are refused, and all three modes take five cycles and share a
+  batch.
 - Two-pass merge sort of key and slot pairs: four streaming merge stages make runs
   of 16, one 8-way look-ahead merge tree makes runs of 128 and then the batch.
 - Batches close on a fill threshold, a close marker (flush, abort or save), a timeout,
@@ -87,6 +94,7 @@ table in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the p
 | `make pnr-sta` | OpenSTA timing of the assembled block: the top-level glue and every unit's routed netlist with its parasitics, at WC and BC |
 | `make pnr-report` | The layout table below from the flow's reports; `README=1` writes it into this file |
 | `make gate-sim` | The top-level smoke test in Verilator on the synthesized netlist, flattened by Yosys into the Liberty functions of its cells, scoreboard on (`GATE_TEST` picks another test; needs `FLOW_HOME`, outside CI) |
+| `make gate-order` | Yosys `sat` proofs, on the flattened netlist that `make gate-sim` simulates, of the net order that its wrapper assumes for every rebuilt observation point. `make gate-sim` runs it first and stops when a proof fails or cannot run (needs `FLOW_HOME`, outside CI) |
 | `make gate-reset` | Icarus simulation of the netlist on the ASAP7 cell models from X through reset: every control output low from the first edge with `i_rst_n` low through the first cycle after reset and known after that, `o_pkt_tlast` low whenever `o_pkt_tvalid` is, and the ID register read (needs `FLOW_HOME`, outside CI) |
 
 The test command is `make test`. `.ci/run` installs what is missing and runs lint,
@@ -116,25 +124,29 @@ named test.
 | The same with timeout 1,000 | | 0.467 | `make test` (`top-test-throughput_timeout`) |
 | The same with hit traffic at full rate on the hit ports | at least 0.45 rays per cycle | 0.468, with 0.969 hits per cycle beside it | `make test` (`top-test-throughput_hits`) |
 | The same with every context in direction mode at b = 5, directions uniform over the sphere | at least 0.45 rays per cycle | 0.466 | `make test` (`top-test-throughput_direction`) |
-| Largest cycles from a batch's close to its last dispatch, no backpressure | at most 3,500 | 2,264 (throughput), 2,268 (direction mode at b = 5), 2,493 (bypass), 2,262 (random traffic), 2,265 (with hit traffic) | `make test` |
+| The same with every context in treelet mode, random tables | at least 0.45 rays per cycle | 0.467 | `make test` (`top-test-throughput_treelet`) |
+| Largest cycles from a batch's close to its last dispatch, no backpressure | at most 3,500 | 2,264 (throughput), 2,268 (direction mode at b = 5), 2,283 (treelet mode), 2,493 (bypass), 2,262 (random traffic), 2,265 (with hit traffic) | `make test` |
 | The same with a save running, write channel always ready | at most 3,500 | 2,981, against 2,271 for the same traffic without the save | `make test` (`top-test-save_dispatch_bound`) |
 | Random traffic batches that met output backpressure (no bound applies) | | 3,411 | `make test` (`top-test-random_traffic`) |
 | Glossy patch, 1,024 rays at b = 3 in one batch: rays, distinct direction bins and distinct surface points per packet | figures, not targets | origin mode 16.00, 10.92, 4.00; direction mode with PREFIX 0 16.00, 2.44, 14.20; direction mode with PREFIX 8 (2 + 2b) 8.33, 1.00, 7.57 | `make test` (`top-test-glossy`) |
-| Key pipeline latency, both key modes | | 5 cycles (4 before direction keys) | `make test-ath_keygen` |
+| Treelet workload, 16 boxes of mixed sizes with overlaps, 1,024 secondary rays from surfaces inside them in one octant: rays per packet, distinct treelets per packet, share of packets spanning more than one treelet | figures, not targets | origin mode 16.00, 2.02, 65.6%; treelet mode with PREFIX 0 16.00, 1.22, 20.3%; treelet mode with PREFIX 5 14.42, 1.00, 0% | `make test` (`top-test-treelet_workload`) |
+| Key pipeline latency, all three key modes | | 5 cycles (4 before direction keys) | `make test-ath_keygen` |
 | Save and restore rate, memory at full rate | one ray every three cycles | save 1.000 W beats per cycle, restore 3.00 cycles per record | `make test` (`top-test-restore_rate`) |
 | Hit throughput, 16,384 hits from random contexts, eight shader IDs per context, full input rate, HIT_THRESHOLD 96, no output backpressure | at least 0.9 hits per cycle | 0.969 | `make test` (`top-test-hit_throughput`) |
 | The same with 16 shader IDs per context | | 0.876 | `make test` (`top-test-hit_throughput`) |
 | Cycles from a hit batch's hand-over to its last hit out, no backpressure | at most the batch's hits plus 32 | at most the batch's hits plus 3 | `make test` (`top-test-hit_throughput`), `make test-ath_hit_drain` |
 | Pass 1 and pass 2 of a 1,024-pair batch, random keys | about 1,024 plus a small latency | 1,079 and 1,088 cycles | `make test-ath_runmem` |
-| Storage per slot | at most 360 bits | 383.9 bits, above the limit (see Known issues): 763,392 macro bits and 22,886 flip-flops, of which the ray path holds 357.8 bits per slot and the hit path 26.1 | `make synth` |
-| Hit path storage | at most 56,000 bits | 53,491 bits: six 128 x 64 register-file tiles (49,152 bits), 3,962 flip-flops in the three hit units and 377 in the register file (HIT_THRESHOLD, HIT_TIMEOUT, the hit-flush flag and the eleven hit counters) | `make synth` |
+| Storage per slot | at most 360 bits | 384.4 bits, above the limit (see Known issues): 763,392 macro bits and 23,875 flip-flops, of which the ray path holds 358.3 bits per slot and the hit path 26.1 | `make synth` |
+| Hit path storage | at most 56,000 bits | 53,459 bits: six 128 x 64 register-file tiles (49,152 bits), 3,962 flip-flops in the three hit units and 345 in the register file (HIT_THRESHOLD, HIT_TIMEOUT, the hit-flush flag and the ten hit counters) | `make synth` |
 | Input-to-output port paths | none | none | `make elab`, `make synth` |
-| Clock at the ASAP7 slow corner | 384 MHz | 444.4 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +353.9 ps, on the path from `i_apb_paddr` through the context register decode to CTX_QUOTA | `make synth` |
-| Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file | `make synth` |
-| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | all thirteen routed with no DRC violation on the final RTL; twelve pass, ath_ingest misses its own output hold budget by 8.3 ps at BC (see Known issues) | `make pnr` |
-| Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | setup +173.9 ps at WC and +1,003.1 ps at BC; hold +14.6 ps at WC, 11 endpoints at BC (worst -47.9 ps, see Known issues) | `make pnr-sta` |
-| Netlist passes a top-level test | the smoke test | passes on the netlist of this release, and so do `random_traffic`, `dirkey_corners` and nine hit-path tests (`GATE_TEST="..."`, seed 1) | `make gate-sim` |
-| Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlist of this release (ID 0x4154_0102) | `make gate-reset` |
+| Clock at the ASAP7 slow corner | 384 MHz | 491.6 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +570.0 ps, on the path from `i_apb_paddr` through the context register decode to CTX_QUOTA | `make synth` |
+| Treelet match stage and an APB write into the treelet table at 384 MHz, WC | | match +1,671.6 ps (from the stage-3 sums to the treelet register), APB write through the table's refusal check +1,116.2 ps, both after floorplan | `make synth` |
+| Flip-flops added by treelet keys | at most 1,200 | 1,021: 1,008 for the table and 4 for the wider CTX_KEY.MODE in the register file, and 9 in ath_keygen (973 against 964). The removed CNT_HIT_CLOSE_ENTRIES took 32 away, so the block has 989 more than release 1.2 | `make synth` |
+| Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file, measured on release 1.2 | `make synth` |
+| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | ten routed with no DRC violation on the final RTL and nine of them pass. ath_ingest misses its store write port's hold budget by 6.8 ps at BC. ath_ctx, ath_regs and ath_rungen were not laid out on this release (see Known issues) | `make pnr` |
+| Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | not run on this release, because three units have no layout of its RTL. On release 1.2: setup +173.9 ps at WC and +1,003.1 ps at BC, hold +14.6 ps at WC, 11 endpoints at BC (worst -47.9 ps, see Known issues) | `make pnr-sta` |
+| Netlist passes a top-level test | the smoke test | passes on the netlist of this release, and so do `random_traffic`, `dirkey_corners`, `treelet_corners`, `treelet_examples` and nine hit-path tests (`GATE_TEST="..."`, seed 1), after `make gate-order` proved the probe order on the same netlist | `make gate-sim` |
+| Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlist of this release (ID 0x4154_0103) | `make gate-reset` |
 | RTL line and branch coverage | 90% | 99.8% of lines (2,268 of 2,273), 99.2% of branches (922 of 929), no exclusions, every cover point hit | `make coverage` |
 | Mutants | every row killed or proved equivalent | 64 rows, 14 of them drawn on the changed lines of ath_keygen and the register file: 59 killed, 4 proved equivalent by eqy (sat strategy at depth 10, and abc pdr on the direction key of row 64), 1 waived with its reason (row 66, see Known issues) | `make mutants` |
 | Merge cell proofs at 4-bit keys | | sortedness, counted permutation and progress unbounded | `make formal` |
@@ -143,10 +155,10 @@ named test.
 | Hit gather entry conservation and ownership | | unbounded from reset at 8 entries and 2 bins | `make formal` |
 
 Flip-flops per unit from `make synth`: ath_ctx 4,694 (save writer and restore reader
-included), runmem 2,487, hit gather 2,364, rungen 1,859, merge 1,771, dispatch 1,771,
-regs 1,496 (377 of them hit registers and counters), store 1,475, hit drain 1,410,
-ingest 1,308, keygen 964, batch 726, hit store 188, and 373 that the flow flattened into
-the top.
+included), runmem 2,487, regs 2,476 (1,008 of them the treelet table and 345 hit
+registers and counters), hit gather 2,364, rungen 1,859, merge 1,771, dispatch 1,771,
+store 1,475, hit drain 1,410, ingest 1,308, keygen 973, batch 726, hit store 188, and 373
+that the flow flattened into the top.
 
 ## Layout
 
@@ -165,94 +177,87 @@ stand back to back with the next pair. The standard cells sit in the channels an
 band between the rows. The run memory's 512 x 8 macros are 4.18 um wide, narrower than
 the 5.4 um pitch of the M5 power stripes that reach their M4 power pins, so each one is
 moved right until a VDD and VSS pair lies over it. The other units are placed at 40% core
-utilization by the flow, and so is the whole block's floorplan in `make synth`, where the
-512 x 8 macros get M5 stripes of their own instead (`syn/pdn.tcl`).
+utilization by the flow. The whole block's floorplan in `make synth` is placed at 38%,
+because at 40% the macro placer left a channel that the power grid could not repair, and
+there the 512 x 8 macros get M5 stripes of their own instead (`syn/pdn.tcl`).
 
 <!-- pnr table start -->
 Each unit laid out on its own by `make pnr` (OpenROAD flow, ASAP7, 2,604 ps clock, corners WC and BC). Slack in ps.
 
 | Unit | Cells | Macros | Area (um^2) | Utilization | DRC | GR overflow | Setup WNS WC | Setup WNS BC | Setup TNS | Hold WNS WC | Hold WNS BC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ath_ctx | 26,526 | 0 | 3,694 | 42.0% | 0 | 0 | 360.5 | 630.2 | 0.0 | 86.2 | 46.1 | pass |
-| ath_store | 23,946 | 16 | 27,324 | 59.9% | 0 | 0 | 406.5 | 658.2 | 0.0 | 84.5 | 11.8 | pass |
+| ath_ctx | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_store | 24,475 | 16 | 27,361 | 59.9% | 0 | 0 | 90.9 | 515.7 | 0.0 | 86.8 | 7.0 | pass |
 | ath_runmem | 19,839 | 16 | 6,421 | 33.6% | 0 | 0 | 67.2 | 521.1 | 0.0 | 72.1 | 8.5 | pass |
-| ath_merge | 13,217 | 0 | 1,741 | 41.0% | 0 | 0 | 554.8 | 723.7 | 0.0 | 103.3 | 51.5 | pass |
-| ath_rungen | 12,287 | 0 | 1,735 | 41.3% | 0 | 0 | 598.7 | 729.2 | 0.0 | 100.5 | 49.4 | pass |
-| ath_dispatch | 10,042 | 0 | 1,410 | 41.8% | 0 | 0 | 611.6 | 760.1 | 0.0 | 58.0 | 28.1 | pass |
-| ath_ingest | 11,053 | 3 | 2,525 | 43.5% | 0 | 0 | 216.9 | 577.9 | 0.0 | 70.0 | -8.3 | FAIL |
-| ath_regs | 11,310 | 0 | 1,509 | 42.7% | 0 | 0 | 181.9 | 817.8 | 0.0 | 105.2 | 51.5 | pass |
-| ath_keygen | 10,169 | 0 | 1,242 | 42.0% | 0 | 0 | 509.3 | 697.9 | 0.0 | 100.8 | 49.5 | pass |
-| ath_batch | 4,425 | 0 | 583 | 41.9% | 0 | 0 | 523.2 | 722.9 | 0.0 | 104.2 | 51.5 | pass |
-| ath_hit_gather | 16,010 | 0 | 2,177 | 42.8% | 0 | 0 | 503.6 | 711.6 | 0.0 | 92.5 | 45.2 | pass |
-| ath_hit_store | 3,292 | 6 | 1,936 | 36.0% | 0 | 0 | 1040.5 | 1355.6 | 0.0 | 103.1 | 18.2 | pass |
-| ath_hit_drain | 9,765 | 0 | 1,273 | 43.0% | 0 | 0 | 502.7 | 746.1 | 0.0 | 97.8 | 48.7 | pass |
+| ath_merge | 13,224 | 0 | 1,741 | 41.0% | 0 | 0 | 347.2 | 637.2 | 0.0 | 92.2 | 23.2 | pass |
+| ath_rungen | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_dispatch | 10,048 | 0 | 1,411 | 41.8% | 0 | 0 | 426.4 | 680.6 | 0.0 | 57.9 | 27.8 | pass |
+| ath_ingest | 10,750 | 3 | 2,500 | 43.1% | 0 | 0 | 242.5 | 584.2 | 0.0 | 71.9 | -6.8 | FAIL |
+| ath_regs | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_keygen | 13,455 | 0 | 1,585 | 43.3% | 0 | 0 | 538.0 | 723.3 | 0.0 | 86.9 | 25.8 | pass |
+| ath_batch | 4,430 | 0 | 583 | 41.9% | 0 | 0 | 518.8 | 721.2 | 0.0 | 47.6 | 18.1 | pass |
+| ath_hit_gather | 16,166 | 0 | 2,209 | 42.8% | 0 | 0 | 520.3 | 715.4 | 0.0 | 88.6 | 24.5 | pass |
+| ath_hit_store | 3,300 | 6 | 1,936 | 36.0% | 0 | 0 | 1039.5 | 1351.8 | 0.0 | 102.2 | 18.4 | pass |
+| ath_hit_drain | 9,773 | 0 | 1,273 | 43.1% | 0 | 0 | 504.7 | 746.6 | 0.0 | 100.9 | 32.2 | pass |
 <!-- pnr table end -->
 
-Every unit was routed on the final RTL of this release, with every net routed and no DRC
-violation. Twelve pass with positive setup and hold slack at both corners. ath_ingest
-misses its own output hold budget at BC by 8.3 ps (below). ath_hit_gather, ath_hit_drain
-and ath_ingest were laid out again after the fixes of review rows H8 to H10 and 21. The
-FILL and TIMEOUT compares of the gather now sit in front of its hand-over decision, and
-its threshold and timeout inputs come straight from register-file flip-flops, so in the
-gather's own layout they get a tenth of the period instead of a third
-(`syn/constraint.sdc`). `make pnr-sta` times the real path.
+Ten of the thirteen units were laid out again for this release, on its final RTL and
+with its budgets, with every net routed and no DRC violation. Nine pass at both corners.
+ath_ctx, ath_regs and ath_rungen were not. The out-of-memory killer stopped ath_regs three
+times and ath_ctx once in detailed routing while other flows, synthesis and CI ran beside
+them, and a last start of all three was stopped to leave the machine to the CI checks.
+They are ERROR in the table, and `make pnr-sta`, which needs every unit, was not run on
+this release. The files of ath_ctx and ath_rungen are unchanged from release 1.2, where
+both passed, and only the shared package around them changed.
 
-`make pnr-sta` then timed the block from the thirteen routed units and found hold
-violations between units at BC. Three unit budgets were changed for them
-(`syn/constraint.sdc`, `syn/config.mk`): the reset input of every unit has a minimum
-delay of 0, because the top's reset flip-flop has no clock tree in front of it; the
-outputs of ath_ingest hold for 200 ps, because its write data reaches the store's macros,
-whose clock comes late through the store's tree; and ath_runmem and ath_ingest repair
-hold with a 20 ps margin, because paths inside them into macro pins came out 2 to 6 ps
-short in the block timing. ath_ingest, ath_runmem and ath_ctx were laid out again with
-these budgets. The other ten units were laid out before the change, with a minimum
-reset input delay of 260 ps. The store, at about 95 minutes and 15 GB on its own, was
-not laid out again in this round.
+The store was laid out on the reset budget of release 1.2 (minimum reset input delay 0)
+and passes with +7.0 ps of hold at BC. Its netlist, synthesized again from this release's
+RTL, is identical to the one it was laid out from. Timed with an input delay of 0 on its
+own routed netlist, its write inputs need 182.2 ps of hold at BC, because its macros take
+their clock late through its own tree. ath_ingest's store write port therefore holds for
+200 ps, and its other outputs have the block's budget (`syn/constraint.sdc`). ath_ingest
+still misses that budget by 6.8 ps at BC (`o_store_wr_data[99]`), after missing 260 ps by
+10.7 ps and 200 ps on every output by 8.3 ps in release 1.2. Against the store's need of
+182.2 ps its path would have about 11 ps to spare, which only `make pnr-sta` can confirm.
+ath_runmem repairs hold with a 20 ps margin and gave the same figures as in release 1.2,
+whose `make pnr-sta` found one path inside it 0.4 ps short at BC.
 
-ath_ingest missed its output hold budget in both attempts, by 10.7 ps with a budget of a
-tenth of the period (260 ps) and by 8.3 ps with 200 ps, because at BC each hold buffer
-adds only about 11 ps and the flow left the last few short. In the block the paths from
-ath_ingest into the store pass.
-
-`make pnr-sta` on the final layouts:
-
-| Corner | Setup worst (ps) | Setup violating | Hold worst (ps) | Hold violating |
-|---|---|---|---|---|
-| WC | +173.9 | 0 | +14.6 | 0 |
-| BC | +1,003.1 | 0 | -47.9 | 11 |
-
-Ten of the eleven hold violations run from the top's reset flip-flop into ath_store
-(worst -47.9 ps, into the chip enables of the bank 3 macros), which was laid out before
-the reset budget. The eleventh is inside ath_runmem, -0.4 ps into a macro's write data,
-where the unit's own report has +8.5 ps. The path through which a slot grant holds a
-save (review row H7) runs from `u_keygen` through `u_batch`, back through `u_keygen` and
-`u_ingest` into `u_ctx`, with +721.2 ps at WC. Top-level wires between units carry no
-parasitics in this timing, only pin loads.
+The last `make pnr-sta`, on the layouts of release 1.2 with the store laid out before the
+reset budget, gave setup +173.9 ps at WC and +1,003.1 ps at BC, hold +14.6 ps at WC and 11
+violating endpoints at BC (worst -47.9 ps, from the top's reset flip-flop into ath_store's
+bank 3 chip enables). The path through which a slot grant holds a save (review row H7)
+had +721.2 ps at WC. Top-level wires between units carry no parasitics in that timing,
+and the top's reset flip-flop has an ideal clock.
 
 The gate-level checks ran on the synthesized netlist of this release's final RTL.
 `make gate-reset` (Icarus, ASAP7 cell models, every flip-flop starting at X) passes: every
 control output is low from the first edge with `i_rst_n` low through the first cycle
-after reset and known from then on, and the ID register reads 0x4154_0102. `make gate-sim`
-builds the top-level testbench around the flattened netlist, with every observation point
-rebuilt from netlist nets, and runs the tests named in `GATE_TEST` on that one build. On
-seed 1, `smoke`, `random_traffic`, `dirkey_corners` and the hit-path tests `hit_one_key`,
-`hit_stream`, `hit_disable`, `hit_abort_save`, `hit_state_edge`, `hit_ray_mixed`,
-`hit_drain_edge`, `hit_held_drop` and `hit_threshold_raise` pass with the scoreboard on.
-The order of the rebuilt `hits_held`, `ctx_state` and hit store read nets was checked
-with Yosys `sat` on the netlist before the hit-path fixes of this release, and a copy of
-the wrapper with any of them reversed failed three of those hit tests. No other
+after reset and known from then on, and the ID register reads 0x4154_0103.
+`make gate-order` proves with Yosys `sat` on the flattened netlist that every observation
+point the gate-level wrapper rebuilds reads the right nets in the right order (21
+relations, 523 s). While the check was written, on a netlist of release 1.2's RTL, a copy
+of the wrapper with the context order of `hits_held` reversed failed it, and so did 16
+other copies with one probe reversed or shifted. The check's close-cause relation then
+had to change for this release's counters, and the reversed copies were not run again.
+`make gate-sim` then builds the top-level testbench around the flattened netlist, with
+every observation point rebuilt from netlist nets, and runs the tests named in
+`GATE_TEST` on that one build. On seed 1, `smoke`, `random_traffic`, `dirkey_corners`,
+`treelet_corners`, `treelet_examples` and the hit-path tests `hit_one_key`, `hit_stream`,
+`hit_disable`, `hit_abort_save`, `hit_state_edge`, `hit_ray_mixed`, `hit_drain_edge`,
+`hit_held_drop` and `hit_threshold_raise` pass with the scoreboard on. No other
 top-level test was run on the netlist.
 
 ## Known issues
 
-- Layout is not closed (see "Layout"), after two attempts at the budgets this round.
-  `make pnr-sta` finds 11 hold violations at BC: ten from the top's reset flip-flop into
-  ath_store (worst -47.9 ps), which was laid out before the reset budget and needs one
-  more run of about 95 minutes on a machine of its own, and one of -0.4 ps inside
-  ath_runmem. ath_ingest misses its own output hold budget at BC by 8.3 ps, while its
-  paths into the store pass in the block. The top's glue is not laid out, so its reset
-  flip-flop is timed with an ideal clock, and top-level wires carry no parasitics. Ten
-  units were laid out before the reset budget changed (see "Layout").
+- Layout is not closed (see "Layout"). On this release ten units are routed and nine
+  pass. ath_ctx, ath_regs and ath_rungen have no layout of this release's RTL, so
+  `make pnr-sta` did not run and the block's timing between units is known only from
+  release 1.2 (11 hold violations at BC, worst -47.9 ps, from the top's reset flip-flop
+  into ath_store, which has since been laid out again with the reset budget and passes on
+  its own). ath_ingest misses its store write port's hold budget of 200 ps at BC by
+  6.8 ps, its third miss of its own output budget. The store's write inputs need
+  182.2 ps. The top's glue is not laid out, so its reset flip-flop is timed with an ideal
+  clock, and top-level wires carry no parasitics.
 - The scoreboards follow rays and hits through the observation points of the
   specification (input head, key pipeline, bypass FIFO, slot frees, context states and
   the hit store's read port), so admissions, keys, fates and counters are predicted in
@@ -266,24 +271,24 @@ top-level test was run on the netlist.
   their D input gets at the same edge), so `make gate-sim` simulates the netlist as the
   Liberty functions of its cells, flattened by Yosys. `make gate-reset` runs the cell
   models themselves in Icarus.
-- Storage is 383.9 bits per slot, 23.9 above the specification's limit of 360, because
-  the hit path adds 26.1 bits per slot (53,491 bits, mostly the 256-record hit store,
+- Storage is 384.4 bits per slot, 24.4 above the specification's limit of 360, because
+  the hit path adds 26.1 bits per slot (53,459 bits, mostly the 256-record hit store,
   with the register file's hit registers and counters counted in it) to the ray path's
-  357.8, which includes the 442 flip-flops of the direction-bin keys. The ray path alone leaves about 4,500 bits of margin, so the limit
-  cannot be met with the hit path inside the block and the same ray path. `make synth`
-  reports the miss and fails on it.
+  358.3, which includes the 442 flip-flops of the direction-bin keys and the 1,021 of the
+  treelet keys. The ray path alone leaves about 3,500 bits of margin, so the limit cannot
+  be met with the hit path inside the block and the same ray path. `make synth` reports
+  the miss and fails on it.
 - With 16 shader IDs per context the hit path takes 0.876 hits per cycle, against 0.969
   with eight (the target's case). The 64 keys of four contexts need more than 32 bins, so
   nearly every batch is handed over by BINS at 40 to 60 hits, and each hand-over costs up
   to two input cycles in the gather and a batch switch of five cycles in the drain.
-- CNT_HIT_CLOSE_ENTRIES never counts. The drain is idle only once it has freed every
-  entry, so when no entry is free at a hand-over the batch holds 224 hits and FILL ranks
-  first. The gather's own testbench reaches the cause with a drain model that breaks that
-  rule, and the specification says so.
-- `make gate-sim` has run twelve of the top-level tests on this release's netlist, nine
-  of them with hit traffic, on seed 1 only. The net order its wrapper assumes for the
-  rebuilt probes was checked by hand with Yosys `sat` on the netlist before this
-  release's hit-path fixes, not on the final one, and no make target checks it.
+- `make gate-sim` runs a list of top-level tests on one seed (see "Layout"), not the whole
+  suite. `make gate-order` proves the wrapper's probe order by patterns on the netlist:
+  the Morton bits of `sorted_data` are not checked bit by bit, its batch-last bit is only
+  held at 1, the slot fields are checked only against each other (the key pipeline's input
+  against its output, the sorted and bypass elements against the freed slot), and the
+  marker and NaN bits of the key pipeline are only held constant. `dv/gate/gate_order.tcl`
+  is about 600 lines, long for a script.
 - Mutant row 66, drawn on the key generator, survives and is waived with its reason in
   `dv/mutants/mutants.tsv`, so not every row is killed or proved equivalent. It sets
   padding bits that the mask removes for every DIR_BITS from 1 to 5. It differs only for
@@ -316,6 +321,7 @@ top-level test was run on the netlist.
   grant in that cycle and the next, until its headroom flags have caught up, also when
   the change frees reserved slots. Contexts below their own minimum still get slots.
   This costs at most two slot grants per state change and was not measured.
-- CI runs every test on seed 1 only. `make regress SEEDS="1 ... 20"` ran every unit and
-  top-level test of this release, on its final RTL, on seeds 1 to 20: 2,280 passed and 0
-  failed (114 tests per seed).
+- CI runs every test on seed 1 only. `make regress` was not run on this release. On
+  release 1.2 it ran every unit and top-level test on seeds 1 to 20 with 2,280 passed and
+  0 failed. While they were written, the randomised treelet tests ran on seeds 1 to 3,
+  the key generator's unit test on seeds 1 to 5 and the register file's on seeds 1 to 6.
