@@ -268,20 +268,25 @@ foreach {name positions reads} [list \
 # them cannot hold them low.
 set close_nets [concat [bits ev_close] [bits ev_close_cause] [bits ev_hit_close] \
     [bits ev_hit_close_cause]]
+# Hit code 4 has no counter, so the hit side uses 5 (TIMEOUT) for its third count. Codes 1, 2
+# and 5 still tell every pair of swapped bits apart.
 set events {1 2 2 4 4 4}
-# CNT_CLOSE_MARKER, _TIMEOUT and _STANDING, CNT_HIT_CLOSE_FLUSH, _STANDING and _ENTRIES
-set counters {{0x21C 1} {0x220 2} {0x228 3} {0x254 1} {0x258 2} {0x260 3}}
+set hit_events {1 2 2 5 5 5}
+# CNT_CLOSE_MARKER, _TIMEOUT and _STANDING, CNT_HIT_CLOSE_FLUSH, _STANDING and _TIMEOUT
+set counters {{0x21C 1} {0x220 2} {0x228 3} {0x254 1} {0x258 2} {0x264 3}}
 set steps [expr {8 + 2 * [llength $counters]}]
 set sets {}
 set expects {}
 for {set step 1} {$step <= $steps} {incr step} {
     set cause 0
+    set hit_cause 0
     if {$step >= 2 && $step < 2 + [llength $events]} {
         set cause [lindex $events [expr {$step - 2}]]
+        set hit_cause [lindex $hit_events [expr {$step - 2}]]
     }
     lappend sets [list $step $reset [expr {$step > 1}]] [list $step i_apb_pwrite 0] \
         [list $step [concat [bits ev_close] [bits ev_hit_close]] [expr {$cause ? 3 : 0}]] \
-        [list $step [bits ev_close_cause] $cause] [list $step [bits ev_hit_close_cause] $cause]
+        [list $step [bits ev_close_cause] $cause] [list $step [bits ev_hit_close_cause] $hit_cause]
     set read [expr {($step - 8) / 2}]
     set count 0
     if {$step >= 8 && $step % 2 == 0 && $read < [llength $counters]} {
