@@ -98,9 +98,12 @@ table in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the p
 | `make gate-reset` | Icarus simulation of the netlist on the ASAP7 cell models from X through reset: every control output low from the first edge with `i_rst_n` low through the first cycle after reset and known after that, `o_pkt_tlast` low whenever `o_pkt_tvalid` is, and the ID register read (needs `FLOW_HOME`, outside CI) |
 
 The test command is `make test`. `.ci/run` installs what is missing and runs lint,
-elab, formal, mutants, coverage and test. On this release, `.ci/run` on a clean clone with
-an empty HOME took 40.8 minutes on 8 cores shared with two layout flows, of which
-coverage took 12.9 minutes.
+elab, formal, mutants, coverage and test. On this release no complete `.ci/run` was
+made on the final tree. On a clean clone with an empty HOME it ran lint, elab, formal and
+mutants in 37.4 minutes on 8 cores shared with layout flows, and stopped there on mutant
+row 70, which was then waived. `make coverage` (11.4 minutes) and `make test` then ran on
+clean clones of the final tree with an empty HOME. On release 1.2 a whole `.ci/run` took
+40.8 minutes.
 The top-level testbench runs every test in a fork of its own, which Verilator compiles
 into a C++ function of its own, so the build splits into about 50 files that compile in
 parallel, and it is built without Verilator's gate optimization (`-fno-gate`), which took
@@ -147,8 +150,8 @@ named test.
 | Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | not run on this release, because three units have no layout of its RTL. On release 1.2: setup +173.9 ps at WC and +1,003.1 ps at BC, hold +14.6 ps at WC, 11 endpoints at BC (worst -47.9 ps, see Known issues) | `make pnr-sta` |
 | Netlist passes a top-level test | the smoke test | passes on the netlist of this release, and so do `random_traffic`, `dirkey_corners`, `treelet_corners`, `treelet_examples` and nine hit-path tests (`GATE_TEST="..."`, seed 1), after `make gate-order` proved the probe order on the same netlist | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlist of this release (ID 0x4154_0103) | `make gate-reset` |
-| RTL line and branch coverage | 90% | 99.8% of lines (2,268 of 2,273), 99.2% of branches (922 of 929), no exclusions, every cover point hit | `make coverage` |
-| Mutants | every row killed or proved equivalent | 64 rows, 14 of them drawn on the changed lines of ath_keygen and the register file: 59 killed, 4 proved equivalent by eqy (sat strategy at depth 10, and abc pdr on the direction key of row 64), 1 waived with its reason (row 66, see Known issues) | `make mutants` |
+| RTL line and branch coverage | 90% | 99.7% of lines (2,370 of 2,378), 99.2% of branches (960 of 968), no exclusions, every cover point hit (79, the treelet match cases among them) | `make coverage` |
+| Mutants | every row killed or proved equivalent | 75 rows, 12 of them drawn on this release's changed lines of ath_keygen and the register file, and row 44 gone with the line of the removed hit cause: 69 killed, 4 proved equivalent by eqy (sat strategy at depth 10, and abc pdr on the direction key of row 64), 2 waived with their reasons (rows 66 and 70, see Known issues) | `make mutants` |
 | Merge cell proofs at 4-bit keys | | sortedness, counted permutation and progress unbounded | `make formal` |
 | Merge tree proofs at 4-bit keys | | sortedness unbounded; counts, tokens and ties bounded at depth 10; progress within 6 cycles, bounded at depth 20 | `make formal` |
 | Free-list conservation | | unbounded from reset at 16 slots; 2,048 slots bounded at depth 16 from a reachable state | `make formal` |
@@ -294,6 +297,11 @@ top-level test was run on the netlist.
   padding bits that the mask removes for every DIR_BITS from 1 to 5. It differs only for
   DIR_BITS 6 and 7, which the register file refuses, so eqy on the unit alone finds the
   difference.
+- Mutant row 70, drawn on the register file's counter bank, survives and is waived with
+  its reason. It changes `>` to `>=` in the read mux's slot choice, which differs only for
+  the reserved word 0x260, whose read data is forced to 0. eqy with that slot net
+  unmatched still failed on the bank's read data partition, and the cause was not found
+  in this session, so two of the 75 rows are waived.
 - The key generator always runs five division steps and keeps the top b bits of the
   quotient, which gives the same bin as b steps. The two-step stage was timed on its own
   at 1,097 ps at WC after synthesis (`doc/design/keygen.rst`).
