@@ -101,9 +101,9 @@ The test command is `make test`. `.ci/run` installs what is missing and runs lin
 elab, formal, mutants, coverage and test. On this release no complete `.ci/run` was
 made on the final tree. On a clean clone with an empty HOME it ran lint, elab, formal and
 mutants in 37.4 minutes on 8 cores shared with layout flows, and stopped there on mutant
-row 70, which was then waived. `make coverage` (11.4 minutes) and `make test` then ran on
-clean clones of the final tree with an empty HOME. On release 1.2 a whole `.ci/run` took
-40.8 minutes.
+row 70, which was then waived. `make coverage` (11.4 minutes, passed) and `make test`
+(15.5 minutes, 133 passed and 0 failed) then ran on clean clones of the final tree with
+an empty HOME. On release 1.2 a whole `.ci/run` took 40.8 minutes.
 The top-level testbench runs every test in a fork of its own, which Verilator compiles
 into a C++ function of its own, so the build splits into about 50 files that compile in
 parallel, and it is built without Verilator's gate optimization (`-fno-gate`), which took
