@@ -54,8 +54,14 @@ export CORE_UTILIZATION = 40
 endif
 # make pnr-sta found paths inside these two units, into the address pins of their macros,
 # 2 to 6 ps short of hold at BC, where the units' own reports had a few ps to spare
-ifneq ($(filter $(DESIGN_NAME),ath_runmem ath_ingest),)
+ifeq ($(DESIGN_NAME),ath_runmem)
 export HOLD_SLACK_MARGIN = 20
+endif
+# The flow repairs hold on global-route parasitics. On ath_ingest's store write port the
+# detailed route then took about 27 ps back at BC: with a 20 ps margin the port ended 6.8 to
+# 10.7 ps short of its budget in three layouts, so this unit repairs with 40 ps
+ifeq ($(DESIGN_NAME),ath_ingest)
+export HOLD_SLACK_MARGIN = 40
 endif
 # The whole block's floorplan leaves the macros to the flow's placer. The hit path units stay
 # modules of their own, so the storage report can give the hit path's share (the small hit
