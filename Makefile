@@ -43,6 +43,19 @@ test-$(1): $(BUILD)/$(1)/Vtb_$(1)
 endef
 $(foreach unit,$(UNITS),$(eval $(call unit_rules,$(unit))))
 
+# The same testbenches in the FP16 build: test-<unit>_fp16 sets PAYLOAD_FP16 on tb_<unit>
+FP16_UNITS := ath_ingest ath_store ath_dispatch
+define unit_fp16_rules
+$(BUILD)/$(1)_fp16/Vtb_$(1): FORCE
+	@mkdir -p $(BUILD)/$(1)_fp16
+	@$(VERILATOR) $(SIM_FLAGS) -GPAYLOAD_FP16=1 --Mdir $(BUILD)/$(1)_fp16 --top-module tb_$(1) -f dv/unit/$(1)/tb.f \
+		-o Vtb_$(1) > $(BUILD)/$(1)_fp16/build.log 2>&1 || { tail -40 $(BUILD)/$(1)_fp16/build.log; exit 1; }
+
+test-$(1)_fp16: $(BUILD)/$(1)_fp16/Vtb_$(1)
+	$(BUILD)/$(1)_fp16/Vtb_$(1) $(RUN_FLAGS)
+endef
+$(foreach unit,$(FP16_UNITS),$(eval $(call unit_fp16_rules,$(unit))))
+
 -include dv/top/top.mk
 -include dv/coverage/coverage.mk
 -include dv/formal/formal.mk

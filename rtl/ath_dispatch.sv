@@ -56,7 +56,6 @@ module ath_dispatch
 
   // Float fields
   localparam int unsigned MANT_W = 23;
-  localparam int unsigned FLOAT_EXP_W = FLOAT_W - MANT_W - 1;
 
   typedef enum logic [1:0] {
     FATE_OUT  = 2'd0,

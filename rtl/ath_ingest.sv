@@ -53,7 +53,6 @@ module ath_ingest
 );
 
   localparam int unsigned FLOAT_EXP_LSB = 23;
-  localparam int unsigned FLOAT_EXP_W = 8;
   localparam int unsigned FLOAT_FRAC_W = 23;
   localparam int unsigned FLOAT_SIGN = FLOAT_W - 1;
 

@@ -52,6 +52,37 @@ package ath_pkg;
     logic [TDATA_W-1:0] data;
   } payload_t;
 
+  // Binary16 payload of the FP16 build
+  localparam int unsigned FLOAT_EXP_W = 8;
+  localparam int unsigned FLOAT_MANT_W = 23;
+  localparam int unsigned HALF_W = 16;
+  localparam int unsigned HALF_EXP_W = 5;
+  localparam int unsigned HALF_MANT_W = 10;
+  localparam int unsigned HALF_DATA_W = N_LANES * HALF_W;  // 128
+  localparam int unsigned HALF_PAYLOAD_W = HALF_DATA_W + TUSER_W;  // 154
+
+  typedef struct packed {
+    logic sign;
+    logic [FLOAT_EXP_W-1:0] exponent;
+    logic [FLOAT_MANT_W-1:0] mantissa;
+  } float_t;
+
+  typedef struct packed {
+    logic sign;
+    logic [HALF_EXP_W-1:0] exponent;
+    logic [HALF_MANT_W-1:0] mantissa;
+  } half_t;
+
+  typedef struct packed {
+    tuser_t user;
+    logic [HALF_DATA_W-1:0] data;
+  } half_payload_t;
+
+  // Width of a stored ray in either build
+  function automatic int unsigned store_width(bit payload_fp16);
+    return payload_fp16 ? HALF_PAYLOAD_W : PAYLOAD_W;
+  endfunction
+
   // Key and pair
   localparam int unsigned CELL_W = 10;
   localparam int unsigned MORTON_W = 3 * CELL_W;  // 30
