@@ -126,6 +126,45 @@ module ath_spram #(
         .rd_out(o_rdata)
     );
 
+  end else if (DEPTH == 512 && WIDTH == 154) begin : g_half_store_bank
+    // Two rows of 256 x 128 plus 256 x 32 (26 bits used)
+    localparam int unsigned ROWS = 2;
+    logic [ROWS-1:0] row_ce;
+    logic row_sel_r;
+    logic [127:0] data_lo[ROWS];
+    logic [31:0] data_hi[ROWS];
+    logic [31:0] wdata_hi;
+
+    assign wdata_hi = {6'b0, i_wdata[153:128]};
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      assign row_ce[row] = i_ce && (i_addr[8] == row[0]);
+      fakeram_256x128 u_lo (
+          .clk(i_clk),
+          .ce_in(row_ce[row]),
+          .we_in(i_we),
+          .addr_in(i_addr[7:0]),
+          .wd_in(i_wdata[127:0]),
+          .rd_out(data_lo[row])
+      );
+      fakeram7_256x32 u_hi (
+          .clk(i_clk),
+          .ce_in(row_ce[row]),
+          .we_in(i_we),
+          .addr_in(i_addr[7:0]),
+          .wd_in(wdata_hi),
+          .rd_out(data_hi[row])
+      );
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_ce && !i_we) begin
+        row_sel_r <= i_addr[8];
+      end
+    end
+
+    assign o_rdata = {data_hi[row_sel_r][25:0], data_lo[row_sel_r]};
+
   end else begin : g_unsupported
     $error("ath_spram: no macro tiling for this depth and width");
   end

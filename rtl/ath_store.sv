@@ -6,28 +6,33 @@
 // is forwarded to a read that finds it still waiting.
 module ath_store
   import ath_pkg::*;
-(
+#(
+    parameter bit PAYLOAD_FP16 = 1'b0
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_wr_valid,
     output logic o_wr_ready,
     input slot_t i_wr_slot,
-    input payload_t i_wr_data,
+    input logic [store_width(PAYLOAD_FP16)-1:0] i_wr_data,
     input logic i_rd_valid,
     input slot_t i_rd_slot,
     output logic o_rd_valid,
-    output payload_t o_rd_data
+    output logic [store_width(PAYLOAD_FP16)-1:0] o_rd_data
 );
 
   localparam int unsigned N_BANKS = 4;
   localparam int unsigned BANK_W = $clog2(N_BANKS);
   localparam int unsigned BANK_DEPTH = N_SLOTS / N_BANKS;
   localparam int unsigned ADDR_W = SLOT_W - BANK_W;
-
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [ADDR_W-1:0] addr_t;
+  typedef struct packed {
+    tuser_t user;
+    logic [store_width(PAYLOAD_FP16)-TUSER_W-1:0] data;
+  } word_t;  // fields of payload_t, which name the registers in the FP32 netlist
 
-  // Read pipeline
+  // Read pipeline and register
   logic rd_valid_r;
   bank_t rd_bank_r;
   addr_t rd_addr_r;
@@ -35,25 +40,20 @@ module ath_store
   bank_t access_bank_r;
   logic access_hit_r;
   logic out_valid_r;
+  word_t rd_data_r;
 
-  // Read register
-  payload_t rd_data_r;
-
-  // Skid entries
+  // Skid entries and bank control
   logic [N_BANKS-1:0] skid_valid_r;
   addr_t skid_addr_r[N_BANKS];
-  payload_t skid_data_r[N_BANKS];
-
-  // Per-bank control
+  word_t skid_data_r[N_BANKS];
   logic [N_BANKS-1:0] bank_read;
   logic [N_BANKS-1:0] bank_write_in;
   logic [N_BANKS-1:0] skid_load;
   logic [N_BANKS-1:0] skid_drain;
   logic [N_BANKS-1:0] macro_ce;
   addr_t macro_addr[N_BANKS];
-  payload_t macro_wdata[N_BANKS];
-  payload_t macro_rdata[N_BANKS];
-
+  word_t macro_wdata[N_BANKS];
+  word_t macro_rdata[N_BANKS];
   bank_t wr_bank;
   addr_t wr_addr;
   logic wr_take;
@@ -133,7 +133,7 @@ module ath_store
   for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_bank
     ath_spram #(
         .DEPTH(BANK_DEPTH),
-        .WIDTH(PAYLOAD_W)
+        .WIDTH($bits(word_t))
     ) u_ram (
         .i_clk  (i_clk),
         .i_ce   (macro_ce[bank]),
@@ -215,6 +215,18 @@ module ath_store
 
   a_wr_slot_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> !$isunknown(i_wr_slot));
+
+  // Word width of the build
+  localparam int unsigned BUILD_W = store_width(PAYLOAD_FP16);
+  localparam int unsigned WORD_W = $bits(word_t);
+  localparam int unsigned STRUCT_W = PAYLOAD_FP16 ? $bits(half_payload_t) : $bits(payload_t);
+  localparam int unsigned WRITE_PORT_W = $bits(i_wr_data);
+  localparam int unsigned READ_PORT_W = $bits(o_rd_data);
+
+  if (WORD_W != BUILD_W || STRUCT_W != BUILD_W || WRITE_PORT_W != BUILD_W || READ_PORT_W != BUILD_W)
+  begin : g_width_error
+    $error("ath_store: %0d-bit word in a build of %0d-bit payloads", WORD_W, BUILD_W);
+  end
 
 `endif
 

@@ -14,7 +14,15 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE =
 
+# The FP16 build (PAYLOAD_FP16=1) sets the top's parameter and needs the 256 x 128 macro of
+# its store banks
+PAYLOAD_FP16 ?= 0
+
 MACROS = fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 fakeram_512x8 fakeregfile_128x64
+ifeq ($(PAYLOAD_FP16),1)
+MACROS += fakeram_256x128
+export VERILOG_TOP_PARAMS = PAYLOAD_FP16 1
+endif
 export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
@@ -26,11 +34,19 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The SRAM units have a fixed core with their macros in two rows, one at the bottom and one
 # at the top, and the standard cells in the channels and the band between the rows
 ifeq ($(DESIGN_NAME),ath_store)
+ifeq ($(PAYLOAD_FP16),1)
+# Each row is eight macros, four 256 x 32 and four 256 x 128 (8.36 and 16.72 um wide), 156 um
+# with four 14 um channels for the 154-bit bank buses. The rows keep the 36 um band of the
+# FP32 store between them.
+export DIE_AREA = 0 0 168 214
+export CORE_AREA = 5 5 163 209
+else
 # Each row is eight macros, 222 um with four 14 um channels for the 282-bit bank buses, and
 # a 36 um band between the rows. Detailed routing memory grows with the die, and a die of
 # 262 x 240 um took it past 12.8 GB.
 export DIE_AREA = 0 0 234 214
 export CORE_AREA = 5 5 229 209
+endif
 export MACRO_CHANNEL = 14
 export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/macro_rows.tcl
 else ifeq ($(DESIGN_NAME),ath_runmem)

@@ -1,16 +1,18 @@
 Payload store (ath_store)
 =========================
 
-``ath_store`` holds 2,048 payloads of 282 bits in four single-port banks of 512 words.
+``ath_store`` holds 2,048 payloads in four single-port banks of 512 words.
 Bank ``slot[1:0]`` holds a slot at address ``slot[10:2]``. Dispatch reads and ingest
-writes, and a read always gets its bank.
+writes, and a read always gets its bank. A word is a ``payload_t`` of 282 bits in the FP32
+build and a ``half_payload_t`` of 154 bits in the FP16 build (``PAYLOAD_FP16 = 1``). The
+store does not decode a word, and the two builds differ only in its width.
 
 Read path
 ---------
 
 A read request is registered first, and the bank is read in the following cycle. In
 the cycle after that, the bank select and forwarding muxes pick the macro output or the
-skid entry and load one 282-bit read register. The muxes fit ahead of the register
+skid entry and load the read register. The muxes fit ahead of the register
 because the macro data arrives about 0.22 ns after the clock.
 
 .. list-table::
@@ -60,14 +62,41 @@ simply waits in the skid and does not disturb the read.
 After a reset the skid entries are empty, so writes still waiting at reset are lost,
 like any ray in flight. The macro contents are kept.
 
+Banks
+-----
+
+Under synthesis each bank is two rows of 256 words, chosen by address bit 8, and each
+row is one wide macro beside one 256 x 32 macro that holds the 26 TUSER bits. The
+upper 6 bits of the narrow macro are written as zero and never read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 40 30
+
+   * - Build
+     - Word
+     - Macros of a row
+     - Macros in the store
+   * - FP32
+     - 282 bits
+     - ``fakeram7_256x256`` (bits 255:0), ``fakeram7_256x32`` (bits 281:256)
+     - 16
+   * - FP16
+     - 154 bits
+     - ``fakeram_256x128`` (bits 127:0), ``fakeram7_256x32`` (bits 153:128)
+     - 16
+
 Size
 ----
 
-Counted from the code, the store has 1,467 flip-flops: 1,168 in the skid entries, 282 in
-the read register and 17 in the read pipeline. A register on each bank output ahead of
-the muxes would take 1,131 more.
+Counted from the code, the FP32 store has 1,467 flip-flops: 1,168 in the skid entries, 282
+in the read register and 17 in the read pipeline. The FP16 store has 827: 656 in the skid
+entries, 154 in the read register and 17 in the read pipeline. A register on each bank
+output ahead of the muxes would take 1,131 more in the FP32 build.
 
 The unit testbench runs random reads and writes against a golden array and an occupancy
-model of the skid rule. It checks ready in every cycle, the data and the fixed latency of
-every read, heavy conflicts on each bank, reads that follow their write at once, long
-stretches of reads at full rate, and a reset under traffic.
+model of the skid rule, in both builds (``make test-ath_store`` and
+``make test-ath_store_fp16``), with every word random over its full width. It checks ready
+in every cycle, the data and the fixed latency of every read, heavy conflicts on each bank,
+reads that follow their write at once, long stretches of reads at full rate, and a reset
+under traffic.

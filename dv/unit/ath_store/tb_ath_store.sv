@@ -1,18 +1,26 @@
 // Unit testbench of the payload store against a golden array and a skid occupancy model
 `timescale 1ns / 1ps
 
-module tb_ath_store;
+module tb_ath_store
   import ath_pkg::*;
+#(
+    parameter bit PAYLOAD_FP16 = 1'b0
+);
 
+  localparam int WORD_W = store_width(PAYLOAD_FP16);
+  localparam int WORD_CHUNKS = (WORD_W + 31) / 32;
+  localparam string BUILD_NAME = PAYLOAD_FP16 ? "FP16" : "FP32";
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int MAX_REPORTS = 20;
   localparam int N_BANKS = 4;
   localparam int NO_SLOT = -1;
 
+  typedef logic [WORD_W-1:0] word_t;
+
   typedef struct {
     int slot;
     int issue_cycle;
-    payload_t data;
+    word_t data;
   } read_t;
 
   logic clk;
@@ -20,14 +28,14 @@ module tb_ath_store;
   logic wr_valid;
   logic wr_ready;
   slot_t wr_slot;
-  payload_t wr_data;
+  word_t wr_data;
   logic rd_valid;
   slot_t rd_slot;
   logic rd_data_valid;
-  payload_t rd_data;
+  word_t rd_data;
 
   // Golden state
-  payload_t mem[N_SLOTS];
+  word_t mem[N_SLOTS];
   bit written[N_SLOTS];
   int written_list[$];
   read_t read_q[$];
@@ -72,7 +80,9 @@ module tb_ath_store;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  ath_store u_dut (
+  ath_store #(
+      .PAYLOAD_FP16(PAYLOAD_FP16)
+  ) u_dut (
       .i_clk     (clk),
       .i_rst_n   (rst_n),
       .i_wr_valid(wr_valid),
@@ -85,10 +95,11 @@ module tb_ath_store;
       .o_rd_data (rd_data)
   );
 
-  function automatic payload_t random_payload();
-    return payload_t'({
-      $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
-    });
+  // Random bits over the whole word
+  function automatic word_t random_word();
+    logic [WORD_CHUNKS*32-1:0] bits;
+    for (int chunk = 0; chunk < WORD_CHUNKS; chunk++) bits = {$urandom, bits[WORD_CHUNKS*32-1:32]};
+    return word_t'(bits);
   endfunction
 
   function automatic int bank_of(int slot);
@@ -162,7 +173,7 @@ module tb_ath_store;
         wr_valid <= 1'b1;
         pending_slot = pick_slot(wr_bank_pct);
         wr_slot <= slot_t'(pending_slot);
-        wr_data <= random_payload();
+        wr_data <= random_word();
         presenting = 1'b1;
         if (written_list.size() > 0) begin
           rd_valid <= 1'b1;
@@ -260,12 +271,12 @@ module tb_ath_store;
           wr_valid <= 1'b1;
           pending_slot = pick_slot(wr_bank_pct);
           wr_slot <= slot_t'(pending_slot);
-          wr_data <= random_payload();
+          wr_data <= random_word();
           presenting = 1'b1;
         end else begin
           wr_valid <= 1'b0;
           wr_slot  <= slot_t'($urandom);
-          wr_data  <= random_payload();
+          wr_data  <= random_word();
         end
       end
 
@@ -464,7 +475,7 @@ module tb_ath_store;
           "stimulus missed a skid hit, drain in flight, bank meeting or same-cycle read");
     end
     if (stalls_other_bank != 0) report_failure("stalls outside the skid rule");
-    $display("ath_store: %0d passed, %0d failed", passed, failed);
+    $display("ath_store %s: %0d passed, %0d failed", BUILD_NAME, passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
   end
@@ -473,7 +484,7 @@ module tb_ath_store;
   always @(posedge clk) begin
     if (cycles > WATCHDOG_CYCLES) begin
       $display("FAIL: watchdog at %0d cycles", cycles);
-      $display("ath_store: %0d passed, %0d failed", passed, failed + 1);
+      $display("ath_store %s: %0d passed, %0d failed", BUILD_NAME, passed, failed + 1);
       $fatal(1);
     end
   end
