@@ -317,6 +317,7 @@ package ath_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RESTORE_COUNT = 12'h02C;
   localparam logic [APB_ADDR_W-1:0] REG_SAVE_RECORDS = 12'h030;
   localparam logic [APB_ADDR_W-1:0] REG_RESTORE_RECORDS = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_CONFIG = 12'h038;
   localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h044;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h048;
@@ -377,7 +378,7 @@ package ath_pkg;
   // ID: "AT", then the release as major and minor version
   localparam logic [15:0] ID_CODE = 16'h4154;
   localparam logic [7:0] ID_MAJOR = 8'd1;
-  localparam logic [7:0] ID_MINOR = 8'd3;
+  localparam logic [7:0] ID_MINOR = 8'd4;
   localparam logic [31:0] ID_VALUE = {ID_CODE, ID_MAJOR, ID_MINOR};
 
   // Interrupt status bits

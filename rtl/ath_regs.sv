@@ -5,7 +5,9 @@
 // in banks of their own, which give us their read word and their verdict on a write.
 module ath_regs
   import ath_pkg::*;
-(
+#(
+    parameter bit PAYLOAD_FP16 = 1'b0
+) (
     input logic i_clk,
     input logic i_rst_n,
     // APB4
@@ -161,6 +163,7 @@ module ath_regs
   logic sel_restore_count;
   logic sel_save_records;
   logic sel_restore_records;
+  logic sel_config;
   logic sel_status;
   logic sel_irq_status;
   logic sel_irq_enable;
@@ -195,6 +198,7 @@ module ath_regs
   assign sel_restore_count = (i_paddr == REG_RESTORE_COUNT);
   assign sel_save_records = (i_paddr == REG_SAVE_RECORDS);
   assign sel_restore_records = (i_paddr == REG_RESTORE_RECORDS);
+  assign sel_config = (i_paddr == REG_CONFIG);
   assign sel_status = (i_paddr == REG_STATUS);
   assign sel_irq_status = (i_paddr == REG_IRQ_STATUS);
   assign sel_irq_enable = (i_paddr == REG_IRQ_ENABLE);
@@ -209,8 +213,8 @@ module ath_regs
   assign sel_cnt = in_cnt_block && (i_paddr[1:0] == 2'd0) && cnt_mapped;
 
   // Every other decode compares the whole address, so an unaligned address maps nowhere
-  assign read_only = sel_id || sel_save_records || sel_restore_records || sel_status ||
-      sel_free_count || sel_hit_status || sel_hit_held || ctx_read_only || sel_cnt;
+  assign read_only = sel_id || sel_save_records || sel_restore_records || sel_config ||
+      sel_status || sel_free_count || sel_hit_status || sel_hit_held || ctx_read_only || sel_cnt;
   assign mapped = read_only || sel_ctrl || sel_threshold || sel_timeout || sel_watermark ||
       sel_prefix || sel_hit_threshold || sel_hit_timeout || sel_cmd || sel_save_addr ||
       sel_restore_addr || sel_restore_count || sel_irq_status || sel_irq_enable || ctx_mapped ||
@@ -281,10 +285,13 @@ module ath_regs
   assign write_ok = write_access && !write_error;
 
   // Read mux
+  logic [APB_DATA_W-1:0] config_word;
   logic [APB_DATA_W-1:0] status_word;
   logic [APB_DATA_W-1:0] hit_status_word;
   logic [APB_DATA_W-1:0] hit_held_word;
   logic [APB_DATA_W-1:0] read_data;
+
+  assign config_word = APB_DATA_W'(PAYLOAD_FP16);
 
   always_comb begin
     status_word = '0;
@@ -323,6 +330,7 @@ module ath_regs
     if (sel_restore_count) read_data = APB_DATA_W'(restore_count_r);
     if (sel_save_records) read_data = APB_DATA_W'(i_save_records);
     if (sel_restore_records) read_data = APB_DATA_W'(i_restore_records);
+    if (sel_config) read_data = config_word;
     if (sel_status) read_data = status_word;
     if (sel_irq_status) read_data = APB_DATA_W'(irq_status_r);
     if (sel_irq_enable) read_data = APB_DATA_W'(irq_enable_r);
@@ -384,6 +392,7 @@ module ath_regs
 
   // Per-context registers
   key_mode_e ctx_key_mode[N_CTX];
+  logic [N_CTX-1:0] treelet_locked;
 
   ath_regs_ctx u_ctx (
       .i_clk         (i_clk),
@@ -398,6 +407,7 @@ module ath_regs
       .o_rd_data     (ctx_data),
       .i_ctx_state   (i_ctx_state),
       .i_occupancy   (i_occupancy),
+      .o_tree_locked (treelet_locked),
       .o_bypass      (o_bypass),
       .o_ctx_exp     (o_ctx_exp),
       .o_ctx_base    (o_ctx_base),
@@ -420,9 +430,7 @@ module ath_regs
       .o_mapped      (tree_mapped),
       .o_refused     (tree_refused),
       .o_rd_data     (tree_data),
-      .i_ctx_key_mode(ctx_key_mode),
-      .i_ctx_state   (i_ctx_state),
-      .i_occupancy   (i_occupancy),
+      .i_tree_locked (treelet_locked),
       .o_treelets    (o_treelets)
   );
 
@@ -591,6 +599,42 @@ module ath_regs
   ) && $stable(
       hit_threshold_r
   ) && !o_cmd_valid && !o_hit_flush);
+
+  a_config_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_access && sel_config |=> o_prdata == APB_DATA_W'(PAYLOAD_FP16) && !o_pslverr);
+
+  a_config_write_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_access && sel_config |=> o_pslverr);
+
+  // Lock of each context as the treelet table rule defines it
+  for (genvar c = 0; c < N_CTX; c++) begin : g_lock_checks
+    a_treelet_lock_rule :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        treelet_locked[c] == ((ctx_key_mode[c] == KEY_TREELET) &&
+        ((i_ctx_state[c] != CTX_DISABLED) || (i_occupancy[c] != '0))));
+  end
+
+  // An enabled entry of a treelet-mode context that holds slots holds. We check it here, from
+  // the status inputs, because the table sees only the lock.
+  logic [N_CTX-1:0] treelet_busy_prev_r;
+  treelet_entry_t [N_TREELETS-1:0] treelets_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < N_CTX; c++) begin
+      treelet_busy_prev_r[c] <= i_rst_n && (ctx_key_mode[c] == KEY_TREELET) &&
+          (i_occupancy[c] != '0);
+    end
+    for (int i = 0; i < N_TREELETS; i++) treelets_prev_r[i] <= o_treelets[i];
+  end
+
+  for (genvar i = 0; i < N_TREELETS; i++) begin : g_entry_checks
+    a_busy_entry_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        treelets_prev_r[i].enable && treelet_busy_prev_r[treelets_prev_r[i].owner] |->
+        o_treelets[i] == treelets_prev_r[i]);
+  end
 `endif
 
 endmodule

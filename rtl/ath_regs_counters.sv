@@ -56,9 +56,11 @@ module ath_regs_counters
   localparam int unsigned HIT_WORDS = HIT_LAST - HIT_FIRST;
   localparam int unsigned N_CNT = RAY_WORDS + HIT_WORDS;
 
-  // Storage position of a counter word
-  function automatic int unsigned slot_of(input logic [APB_ADDR_W-1:0] addr);
-    return index_of(addr) - ((index_of(addr) > RESERVED) ? 2 : 1);
+  // Storage position of a counter word, for the positions below and the read mux alike
+  function automatic int unsigned slot_of(input int unsigned index);
+    if (index > RESERVED) return index - 2;
+    if (index >= HIT_FIRST) return index - 1;
+    return index;
   endfunction
 
   // Storage positions
@@ -77,16 +79,16 @@ module ath_regs_counters
   localparam int unsigned CNT_OUT_STALL = index_of(REG_CNT_OUT_STALL);
   localparam int unsigned CNT_RAYS_SAVED = index_of(REG_CNT_RAYS_SAVED);
   localparam int unsigned CNT_RAYS_RESTORED = index_of(REG_CNT_RAYS_RESTORED);
-  localparam int unsigned CNT_HITS_IN = slot_of(REG_CNT_HITS_IN);
-  localparam int unsigned CNT_HITS_OUT = slot_of(REG_CNT_HITS_OUT);
-  localparam int unsigned CNT_HIT_PACKETS = slot_of(REG_CNT_HIT_PACKETS);
-  localparam int unsigned CNT_HITS_DROPPED = slot_of(REG_CNT_HITS_DROPPED);
-  localparam int unsigned CNT_HIT_CLOSE_FILL = slot_of(REG_CNT_HIT_CLOSE_FILL);
-  localparam int unsigned CNT_HIT_CLOSE_FLUSH = slot_of(REG_CNT_HIT_CLOSE_FLUSH);
-  localparam int unsigned CNT_HIT_CLOSE_STANDING = slot_of(REG_CNT_HIT_CLOSE_STANDING);
-  localparam int unsigned CNT_HIT_CLOSE_BINS = slot_of(REG_CNT_HIT_CLOSE_BINS);
-  localparam int unsigned CNT_HIT_CLOSE_TIMEOUT = slot_of(REG_CNT_HIT_CLOSE_TIMEOUT);
-  localparam int unsigned CNT_HIT_OUT_STALL = slot_of(REG_CNT_HIT_OUT_STALL);
+  localparam int unsigned CNT_HITS_IN = slot_of(index_of(REG_CNT_HITS_IN));
+  localparam int unsigned CNT_HITS_OUT = slot_of(index_of(REG_CNT_HITS_OUT));
+  localparam int unsigned CNT_HIT_PACKETS = slot_of(index_of(REG_CNT_HIT_PACKETS));
+  localparam int unsigned CNT_HITS_DROPPED = slot_of(index_of(REG_CNT_HITS_DROPPED));
+  localparam int unsigned CNT_HIT_CLOSE_FILL = slot_of(index_of(REG_CNT_HIT_CLOSE_FILL));
+  localparam int unsigned CNT_HIT_CLOSE_FLUSH = slot_of(index_of(REG_CNT_HIT_CLOSE_FLUSH));
+  localparam int unsigned CNT_HIT_CLOSE_STANDING = slot_of(index_of(REG_CNT_HIT_CLOSE_STANDING));
+  localparam int unsigned CNT_HIT_CLOSE_BINS = slot_of(index_of(REG_CNT_HIT_CLOSE_BINS));
+  localparam int unsigned CNT_HIT_CLOSE_TIMEOUT = slot_of(index_of(REG_CNT_HIT_CLOSE_TIMEOUT));
+  localparam int unsigned CNT_HIT_OUT_STALL = slot_of(index_of(REG_CNT_HIT_OUT_STALL));
 
   // Increments
   logic [INC_W-1:0] inc_now [N_CNT];
@@ -181,18 +183,15 @@ module ath_regs_counters
       ((i_rd_index >= REG_CNT_INDEX_W'(HIT_FIRST)) && (i_rd_index <= REG_CNT_INDEX_W'(HIT_LAST)));
   assign rd_counter = o_rd_mapped && (i_rd_index != REG_CNT_INDEX_W'(RESERVED));
 
-  always_comb begin
-    rd_slot = i_rd_index;
-    if (i_rd_index > REG_CNT_INDEX_W'(RESERVED)) begin
-      rd_slot = i_rd_index - REG_CNT_INDEX_W'(2);
-    end else if (i_rd_index >= REG_CNT_INDEX_W'(HIT_FIRST)) begin
-      rd_slot = i_rd_index - REG_CNT_INDEX_W'(1);
-    end
-  end
+  assign rd_slot = REG_CNT_INDEX_W'(slot_of(32'(i_rd_index)));
 
   assign o_rd_data = rd_counter ? view[rd_slot] : '0;
 
 `ifndef SYNTHESIS
+  a_rd_slot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_counter |-> rd_slot < REG_CNT_INDEX_W'(N_CNT));
+
   // Code 4 is no longer a hand-over cause
   a_hit_close_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,7 +3,8 @@
 // the address is mapped or read-only, and whether a write's merged value is refused. A write
 // is stored when the register file commits it with i_write. A registered sum of the quota
 // minimums keeps the quota check short. In treelet mode the grid (CTX_EXP and CTX_BASE) is
-// locked together with CTX_KEY, because the table's boxes are written in its cells.
+// locked together with CTX_KEY, because the table's boxes are written in its cells, and the
+// treelet table takes the same lock from us.
 module ath_regs_ctx
   import ath_pkg::*;
 (
@@ -21,6 +22,7 @@ module ath_regs_ctx
     // context status
     input ctx_state_e i_ctx_state[N_CTX],
     input logic [COUNT_W-1:0] i_occupancy[N_CTX],
+    output logic [N_CTX-1:0] o_tree_locked,
     // configuration
     output logic [N_CTX-1:0] o_bypass,
     output logic [EXP_W-1:0] o_ctx_exp[N_CTX],
@@ -195,6 +197,7 @@ module ath_regs_ctx
   end
 
   // Outputs
+  assign o_tree_locked = grid_locked;
   assign o_bypass = bypass_r;
   assign o_ctx_exp = exp_r;
   assign o_ctx_base = base_r;

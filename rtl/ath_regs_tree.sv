@@ -16,10 +16,8 @@ module ath_regs_tree
     output logic o_mapped,
     output logic o_refused,
     output logic [APB_DATA_W-1:0] o_rd_data,
-    // context status
-    input key_mode_e i_ctx_key_mode[N_CTX],
-    input ctx_state_e i_ctx_state[N_CTX],
-    input logic [COUNT_W-1:0] i_occupancy[N_CTX],
+    // context locks
+    input logic [N_CTX-1:0] i_tree_locked,
     // table
     output treelet_entry_t o_treelets[N_TREELETS]
 );
@@ -73,18 +71,12 @@ module ath_regs_tree
   assign o_rd_data = read_word;
 
   // Locks
-  // We reduce mode, state and occupancy to one lock per context, and each entry to one bit
-  // from its own flip-flops, so only the address select sits in front of the verdict.
-  logic [N_CTX-1:0] locked;
+  // The context bank gives us one lock per context, and we reduce each entry to one bit from
+  // its own flip-flops, so only the address select sits in front of the verdict.
   logic [N_TREELETS-1:0] entry_locked;
 
-  for (genvar c = 0; c < N_CTX; c++) begin : g_locked
-    assign locked[c] = (i_ctx_key_mode[c] == KEY_TREELET) &&
-        ((i_ctx_state[c] != CTX_DISABLED) || (i_occupancy[c] != '0));
-  end
-
   for (genvar i = 0; i < N_TREELETS; i++) begin : g_entry_locked
-    assign entry_locked[i] = entry_r[i].enable && locked[entry_r[i].owner];
+    assign entry_locked[i] = entry_r[i].enable && i_tree_locked[entry_r[i].owner];
   end
 
   // Legality
@@ -94,7 +86,7 @@ module ath_regs_tree
 
   assign new_enable = (sel_hi && i_strb[TOP_LANE]) ? i_wdata[TREE_ENABLE_BIT] : entry.enable;
   assign new_owner  = (sel_lo && i_strb[TOP_LANE]) ? i_wdata[TREE_OWNER_LSB+:CTX_W] : entry.owner;
-  assign new_locked = new_enable && locked[new_owner];
+  assign new_locked = new_enable && i_tree_locked[new_owner];
   assign o_refused  = o_mapped && (entry_locked[index] || new_locked);
 
   // Commit
@@ -157,22 +149,14 @@ module ath_regs_tree
 `ifndef SYNTHESIS
   // Locks and entries of the previous cycle, kept by hand because $past does not index well
   logic [N_CTX-1:0] locked_prev_r;
-  logic [N_CTX-1:0] busy_prev_r;
   treelet_entry_t [N_TREELETS-1:0] entry_prev_r;
-  logic [N_CTX-1:0] busy;
-
-  for (genvar c = 0; c < N_CTX; c++) begin : g_busy
-    assign busy[c] = (i_ctx_key_mode[c] == KEY_TREELET) && (i_occupancy[c] != '0);
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       locked_prev_r <= '0;
-      busy_prev_r   <= '0;
       entry_prev_r  <= {N_TREELETS{ENTRY_RESET}};
     end else begin
-      locked_prev_r <= locked;
-      busy_prev_r   <= busy;
+      locked_prev_r <= i_tree_locked;
       entry_prev_r  <= entry_r;
     end
   end
@@ -185,12 +169,6 @@ module ath_regs_tree
     a_locked_entry_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         entry_prev_r[i].enable && locked_prev_r[entry_prev_r[i].owner] |->
-        entry_r[i] == entry_prev_r[i]);
-
-    // An enabled entry of a treelet-mode context that holds slots holds
-    a_busy_entry_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        entry_prev_r[i].enable && busy_prev_r[entry_prev_r[i].owner] |->
         entry_r[i] == entry_prev_r[i]);
 
     // No write hands an enabled entry to a context that was locked

@@ -1,5 +1,7 @@
 // Unit testbench for the APB4 register file
-module tb_ath_regs;
+module tb_ath_regs #(
+    parameter bit PAYLOAD_FP16 = 1'b0
+);
   import ath_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
@@ -7,6 +9,10 @@ module tb_ath_regs;
   localparam int unsigned RANDOM_TABLE_ACCESSES = 4000;
   localparam int unsigned N_RAY_COUNTERS = 15;
   localparam int unsigned N_COUNTERS = 26;
+
+  // Release 1.4, and CONFIG with PAYLOAD_FP16 in bit 0 of the FP16 build
+  localparam logic [31:0] ID_RELEASE = 32'h4154_0104;
+  localparam logic [31:0] CONFIG_READ = PAYLOAD_FP16 ? 32'h0000_0001 : 32'h0000_0000;
 
   // Event inputs, driven as one vector
   typedef struct packed {
@@ -103,7 +109,9 @@ module tb_ath_regs;
   events_t access_events;
   logic stub_cmd_error;
 
-  ath_regs u_dut (
+  ath_regs #(
+      .PAYLOAD_FP16(PAYLOAD_FP16)
+  ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_psel            (psel),
@@ -406,7 +414,7 @@ module tb_ath_regs;
     end
     case (a)
       'h000: begin
-        value = 32'h4154_0103;
+        value = ID_RELEASE;
         return K_RO;
       end
       'h004: begin
@@ -468,6 +476,10 @@ module tb_ath_regs;
       end
       'h034: begin
         value = 32'(restore_records);
+        return K_RO;
+      end
+      'h038: begin
+        value = CONFIG_READ;
         return K_RO;
       end
       'h040: begin
@@ -949,7 +961,7 @@ module tb_ath_regs;
   endtask
 
   task automatic test_reset_values();
-    apb_read(REG_ID, 32'h4154_0103);
+    apb_read(REG_ID, ID_RELEASE);
     apb_read(REG_CTRL, 32'h0);
     apb_read(REG_THRESHOLD, 32'd1024);
     apb_read(REG_TIMEOUT, 32'd0);
@@ -965,6 +977,7 @@ module tb_ath_regs;
     apb_read(REG_RESTORE_COUNT, 32'd0);
     apb_read(REG_SAVE_RECORDS, 32'd0);
     apb_read(REG_RESTORE_RECORDS, 32'd0);
+    apb_read(REG_CONFIG, CONFIG_READ);
     apb_read(REG_STATUS, 32'd0);
     apb_read(REG_IRQ_STATUS, 32'd0);
     apb_read(REG_IRQ_ENABLE, 32'd0);
@@ -1353,7 +1366,6 @@ module tb_ath_regs;
 
   task automatic test_unmapped_and_read_only();
     logic [11:0] unmapped[$] = '{
-        12'h038,
         12'h03C,
         12'h058,
         12'h05C,
@@ -1382,6 +1394,7 @@ module tb_ath_regs;
         REG_ID,
         REG_SAVE_RECORDS,
         REG_RESTORE_RECORDS,
+        REG_CONFIG,
         REG_STATUS,
         REG_FREE_COUNT,
         REG_HIT_STATUS,
@@ -1399,7 +1412,7 @@ module tb_ath_regs;
       apb_write(read_only[i], 32'h0000_0000, 4'hF, 1'b1);
       apb_write(read_only[i], 32'hFFFF_FFFF, 4'b0000, 1'b1);
     end
-    apb_read(REG_ID, 32'h4154_0103);
+    apb_read(REG_ID, ID_RELEASE);
     for (int i = 0; i < N_COUNTERS; i++) begin
       apb_write(counter_addr(i), 32'h1234_5678, 4'hF, 1'b1);
       apb_read(counter_addr(i), 32'd0);
@@ -1408,6 +1421,28 @@ module tb_ath_regs;
     apb_read(REG_CMD, 32'd0);
     apb_read(REG_CTRL, 32'd0);
     check(cmd_pulses == 0 && hit_flush_pulses == 0, "no command from refused writes");
+  endtask
+
+  // CONFIG reads the build and refuses every write, whatever the strobes and data
+  task automatic test_config();
+    logic [31:0] patterns[$] = '{32'h0000_0000, 32'hFFFF_FFFF, ~CONFIG_READ, 32'h0000_0001};
+    int pulses_before = cmd_pulses;
+    apb_read(REG_CONFIG, CONFIG_READ);
+    foreach (patterns[i]) begin
+      for (int strobe = 0; strobe < 16; strobe++) begin
+        apb_write(REG_CONFIG, patterns[i], 4'(strobe), 1'b1);
+        apb_read(REG_CONFIG, CONFIG_READ);
+      end
+    end
+    for (int offset = 1; offset < 4; offset++) begin
+      apb_read(REG_CONFIG + 12'(offset), 32'd0, 1'b1);
+      apb_write(REG_CONFIG + 12'(offset), 32'hFFFF_FFFF, 4'hF, 1'b1);
+    end
+    apb_read(REG_ID, ID_RELEASE);
+    apb_read(REG_RESTORE_RECORDS, 32'(restore_records));
+    apb_read(REG_STATUS, status_value());
+    apb_read(REG_CONFIG, CONFIG_READ);
+    check(cmd_pulses == pulses_before, "no command from CONFIG writes");
   endtask
 
   // An address that is not a multiple of 4 is unmapped: PSLVERR on reads and writes, and no
@@ -2540,7 +2575,7 @@ module tb_ath_regs;
     apb_read(12'h260, 32'd0);
     apb_read(REG_CNT_HIT_CLOSE_BINS, 32'd4);
     apb_read(REG_CNT_HIT_CLOSE_TIMEOUT, 32'd6);
-    apb_read(REG_ID, 32'h4154_0103);
+    apb_read(REG_ID, ID_RELEASE);
     apb_write(REG_CTRL, 32'h1);
   endtask
 
@@ -2583,6 +2618,7 @@ module tb_ath_regs;
         12'h02C,
         12'h030,
         12'h034,
+        12'h038,
         12'h040,
         12'h044,
         12'h048,
@@ -2748,6 +2784,7 @@ module tb_ath_regs;
     test_ctx_key();
     test_unmapped_and_read_only();
     test_unaligned();
+    test_config();
     test_live_status();
     test_counters();
     test_irq();
