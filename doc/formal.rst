@@ -1,11 +1,12 @@
 Formal verification
 ===================
 
-We prove four things with SymbiYosys: that a merge cell and the merge tree turn sorted
+We prove five things with SymbiYosys: that a merge cell and the merge tree turn sorted
 runs into one sorted run that holds exactly the elements they were given, that both
 keep producing output, that the ingest free list never hands out a slot twice, never
-loses one and never miscounts its slots, and that the hit gather never loses, duplicates
-or miscounts a hit store entry. Yosys reads the RTL and the harnesses with
+loses one and never miscounts its slots, that the hit gather never loses, duplicates
+or miscounts a hit store entry, and that the binary16 converters of the FP16 build round
+and widen every value by the rules of the specification. Yosys reads the RTL and the harnesses with
 ``read_slang``, so the RTL is elaborated with ``SYNTHESIS`` defined and its own
 concurrent assertions are not part of the proofs. The harnesses and ``.sby`` files are
 in ``dv/formal``. ``make formal`` runs every task and fails unless sby reports PASS for
@@ -263,6 +264,72 @@ The same rules are concurrent assertions at the end of ``rtl/ath_hit_gather.sv``
 ``a_write_not_free``, ``a_hand_stable`` and others), checked at the full size by
 ``make test-ath_hit_gather``.
 
+Binary16 converters
+-------------------
+
+``ath_fp16_round`` rounds a single to binary16 and ``ath_fp16_widen`` widens a binary16
+value back to a single, by the rules of the interface specification (section "Rounding
+and widening"). Both are combinational. The harness ``fv_fp16.sv`` has no clock and no
+state, and its two inputs, a binary16 value and a single, are free. A bounded check at
+depth 1 therefore covers every input (all 2^16 binary16 values and all 2^32 singles)
+and is a complete proof. A deeper check would only repeat the same step.
+
+Each task of ``fp16.sby`` enables one group of properties through a harness parameter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 24 62
+
+   * - Task
+     - Property
+     - Statement
+   * - ``round_trip``
+     - ``p_round_trip``
+     - A binary16 value that is not a NaN comes back unchanged when it is widened and
+       rounded again.
+   * - ``round_trip``
+     - ``p_nan_quieted``
+     - A binary16 NaN comes back with its sign and mantissa and the quiet bit (mantissa
+       bit 9) set, so 0x7C01 comes back as 0x7E01.
+   * - ``sign``
+     - ``p_sign``
+     - Rounding keeps the sign bit of every single (-0.0 and -1e-30 both round to
+       0x8000).
+   * - ``sign``
+     - ``p_no_new_nan``
+     - A single that is not a NaN, infinities included, never rounds to a NaN.
+   * - ``sign``
+     - ``p_nan_quiet``
+     - A single NaN rounds to a NaN with the quiet bit set.
+   * - ``reference``
+     - ``p_round_reference``
+     - Rounding gives the reference model's result for every single.
+   * - ``reference``
+     - ``p_widen_reference``
+     - Widening gives the reference model's result for every binary16 value.
+
+Widening is exact, so the round trip only ever rounds values that binary16 holds
+exactly. It never meets a tie, a sticky bit or the overflow and zero thresholds, and a
+rounding fault there passes both the round trip and the sign rules. The reference task
+closes that gap. Its models are functions in the harness and share no structure with the
+RTL. The rounding model uses the fact that binary16 magnitudes are ordered like their
+encodings. In a normal binade the encoding is the exponent field times 1,024 plus the
+mantissa, and below 2^-14 it is the value counted in steps of 2^-24, so 1,024 is the
+smallest normal. The model forms that encoding as a fixed-point number with 128
+fraction bits, which holds every single exactly, rounds it to an integer with ties to
+even and gives infinity from 0x7C00 up. Overflow, the zero threshold and single
+subnormals need no case of their own. The widening model finds the leading one of a
+subnormal with a loop.
+
+The same rules are immediate assertions at the end of the two RTL files, so every
+simulation that contains a converter checks them on its own traffic. ``ath_fp16_round``
+has ``a_sign``, ``a_nan_quiet`` and ``a_no_new_nan``. Outside synthesis
+``ath_fp16_widen`` rounds its own output back through a second ``ath_fp16_round`` and
+checks ``a_round_trip`` and ``a_nan_round_trip``. They are deferred assertions
+(``assert final``), so they see only settled values. The reference models are not in
+the RTL, and the converter testbench (``make test-ath_fp16``) checks rounding against a
+model of its own.
+
 Results
 -------
 
@@ -345,6 +412,24 @@ took about three minutes (193 s) while other jobs were running on the machine.
      - unbounded (k = 2)
      - PASS
      - 3
+   * - ``fp16 round_trip``
+     - every binary16 value widened and rounded back
+     - smtbmc bmc
+     - 1, complete
+     - PASS
+     - 1
+   * - ``fp16 sign``
+     - sign and NaN rules of rounding over every single
+     - smtbmc bmc
+     - 1, complete
+     - PASS
+     - 1
+   * - ``fp16 reference``
+     - both converters against reference models, every input
+     - smtbmc bmc
+     - 1, complete
+     - PASS
+     - 2
 
 Cover tasks (smtbmc with Bitwuzla) show that the assumptions allow traffic: for the
 cell and the tree, a group of three or more elements, a group that ends in a marker, two
@@ -358,6 +443,8 @@ Both hit gather tasks were timed on their own with ``make formal-task-hit_gather
 and ``make formal-task-hit_gather.cover``, not in the run above. The covers took 6 and 5 s
 (cell), 160 and 113 s (tree) and 11 s (free list). Both hit gather tasks were run again
 on their own after the change to five hand-over causes, and passed in 3 and 4 s.
+The three converter tasks were also timed on their own, with
+``make formal-task-fp16.round_trip`` and its two siblings.
 
 Each new or changed proof was run on a scratch copy of the RTL with one planted fault.
 An unbounded proof with a short induction depth fails on such a fault with a
@@ -426,6 +513,50 @@ also ran the simulation twin on the same fault to show a real failing trace.
      - ``hit_gather prove``
      - UNKNOWN, ``h_match``. The bmc found nothing in 4 minutes
      - unit testbench, wrong bin counts
+   * - ``ath_fp16_widen`` gives a subnormal an exponent one too high
+     - ``fp16 round_trip``
+     - FAIL, ``p_round_trip`` at step 0
+     - the RTL's ``a_round_trip`` fails
+   * - ``ath_fp16_round`` takes the NaN payload one bit too low
+     - ``fp16 round_trip``
+     - FAIL, ``p_nan_quieted`` at step 0
+     - the RTL's ``a_nan_round_trip`` fails
+   * - ``ath_fp16_round`` shifts a subnormal result one place too few
+     - ``fp16 round_trip``
+     - FAIL, ``p_round_trip`` at step 0
+     - the RTL's ``a_round_trip`` fails
+   * - ``ath_fp16_round`` gives an overflow the single's lowest mantissa bit
+     - ``fp16 sign``
+     - FAIL, ``p_no_new_nan`` at step 0
+     - the RTL's ``a_no_new_nan`` fails
+   * - ``ath_fp16_round`` clears the sign of a zero or a single subnormal
+     - ``fp16 sign``
+     - FAIL, ``p_sign`` at step 0
+     - the RTL's ``a_sign`` fails
+   * - ``ath_fp16_round`` leaves the quiet bit of a NaN clear
+     - ``fp16 sign``
+     - FAIL, ``p_nan_quiet`` at step 0
+     - the RTL's ``a_nan_quiet`` fails
+   * - ``ath_fp16_round`` treats single exponent 143 as finite
+     - ``fp16 sign``, ``fp16 reference``
+     - FAIL, ``p_no_new_nan`` and ``p_round_reference`` at step 0
+     - the RTL's ``a_no_new_nan`` fails
+   * - ``ath_fp16_round`` ignores the kept LSB, so ties always go down
+     - ``fp16 reference``
+     - FAIL, ``p_round_reference`` at step 0 (0xC071_3000)
+     -
+   * - ``ath_fp16_round`` leaves the top spilled bit out of the sticky mask
+     - ``fp16 reference``
+     - FAIL, ``p_round_reference`` at step 0
+     -
+   * - ``ath_fp16_round`` saturates the shift one place early
+     - ``fp16 reference``
+     - FAIL, ``p_round_reference`` at step 0
+     -
+   * - ``ath_fp16_round`` drops the mantissa carry into the exponent
+     - ``fp16 reference``
+     - FAIL, ``p_round_reference`` at step 0. ``round_trip`` and ``sign`` pass
+     -
 
 What is not proved
 ------------------
@@ -459,3 +590,6 @@ What is not proved
   and the hand-over hold. Which hits a batch holds, their key and arrival order, the
   hand-over causes, flush, timeout and the held-hit counts are checked by the unit
   testbench at the full size. No proof shows that a waiting hit eventually joins.
+- The binary16 converters are proved as modules. Their eight instances in
+  ``ath_ingest`` and ``ath_dispatch``, the lane order and the cycles they sit in are
+  checked by the unit and top-level testbenches of the FP16 build.

@@ -11,6 +11,8 @@ rtl/ath_ctx_restore.sv
 rtl/ath_ctx.sv
 rtl/ath_freelist.sv
 rtl/ath_ingest_quota.sv
+rtl/ath_fp16_round.sv
+rtl/ath_fp16_widen.sv
 rtl/ath_ingest.sv
 rtl/ath_keygen.sv
 rtl/ath_store.sv

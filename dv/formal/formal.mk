@@ -1,4 +1,5 @@
-# Formal proofs of the merge cell, merge tree, free list and hit gather, and their simulation runs
+# Formal proofs of the merge cell, merge tree, free list, hit gather and binary16 converters, and
+# simulation runs of the first four
 
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_SRC := dv/formal
@@ -9,7 +10,8 @@ FORMAL_TASKS := \
 	merge_tree/progress \
 	freelist/prove freelist/bmc freelist/offer freelist/cover \
 	merge_cell/perm merge_cell/runs merge_cell/progress merge_cell/cover merge_cell/cover_progress \
-	hit_gather/prove hit_gather/cover
+	hit_gather/prove hit_gather/cover \
+	fp16/round_trip fp16/sign fp16/reference
 
 FORMAL_SIM_SEEDS ?= 1 2 3
 
