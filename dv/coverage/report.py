@@ -78,7 +78,7 @@ def main():
     args = parser.parse_args()
     problems = []
 
-    print("Coverage of rtl/*.sv, measured by make coverage")
+    print("Coverage of rtl/*.sv over the FP32 and FP16 builds, measured by make coverage")
     print()
     print("Runs")
     for name in args.names:
