@@ -2,9 +2,13 @@
 // waits in a one-entry hold stage until the next ray of its source decides its TLAST, then goes down
 // a fixed-latency payload read pipe, where its slot is freed, into a beat buffer that feeds both
 // outputs in order. While a batch streams, a bypass packet may start after every 48 sorted rays.
+// In the FP16 build the store returns binary16 payloads, which are widened to singles on their
+// way into the beat buffer.
 module ath_dispatch
   import ath_pkg::*;
-(
+#(
+    parameter bit PAYLOAD_FP16 = 1'b0
+) (
     input logic i_clk,
     input logic i_rst_n,
     // pass-2 stream and bypass FIFO
@@ -21,7 +25,7 @@ module ath_dispatch
     output logic o_store_rd_valid,
     output slot_t o_store_rd_slot,
     input logic i_store_rd_valid,
-    input payload_t i_store_rd_data,
+    input logic [store_width(PAYLOAD_FP16)-1:0] i_store_rd_data,
     // slot frees
     output logic o_free_valid,
     output slot_t o_free_slot,
@@ -390,14 +394,40 @@ module ath_dispatch
   logic beat_push_ready;
   logic [CREDIT_W-1:0] beat_count;
 
-  always_comb begin
-    beat_in.divert = (ray_done.fate == FATE_SAVE);
-    beat_in.last = ray_done.last;
-    beat_in.full = ray_done.full;
-    beat_in.nan = has_nan(i_store_rd_data.data);
-    beat_in.octant = ray_done.octant;
-    beat_in.ctx = ray_done.ctx;
-    beat_in.payload = i_store_rd_data;
+  // The FP16 build widens the read data on its way into the buffer. The NaN flag is found on the
+  // widened payload as in the FP32 build, one OR tree behind the widening.
+  if (PAYLOAD_FP16) begin : g_half
+    half_payload_t rd_half;
+    payload_t rd_payload;
+
+    assign rd_half = half_payload_t'(i_store_rd_data);
+    assign rd_payload.user = rd_half.user;
+    for (genvar index = 0; index < N_LANES; index++) begin : g_widen
+      ath_fp16_widen u_widen (
+          .i_value(half_t'(rd_half.data[index*HALF_W+:HALF_W])),
+          .o_value(rd_payload.data[index*FLOAT_W+:FLOAT_W])
+      );
+    end
+
+    always_comb begin
+      beat_in.divert = (ray_done.fate == FATE_SAVE);
+      beat_in.last = ray_done.last;
+      beat_in.full = ray_done.full;
+      beat_in.nan = has_nan(rd_payload.data);
+      beat_in.octant = ray_done.octant;
+      beat_in.ctx = ray_done.ctx;
+      beat_in.payload = rd_payload;
+    end
+  end else begin : g_single
+    always_comb begin
+      beat_in.divert = (ray_done.fate == FATE_SAVE);
+      beat_in.last = ray_done.last;
+      beat_in.full = ray_done.full;
+      beat_in.nan = has_nan(i_store_rd_data[TDATA_W-1:0]);
+      beat_in.octant = ray_done.octant;
+      beat_in.ctx = ray_done.ctx;
+      beat_in.payload = i_store_rd_data;
+    end
   end
 
   ath_fifo #(
@@ -552,6 +582,39 @@ module ath_dispatch
   a_byp_run_finishes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       same_packet |-> (hold_r.bypass ? take_byp : take_sort));
+
+  // Store word of the build
+  if ($bits(i_store_rd_data) != store_width(PAYLOAD_FP16)
+      || $bits(i_store_rd_data) != (PAYLOAD_FP16 ? $bits(half_payload_t) : $bits(payload_t)))
+  begin : g_width_error
+    $error("store read port of %0d bits in a build of %0d", $bits(i_store_rd_data),
+           store_width(PAYLOAD_FP16));
+  end
+
+  // Widening is exact, so rounding a widened lane gives back the stored one. NaN lanes are left
+  // out because rounding quiets a signalling NaN.
+  if (PAYLOAD_FP16) begin : g_half_checks
+    logic [N_LANES-1:0] lane_exact;
+
+    for (genvar index = 0; index < N_LANES; index++) begin : g_lane
+      half_t stored;
+      half_t rounded;
+
+      assign stored = half_t'(g_half.rd_half.data[index*HALF_W+:HALF_W]);
+      ath_fp16_round u_round (
+          .i_value(float_t'(g_half.rd_payload.data[index*FLOAT_W+:FLOAT_W])),
+          .o_value(rounded)
+      );
+      assign lane_exact[index] = (rounded == stored)
+          || ((stored.exponent == '1) && (stored.mantissa != '0));
+    end
+
+    a_widen_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) done_read |-> &lane_exact);
+    a_widen_keeps_user :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        done_read |-> g_half.rd_payload.user == g_half.rd_half.user);
+  end
 `endif
 
 endmodule

@@ -3,10 +3,14 @@
 // from further down. At the head of the buffer a ray of a context that does not admit is
 // discarded, and any other ray waits in order for its context's quota and a free slot. It then
 // moves to one output stage that writes the payload to the store and offers keygen the key
-// fields no earlier than the cycle in which the store takes the write.
+// fields no earlier than the cycle in which the store takes the write. In the FP16 build the
+// eight floats are rounded to binary16 on the way into the output stage, which keeps the halves,
+// and keygen gets them widened back to singles after it.
 module ath_ingest
   import ath_pkg::*;
-(
+#(
+    parameter bit PAYLOAD_FP16 = 1'b0
+) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     // ray stream
@@ -34,7 +38,7 @@ module ath_ingest
     output logic                      o_store_wr_valid,
     input  logic                      i_store_wr_ready,
     output slot_t                     o_store_wr_slot,
-    output payload_t                  o_store_wr_data,
+    output logic [store_width(PAYLOAD_FP16)-1:0] o_store_wr_data,
     // key fields
     output logic                      o_kg_valid,
     input  logic                      i_kg_ready,
@@ -55,6 +59,9 @@ module ath_ingest
   localparam int unsigned FLOAT_EXP_LSB = 23;
   localparam int unsigned FLOAT_FRAC_W = 23;
   localparam int unsigned FLOAT_SIGN = FLOAT_W - 1;
+
+  // Keygen reads the origin and direction, lanes 0 to 5
+  localparam int unsigned KEY_LANES = LANE_DIR_Z + 1;
 
   typedef struct packed {
     logic marker;
@@ -123,7 +130,12 @@ module ath_ingest
   mark_cause_e s1_cause_r;
   logic s1_nan_r;
   slot_t s1_slot_r;
+  // The FP16 build keeps its payload in g_half and leaves this register unread, and synthesis
+  // removes it. It stays outside the generate block so that the FP32 build elaborates exactly
+  // as it did before the FP16 option, which keeps its netlist identical.
+  /* verilator lint_off UNUSEDSIGNAL */
   payload_t s1_payload_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic s1_room;
   logic store_take;
   logic kg_take;
@@ -201,6 +213,8 @@ module ath_ingest
   );
 
   // Slot grant
+  // Rounding keeps every NaN a NaN and makes none, so in the FP16 build the NaN flag is taken
+  // from the unrounded head, beside the rounding rather than behind it.
   always_comb begin
     head = entry_t'(head_bits);
     head_ctx = head.payload.user.ctx;
@@ -284,21 +298,70 @@ module ath_ingest
   end
 
   assign o_store_wr_slot = s1_slot_r;
-  assign o_store_wr_data = s1_payload_r;
 
-  always_comb begin
-    o_kg_data = '0;
-    o_kg_data.marker = s1_marker_r;
-    o_kg_data.cause = s1_cause_r;
-    o_kg_data.ctx = s1_payload_r.user.ctx;
-    o_kg_data.slot = s1_slot_r;
-    o_kg_data.nan = s1_nan_r;
-    o_kg_data.dir_x = lane(s1_payload_r.data, LANE_DIR_X);
-    o_kg_data.dir_y = lane(s1_payload_r.data, LANE_DIR_Y);
-    o_kg_data.dir_z = lane(s1_payload_r.data, LANE_DIR_Z);
-    o_kg_data.origin_x = lane(s1_payload_r.data, LANE_ORIGIN_X);
-    o_kg_data.origin_y = lane(s1_payload_r.data, LANE_ORIGIN_Y);
-    o_kg_data.origin_z = lane(s1_payload_r.data, LANE_ORIGIN_Z);
+  // Payload and key fields
+  // The FP16 stage keeps the halves and widens the six key floats behind it, so the rounding
+  // (about 1.5 ns) is the only logic between the head and the stage. The widening then shares
+  // a cycle with keygen's first stage, which leaves over 800 ps of its own budget unused.
+  if (PAYLOAD_FP16) begin : g_half
+    half_payload_t head_half;
+    half_payload_t s1_half_r;
+    logic [FLOAT_W-1:0] key_float[KEY_LANES];
+
+    assign head_half.user = head.payload.user;
+    for (genvar index = 0; index < N_LANES; index++) begin : g_round
+      ath_fp16_round u_round (
+          .i_value(float_t'(lane(head.payload.data, index))),
+          .o_value(head_half.data[index*HALF_W+:HALF_W])
+      );
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (s1_load) begin
+        s1_half_r <= head_half;
+      end
+    end
+
+    assign o_store_wr_data = s1_half_r;
+
+    for (genvar index = 0; index < KEY_LANES; index++) begin : g_widen
+      ath_fp16_widen u_widen (
+          .i_value(half_t'(s1_half_r.data[index*HALF_W+:HALF_W])),
+          .o_value(key_float[index])
+      );
+    end
+
+    always_comb begin
+      o_kg_data = '0;
+      o_kg_data.marker = s1_marker_r;
+      o_kg_data.cause = s1_cause_r;
+      o_kg_data.ctx = s1_half_r.user.ctx;
+      o_kg_data.slot = s1_slot_r;
+      o_kg_data.nan = s1_nan_r;
+      o_kg_data.dir_x = key_float[LANE_DIR_X];
+      o_kg_data.dir_y = key_float[LANE_DIR_Y];
+      o_kg_data.dir_z = key_float[LANE_DIR_Z];
+      o_kg_data.origin_x = key_float[LANE_ORIGIN_X];
+      o_kg_data.origin_y = key_float[LANE_ORIGIN_Y];
+      o_kg_data.origin_z = key_float[LANE_ORIGIN_Z];
+    end
+  end else begin : g_single
+    assign o_store_wr_data = s1_payload_r;
+
+    always_comb begin
+      o_kg_data = '0;
+      o_kg_data.marker = s1_marker_r;
+      o_kg_data.cause = s1_cause_r;
+      o_kg_data.ctx = s1_payload_r.user.ctx;
+      o_kg_data.slot = s1_slot_r;
+      o_kg_data.nan = s1_nan_r;
+      o_kg_data.dir_x = lane(s1_payload_r.data, LANE_DIR_X);
+      o_kg_data.dir_y = lane(s1_payload_r.data, LANE_DIR_Y);
+      o_kg_data.dir_z = lane(s1_payload_r.data, LANE_DIR_Z);
+      o_kg_data.origin_x = lane(s1_payload_r.data, LANE_ORIGIN_X);
+      o_kg_data.origin_y = lane(s1_payload_r.data, LANE_ORIGIN_Y);
+      o_kg_data.origin_z = lane(s1_payload_r.data, LANE_ORIGIN_Z);
+    end
   end
 
   // Events
@@ -389,6 +452,43 @@ module ath_ingest
   assert property (@(posedge i_clk) !i_rst_n && $past(
       !i_rst_n
   ) |-> !o_ray_ready && !o_restore_ready && !o_mark_ready && !o_store_wr_valid && !o_kg_valid);
+
+  // Store word of the build
+  if ($bits(o_store_wr_data) != store_width(PAYLOAD_FP16)
+      || $bits(o_store_wr_data) != (PAYLOAD_FP16 ? $bits(half_payload_t) : $bits(payload_t)))
+  begin : g_width_error
+    $error("store write port of %0d bits in a build of %0d", $bits(o_store_wr_data),
+           store_width(PAYLOAD_FP16));
+  end
+
+  if (PAYLOAD_FP16) begin : g_half_checks
+    logic [N_LANES-1:0] head_sign;
+    logic [N_LANES-1:0] half_sign;
+    logic [N_LANES-1:0] half_nan;
+    logic [KEY_LANES-1:0] stored_sign;
+    logic [KEY_LANES-1:0] key_sign;
+
+    always_comb begin
+      for (int index = 0; index < N_LANES; index++) begin
+        half_t value;
+        value = half_t'(g_half.head_half.data[index*HALF_W+:HALF_W]);
+        head_sign[index] = head.payload.data[index*FLOAT_W+FLOAT_SIGN];
+        half_sign[index] = value.sign;
+        half_nan[index] = (value.exponent == '1) && (value.mantissa != '0);
+      end
+      for (int index = 0; index < KEY_LANES; index++) begin
+        stored_sign[index] = g_half.s1_half_r.data[index*HALF_W+HALF_W-1];
+        key_sign[index] = g_half.key_float[index][FLOAT_SIGN];
+      end
+    end
+
+    a_round_keeps_sign :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) head_ray |-> half_sign == head_sign);
+    a_round_keeps_nan :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) head_ray |-> head_nan == (|half_nan));
+    a_widen_keeps_sign :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> key_sign == stored_sign);
+  end
 
 `endif
 

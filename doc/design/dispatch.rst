@@ -72,6 +72,27 @@ when any of the eight floats is a NaN (exponent all ones, mantissa not zero). Fl
 [7:5] hold the octant of the ray's key. For a sorted ray this is ``pair.key.octant``
 and for a bypass ray the ``octant`` field of the FIFO entry.
 
+FP16 build
+----------
+
+With ``PAYLOAD_FP16 = 1`` the store holds binary16 payloads, and ``i_store_rd_data`` carries a
+``half_payload_t`` of 154 bits. Eight ``ath_fp16_widen`` instances widen it on its way from the
+store's read register into the beat buffer, so the buffer, ``o_pkt_data`` and ``o_save_data``
+hold singles as in the FP32 build. The widening is exact and adds no cycle. The NaN flag is
+computed from the widened payload, which flags exactly the lanes that were NaN as binary16.
+A beat held by a low ready keeps its data, because the buffer entry is written once and the
+widening sits in front of it.
+
+Taken to floorplan on its own with the flow's settings (WC corner, ideal clocks), the worst
+path from ``i_store_rd_data`` runs through a widening and the NaN flag's OR tree into the
+buffer. It arrives at 1,526 ps, of which 859 ps is the port budget, and has 1,070 ps of
+slack. At the top the store's read register drives the port directly. The unit keeps its
+1,771 flip-flops, since the buffer holds singles in both builds.
+
+Assertions check that rounding each widened lane gives back the stored one for every lane
+that is not a NaN, and that the ray ID, context and flags pass through unchanged. As in the
+FP32 build, the FP32 code keeps its place and form, so that build's netlist is unchanged.
+
 Hold-one-beat rule
 ------------------
 
@@ -153,11 +174,21 @@ store's read port.
 Verification
 ------------
 
-The unit testbench (``dv/unit/ath_dispatch``) drives sorted batches and bypass runs
-against a store model with the fixed read latency. It changes context states during
+The unit testbench (``dv/unit/ath_dispatch``) takes ``PAYLOAD_FP16`` and runs in both builds
+(``make test-ath_dispatch`` and ``make test-ath_dispatch_fp16``). It drives sorted batches and
+bypass runs against a store model with the fixed read latency. It changes context states during
 traffic and applies random backpressure on both outputs. A reference packetizer
 predicts the TLAST of every sorted ray from the sorted stream and the fates sampled at
 acceptance. Bypass TLASTs are checked against their required ends, and an extra end is
 accepted only after a gap in the bypass input. The testbench also checks payloads,
 flags, frees, ``o_ctx_busy``, the 48-ray rule and the event counts, and it measures one
-ray per cycle in the full-rate phases.
+ray per cycle in the full-rate phases. In those phases every beat and save transfer must
+leave in the cycle after its read data arrived.
+
+In the FP16 build the store model returns random binary16 payloads with NaNs of both
+kinds, infinities, signed zeros and a tenth of subnormal lanes. The testbench widens them
+with a function of its own and expects the result on both outputs, with the NaN flag found
+on the widened payload. The heavy backpressure phases hold beats with subnormal lanes under
+a low ready, and the check that a held beat does not change covers them. All 15 phases pass
+in both builds. Copies with a wrong subnormal exponent in the widening, or with the NaN flag
+computed on the raw halves, fail it (RTL assertions compiled out).

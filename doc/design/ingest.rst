@@ -50,6 +50,69 @@ order, a marker accepted in cycle t follows every ray accepted in t or earlier a
 ahead of every later ray. When a marker and a ray are offered together, the arbiter
 takes one of them and the other waits at most two cycles.
 
+FP16 build
+----------
+
+With ``PAYLOAD_FP16 = 1`` the unit keeps every ray as eight binary16 values. Eight
+``ath_fp16_round`` instances sit between the head of the input buffer and the output stage,
+and the stage holds a ``half_payload_t`` of 154 bits instead of a ``payload_t`` of 282. The
+rounding adds no cycle, so every timing rule above holds as written. Stream rays and restored
+rays pass the same head, so both are rounded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Item
+     - FP32 build
+     - FP16 build
+   * - ``o_store_wr_data``
+     - ``payload_t``, 282 bits
+     - ``half_payload_t``, 154 bits
+   * - Output stage payload
+     - The ray as accepted
+     - The ray rounded to binary16
+   * - ``o_kg_data`` floats
+     - The stage's singles
+     - The stage's halves, widened by six ``ath_fp16_widen``
+   * - NaN flag and ``o_ev_nan``
+     - From the head
+     - From the head
+
+Keygen's inputs stay singles. We keep the halves in the stage and widen the six key floats
+(origin and direction) behind it, so no stage has a rounding and a widening in series. The
+widening then shares a cycle with keygen's first stage. Taken to floorplan on its own with
+the flow's settings (WC corner, ideal clocks), the FP16 unit gives these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Path
+     - Arrival (ps)
+     - Slack (ps)
+   * - Input buffer head through the rounding into the stage
+     - 715
+     - 1,880
+   * - Stage through the widening to ``o_kg_data`` (port budget 1,745 ps)
+     - 556
+     - 1,189
+   * - Worst path of the unit (slot grant to ``o_ev_restored``, as in the FP32 build)
+     - 1,379
+     - 366
+
+Keygen's dominant-axis compares need about 940 ps of its first stage, so the widening and
+the compares together come to about 1.5 ns of the 2,604 ps cycle before wires.
+
+Rounding keeps every NaN a NaN and never makes one, so the NaN flag is taken from the
+unrounded head in both builds. An assertion compares it with the rounded lanes, and others
+check that the rounding and the widening keep every sign bit.
+
+The FP32 build's stage register (``s1_payload_r``) is declared outside the generate blocks,
+and the FP32 code is unchanged apart from its place in a generate block. This keeps the FP32
+build's elaboration, and therefore its netlist, identical to the release without the option.
+The FP16 build leaves that register unread and synthesis removes it.
+
 Quota flags
 -----------
 
@@ -180,7 +243,8 @@ Flip-flops
 ----------
 
 A generic Yosys synthesis of the unit (macros as black boxes) gives 1,308 flip-flops,
-against a guide of about 1,200. Most of them are in the payload registers.
+against a guide of about 1,200. Most of them are in the payload registers. The FP16 build
+has 1,180, because its output stage holds 154 payload bits instead of 282.
 
 .. list-table::
    :header-rows: 1
@@ -189,7 +253,7 @@ against a guide of about 1,200. Most of them are in the payload registers.
      - Flip-flops (approx.)
    * - Input buffer, two entries of 286 bits
      - 574
-   * - Output stage
+   * - Output stage (FP32 build, 172 in the FP16 build)
      - 300
    * - Occupancy, grant flags and headroom pipeline
      - 180
@@ -199,7 +263,9 @@ against a guide of about 1,200. Most of them are in the payload registers.
 Verification
 ------------
 
-The unit testbench (``dv/unit/ath_ingest``) drives all three inputs and random ready on
+The unit testbench (``dv/unit/ath_ingest``) takes ``PAYLOAD_FP16`` and runs in both builds
+(``make test-ath_ingest`` and ``make test-ath_ingest_fp16``). It drives all three inputs and
+random ready on
 the store and keygen sides. It models dispatch as a list of slots that it frees after
 random delays, at most one per cycle. It predicts from the specification the order of
 rays and markers, the keygen fields of each ray, the slots handed out after reset, the
@@ -258,9 +324,25 @@ below the context's own minimum.
    * - reset_in_traffic
      - Eight resets of one to three cycles in mid-traffic, each followed by a ray in
        the first cycle
+   * - no_added_cycle
+     - Stream, restored rays and markers at full rate with both outputs ready. Every item
+       reaches the store and keygen two cycles after it was accepted
+   * - reference_rounding (FP16 build)
+     - The testbench's own rounding and widening against values from the specification
+       (NaN quieting, 65,520, 2^-25, single subnormals, signed zeros)
+   * - rounding_at_ports (FP16 build)
+     - Rounding corners on the stream and the restore port with held store writes and
+       keygen items: ties, just below and above them, overflow, the zero boundary,
+       subnormal results and signalling NaNs, and signed zeros in every octant
 
-All 17 cases pass (``ath_ingest: 17 passed, 0 failed``) in about 25 seconds with the
-build. To check the testbench, we
+In the FP16 build the testbench rounds every accepted ray with a rounding function of its
+own, written on the integer significand rather than after the RTL. It expects the rounded
+halves at the store port and the rounded ray, widened, at keygen. Rays of both sources take
+rounding corners in a fifth of their floats (three fifths in rounding_at_ports). In both
+builds it checks that an offer to the store or keygen that is not taken stays unchanged.
+
+All 18 cases pass in the FP32 build (``ath_ingest: 18 passed, 0 failed``) and all 20 in the
+FP16 build, in about 25 seconds each with the build. To check the testbench, we
 built copies of the RTL with one planted fault each, with assertions off. The faults
 were no settling hold, no allocation-history correction, a word write that ignores a
 read on its macro, a pop-cache overfill, early keygen valid, a marker taken together with
@@ -269,5 +351,8 @@ aborting context, no bypass, a restore starved or passed over, and wrong event s
 The testbench's own checks caught every one. A copy without the grant's state-change
 check fails reservation_by_state with the assertion removed and ``a_grant_within_rule``
 with it in, and a copy without the settling hold fails ``a_grant_within_rule`` (seed 1).
-These copies are not part of the repository. No synthesis timing run was made for this
-unit.
+For the FP16 build we planted faults in copies of the converters and of the unit, with the
+RTL assertions compiled out: ties rounded down, no carry into infinity at 65,520, signalling
+NaNs not quieted, the sign of a widened zero dropped, two key floats swapped, a user field
+changed on restored rays and keygen valid one cycle late. The testbench's checks caught
+every one. These copies are not part of the repository.

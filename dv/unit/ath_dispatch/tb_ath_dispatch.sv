@@ -1,6 +1,11 @@
 // Unit testbench of the dispatch packetizer
-module tb_ath_dispatch;
+module tb_ath_dispatch
   import ath_pkg::*;
+#(
+    parameter bit PAYLOAD_FP16 = 1'b0
+);
+
+  localparam int unsigned STORE_W = store_width(PAYLOAD_FP16);
 
   localparam int unsigned SEED = 1;
   localparam int BYPASS_SHARE = 48;
@@ -28,6 +33,8 @@ module tb_ath_dispatch;
     bit gap_before;
     int reads;
     bit freed;
+    longint freed_at;
+    logic [STORE_W-1:0] image;
     payload_t payload;
   } ray_t;
 
@@ -48,7 +55,7 @@ module tb_ath_dispatch;
   logic store_rd_valid;
   slot_t store_rd_slot;
   logic store_data_valid;
-  payload_t store_data;
+  logic [STORE_W-1:0] store_data;
   logic free_valid;
   slot_t free_slot;
   logic [CTX_W-1:0] free_ctx;
@@ -66,7 +73,9 @@ module tb_ath_dispatch;
   logic ev_drop;
   logic ev_out_stall;
 
-  ath_dispatch dut (
+  ath_dispatch #(
+      .PAYLOAD_FP16(PAYLOAD_FP16)
+  ) dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_sort_valid    (sort_valid),
@@ -137,6 +146,10 @@ module tb_ath_dispatch;
   int cov_byp_empty_ends = 0;
   int cov_mid_batch_bypass = 0;
   int cov_busy_high = 0;
+  int cov_subnormal_lanes = 0;
+  int cov_held_widened = 0;
+  int cov_latency_checked = 0;
+  bit latency_check = 0;
 
   // Sorted reference packetizer
   int ref_prev = -1;
@@ -174,7 +187,7 @@ module tb_ath_dispatch;
 
   // Store model ring
   bit rd_due_valid[RD_RING];
-  payload_t rd_due_data[RD_RING];
+  logic [STORE_W-1:0] rd_due_data[RD_RING];
 
   // Phase configuration
   int cfg_sort_batches = 0;
@@ -259,6 +272,71 @@ module tb_ath_dispatch;
     return payload;
   endfunction
 
+  // Binary16 to single, exact
+  function automatic logic [FLOAT_W-1:0] single_of(logic [HALF_W-1:0] value);
+    logic sign;
+    int field;
+    int mantissa;
+    int top;
+    sign = value[15];
+    field = int'(value[14:10]);
+    mantissa = int'(value[9:0]);
+    if (field == 31) return {sign, 8'hFF, 10'(mantissa), 13'd0};
+    if (field > 0) return {sign, 8'(field - 15 + 127), 10'(mantissa), 13'd0};
+    if (mantissa == 0) return {sign, 31'd0};
+    top = 9;
+    while (mantissa[top] == 1'b0) top--;
+    // The value is mantissa * 2^-24, and its leading one leaves the fraction
+    return {sign, 8'(top - 24 + 127), 23'((mantissa - (1 << top)) << (23 - top))};
+  endfunction
+
+  // Random binary16 payload as the FP16 build stores it, with NaNs of both kinds, infinities,
+  // signed zeros and subnormals in some lanes
+  function automatic half_payload_t make_half_payload(logic [CTX_W-1:0] ctx);
+    half_payload_t half;
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      logic [HALF_W-1:0] value;
+      int kind;
+      value = HALF_W'($urandom);
+      kind  = $urandom_range(99);
+      if (kind < 3) begin
+        value[14:10] = 5'h1F;
+        if (value[9:0] == 0) value[0] = 1'b1;
+      end else if (kind < 5) begin
+        value[14:0] = 15'h7C00;
+      end else if (kind < 7) begin
+        value[14:0] = '0;
+      end else if (kind < 17) begin
+        value[14:10] = '0;
+        if (value[9:0] == 0) value[9] = 1'b1;
+      end else if (value[14:10] == 5'h1F) begin
+        value[14] = 1'b0;
+      end
+      half.data[lane*HALF_W+:HALF_W] = value;
+    end
+    half.user.ray_id = RAY_ID_W'($urandom);
+    half.user.ctx = ctx;
+    half.user.flags = FLAGS_W'($urandom);
+    return half;
+  endfunction
+
+  function automatic payload_t widen_payload(half_payload_t half);
+    payload_t payload;
+    payload.user = half.user;
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      payload.data[lane*FLOAT_W+:FLOAT_W] = single_of(half.data[lane*HALF_W+:HALF_W]);
+    end
+    return payload;
+  endfunction
+
+  function automatic bit has_subnormal_lane(logic [STORE_W-1:0] image);
+    if (!PAYLOAD_FP16) return 0;
+    for (int lane = 0; lane < N_LANES; lane++) begin
+      if (image[lane*HALF_W+10+:5] == '0 && image[lane*HALF_W+:10] != '0) return 1;
+    end
+    return 0;
+  endfunction
+
   // Slot allocation
   task automatic alloc_slot(output slot_t slot);
     int pick;
@@ -285,7 +363,16 @@ module tb_ath_dispatch;
     ray.gap_before = 0;
     ray.reads = 0;
     ray.freed = 0;
-    ray.payload = make_payload(ctx);
+    ray.freed_at = -1;
+    if (PAYLOAD_FP16) begin
+      half_payload_t half;
+      half = make_half_payload(ctx);
+      ray.image = STORE_W'(half);
+      ray.payload = widen_payload(half);
+    end else begin
+      ray.payload = make_payload(ctx);
+      ray.image = STORE_W'(ray.payload);
+    end
     rays.push_back(ray);
     slot_owner[slot] = rays.size() - 1;
     return rays.size() - 1;
@@ -305,7 +392,7 @@ module tb_ath_dispatch;
     if (rays[id].fate == FATE_DROP) fail($sformatf("read of dropped ray in slot %0d", slot));
     if (rays[id].reads != 0) fail($sformatf("second read of slot %0d", slot));
     rays[id].reads++;
-    rd_due_data[due] = rays[id].payload;
+    rd_due_data[due] = rays[id].image;
   endtask
 
   task automatic on_sort_take(sort_elem_t elem);
@@ -432,11 +519,21 @@ module tb_ath_dispatch;
     endcase
     if (rays[id].fate != FATE_DROP) busy_count[ctx]++;
     rays[id].freed   = 1;
+    rays[id].freed_at = cycle;
     slot_owner[slot] = -1;
     slot_pool.push_back(slot);
     freed_total++;
     if (first_free < 0) first_free = cycle;
     last_free = cycle;
+  endtask
+
+  // With both outputs always ready, a payload leaves in the cycle after its read data and free
+  task automatic check_latency(int id);
+    if (!latency_check) return;
+    cov_latency_checked++;
+    if (cycle - rays[id].freed_at != 1)
+      fail($sformatf("slot %0d freed in cycle %0d left in %0d", rays[id].slot, rays[id].freed_at,
+                     cycle));
   endtask
 
   task automatic on_beat();
@@ -449,6 +546,8 @@ module tb_ath_dispatch;
       return;
     end
     id = exp_out.pop_front();
+    check_latency(id);
+    if (has_subnormal_lane(rays[id].image)) cov_subnormal_lanes++;
     flags = rays[id].payload.user.flags;
     flags[FLAG_NAN] = payload_nan(rays[id].payload.data);
     flags[FLAG_OCTANT_LSB+:OCTANT_W] = rays[id].octant;
@@ -515,6 +614,7 @@ module tb_ath_dispatch;
       return;
     end
     id = exp_save.pop_front();
+    check_latency(id);
     if (save_data != rays[id].payload)
       fail($sformatf("save payload of slot %0d differs", rays[id].slot));
     busy_count[rays[id].ctx]--;
@@ -569,6 +669,8 @@ module tb_ath_dispatch;
       if (save_held && !(save_valid && save_data == save_data_held))
         fail("save data changed while stalled");
       pkt_held = pkt_valid && !pkt_ready;
+      if (pkt_held && exp_out.size() != 0 && has_subnormal_lane(rays[exp_out[0]].image))
+        cov_held_widened++;
       pkt_data_held = pkt_data;
       pkt_last_held = pkt_last;
       save_held = save_valid && !save_ready;
@@ -596,9 +698,13 @@ module tb_ath_dispatch;
   always @(negedge clk) begin
     automatic int due = int'((cycle + 1) % RD_RING);
     store_data_valid <= rd_due_valid[due];
-    store_data <= rd_due_valid[due] ? rd_due_data[due] : payload_t'({$urandom, $urandom, $urandom, $urandom,
-                                                                     $urandom, $urandom, $urandom, $urandom,
-                                                                     $urandom});
+    if (rd_due_valid[due]) begin
+      store_data <= rd_due_data[due];
+    end else begin
+      logic [9*32-1:0] junk;
+      for (int word = 0; word < 9; word++) junk[word*32+:32] = $urandom;
+      store_data <= junk[STORE_W-1:0];
+    end
     if (pkt_stall_left > 0) begin
       pkt_stall_left--;
       pkt_ready <= 1'b0;
@@ -752,6 +858,7 @@ module tb_ath_dispatch;
     first_free = -1;
     last_free = -1;
     drivers_done = 0;
+    latency_check = check_throughput;
     fork
       begin
         fork
@@ -781,6 +888,7 @@ module tb_ath_dispatch;
       end
     end
     repeat (4) @(negedge clk);
+    latency_check = 0;
 
     // Conservation and counters
     if (pkt_valid || save_valid) fail("output still valid after drain");
@@ -972,10 +1080,18 @@ module tb_ath_dispatch;
     if (cov_busy_high == 0) fail("busy never seen high");
     if (full_packets_total == 0 || saves_total == 0 || drops_total == 0)
       fail("no full packet, save or drop seen");
+    if (cov_latency_checked == 0) fail("no output latency checked");
+    if (PAYLOAD_FP16 && (cov_subnormal_lanes == 0 || cov_held_widened == 0))
+      fail($sformatf("%0d beats with subnormal lanes, %0d stalled cycles on one",
+                     cov_subnormal_lanes, cov_held_widened));
     $display(
         "  coverage: %0d NaN beats, %0d prefix breaks, %0d fate breaks, %0d empty-FIFO ends, %0d bypass inside batches",
         cov_nan_beats, cov_prefix_breaks, cov_fate_breaks, cov_byp_empty_ends,
         cov_mid_batch_bypass);
+    $display("  %0d transfers timed", cov_latency_checked);
+    if (PAYLOAD_FP16)
+      $display("  %0d beats with subnormal lanes, %0d stalled cycles on one", cov_subnormal_lanes,
+               cov_held_widened);
     $display("  totals: %0d rays, %0d beats, %0d packets (%0d full), %0d saved, %0d dropped",
              taken_total, beats_total, packets_total, full_packets_total, saves_total, drops_total);
     if (errors == errors_before_coverage) passed++;

@@ -1,6 +1,8 @@
 rtl/ath_pkg.sv
 rtl/ath_reg_slice.sv
 rtl/ath_spram.sv
+rtl/ath_fp16_round.sv
+rtl/ath_fp16_widen.sv
 rtl/ath_freelist.sv
 rtl/ath_ingest_quota.sv
 rtl/ath_ingest.sv

@@ -1,8 +1,13 @@
 `timescale 1ns / 1ps
 
 // Unit testbench of the ingest unit, self-checking against its own model of the stream
-module tb_ath_ingest;
+module tb_ath_ingest
   import ath_pkg::*;
+#(
+    parameter bit PAYLOAD_FP16 = 1'b0
+);
+
+  localparam int unsigned STORE_W = store_width(PAYLOAD_FP16);
 
   localparam longint CYCLE_LIMIT = 600000;
   localparam int unsigned PROGRESS_LIMIT = 6000;
@@ -21,6 +26,7 @@ module tb_ath_ingest;
     logic [CTX_W-1:0] ctx;
     payload_t payload;
     longint group;
+    longint accepted;
   } expect_t;
 
   typedef struct {
@@ -54,7 +60,7 @@ module tb_ath_ingest;
   logic store_valid;
   logic store_ready;
   slot_t store_slot;
-  payload_t store_data;
+  logic [STORE_W-1:0] store_data;
   logic kg_valid;
   logic kg_ready;
   kg_in_t kg_data;
@@ -68,7 +74,9 @@ module tb_ath_ingest;
   logic ev_in_stall;
   logic [N_CTX-1:0] admit;
 
-  ath_ingest u_dut (
+  ath_ingest #(
+      .PAYLOAD_FP16(PAYLOAD_FP16)
+  ) u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_ray_valid     (ray_valid),
@@ -112,6 +120,8 @@ module tb_ath_ingest;
   int unsigned store_pct;
   int unsigned kg_pct;
   int unsigned special_pct;
+  int unsigned corner_pct;
+  bit latency_check;
   int unsigned free_delay_min;
   int unsigned free_delay_max;
   bit free_hold;
@@ -129,7 +139,8 @@ module tb_ath_ingest;
   held_t held_q[$];
   bit busy[N_SLOTS];
   bit written[N_SLOTS];
-  payload_t stored[N_SLOTS];
+  logic [STORE_W-1:0] stored[N_SLOTS];
+  longint write_cycle[N_SLOTS];
   int unsigned use_count[N_SLOTS];
   int taken_rays[N_CTX];
   int freed_rays[N_CTX];
@@ -166,6 +177,25 @@ module tb_ath_ingest;
   int cnt_admit[N_CTX];
   int unsigned nan_lane_seen[N_LANES];
   logic [7:0] octant_seen;
+  int cnt_latency_checked;
+  int cnt_store_held;
+  int cnt_kg_held;
+
+  // Rounding seen at the ports, FP16 build
+  int cnt_rounded_stream;
+  int cnt_rounded_restored;
+  int cnt_lane_to_infinity;
+  int cnt_lane_to_zero;
+  int cnt_lane_subnormal;
+  int cnt_lane_tie;
+  int cnt_lane_quieted;
+
+  // Held handshakes
+  bit store_held;
+  slot_t store_slot_held;
+  logic [STORE_W-1:0] store_data_held;
+  bit kg_held;
+  kg_in_t kg_data_held;
   int cases_passed;
   int cases_failed;
 
@@ -190,8 +220,124 @@ module tb_ath_ingest;
     return (state == CTX_ACTIVE) || (state == CTX_SAVING);
   endfunction
 
+  // Single to binary16 by roundTiesToEven on the integer significand. The value is m * 2^(e-150)
+  // and the result counts units of 2^(q-10), q being the binary16 exponent or -14 below it.
+  function automatic logic [HALF_W-1:0] half_of(logic [FLOAT_W-1:0] value);
+    logic sign;
+    int exponent;
+    longint significand;
+    int shift;
+    longint units;
+    longint rest;
+    longint tie;
+    int field;
+    int code;
+    sign = value[31];
+    exponent = int'(value[30:23]);
+    if (exponent == 255) begin
+      if (value[22:0] == 0) return {sign, 15'h7C00};
+      return {sign, 5'h1F, 1'b1, value[21:13]};
+    end
+    if (exponent == 0) return {sign, 15'd0};
+    significand = longint'({1'b1, value[22:0]});
+    if (exponent - 127 >= -14) begin
+      shift = 13;
+      field = exponent - 127 + 15;
+    end else begin
+      shift = 13 + (-14 - (exponent - 127));
+      field = 0;
+    end
+    if (shift > 40) shift = 40;
+    units = significand >> shift;
+    rest = significand - (units << shift);
+    tie = longint'(1) << (shift - 1);
+    if (rest > tie || (rest == tie && units[0])) units++;
+    // A carry out of the significand moves into the exponent field by itself
+    code = (field << 10) + int'(units) - ((field > 0) ? 1024 : 0);
+    if (code >= 'h7C00) return {sign, 15'h7C00};
+    return {sign, 15'(code)};
+  endfunction
+
+  // Binary16 to single, exact
+  function automatic logic [FLOAT_W-1:0] single_of(logic [HALF_W-1:0] value);
+    logic sign;
+    int field;
+    int mantissa;
+    int top;
+    sign = value[15];
+    field = int'(value[14:10]);
+    mantissa = int'(value[9:0]);
+    if (field == 31) return {sign, 8'hFF, 10'(mantissa), 13'd0};
+    if (field > 0) return {sign, 8'(field - 15 + 127), 10'(mantissa), 13'd0};
+    if (mantissa == 0) return {sign, 31'd0};
+    top = 9;
+    while (mantissa[top] == 1'b0) top--;
+    // The value is mantissa * 2^-24, and its leading one leaves the fraction
+    return {sign, 8'(top - 24 + 127), 23'((mantissa - (1 << top)) << (23 - top))};
+  endfunction
+
+  // The ray as the build keeps it, and as keygen must see it
+  function automatic logic [STORE_W-1:0] store_image(payload_t payload);
+    half_payload_t half;
+    if (!PAYLOAD_FP16) return STORE_W'(payload);
+    half.user = payload.user;
+    for (int index = 0; index < N_LANES; index++) begin
+      half.data[index*HALF_W+:HALF_W] = half_of(lane_of(payload, index));
+    end
+    return STORE_W'(half);
+  endfunction
+
+  function automatic payload_t model_ray(payload_t payload);
+    payload_t rounded;
+    if (!PAYLOAD_FP16) return payload;
+    rounded = payload;
+    for (int index = 0; index < N_LANES; index++) begin
+      rounded.data[index*FLOAT_W+:FLOAT_W] = single_of(half_of(lane_of(payload, index)));
+    end
+    return rounded;
+  endfunction
+
+  // Floats at the rounding boundaries: exact, just below, at and just above a tie, the overflow
+  // threshold and the zero boundary
+  function automatic logic [FLOAT_W-1:0] corner_float();
+    logic sign;
+    int exponent;
+    int cut;
+    logic [23:0] significand;
+    logic [23:0] below;
+    logic [23:0] pattern;
+    sign = 1'($urandom);
+    unique case ($urandom_range(9))
+      0: return {sign, 31'h477FF000};  // 65,520
+      1: return {sign, 31'h477FEFFF};
+      2: return {sign, 31'h477FE000};  // 65,504
+      3: return {sign, 31'h33000000};  // 2^-25
+      4: return {sign, 31'h33000001};
+      5: return {sign, 31'h387FE000};  // largest subnormal and a half
+      6: return {sign, 8'h00, 23'($urandom_range(1, 23'h7F_FFFF))};
+      default: begin
+        exponent = $urandom_range(103, 142);
+        cut = (exponent >= 113) ? 13 : 13 + 113 - exponent;
+        significand = {1'b1, 23'($urandom)};
+        below = (24'(1) << cut) - 1;
+        unique case ($urandom_range(4))
+          0: pattern = 24'(1) << (cut - 1);
+          1: pattern = (24'(1) << (cut - 1)) - 1;
+          2: pattern = (24'(1) << (cut - 1)) + 1;
+          3: pattern = '0;
+          default: pattern = below;
+        endcase
+        significand = (significand & ~below) | (pattern & below);
+        return {sign, 8'(exponent), significand[22:0]};
+      end
+    endcase
+  endfunction
+
   function automatic logic [FLOAT_W-1:0] random_float(int unsigned special);
     logic sign;
+    if (PAYLOAD_FP16 && $urandom_range(99) < corner_pct) begin
+      return corner_float();
+    end
     sign = 1'($urandom);
     if ($urandom_range(99) < special) begin
       unique case ($urandom_range(
@@ -262,7 +408,10 @@ module tb_ath_ingest;
       busy[slot] = 1'b0;
       written[slot] = 1'b0;
       use_count[slot] = 0;
+      write_cycle[slot] = -1;
     end
+    store_held = 1'b0;
+    kg_held = 1'b0;
     for (int ctx = 0; ctx < N_CTX; ctx++) begin
       taken_rays[ctx] = 0;
       freed_rays[ctx] = 0;
@@ -339,8 +488,54 @@ module tb_ath_ingest;
     end
   endtask
 
+  // With both sides ready and slots to spare, an item accepted in cycle t goes to the store
+  // and keygen in t+2
+  function automatic void check_latency(string what, longint accepted, longint now);
+    if (latency_check) begin
+      cnt_latency_checked++;
+      if (now - accepted != 2) begin
+        fail($sformatf("%s accepted in cycle %0d reached keygen in %0d", what, accepted, now));
+      end
+    end
+  endfunction
+
+  function automatic void count_rounding(payload_t payload, bit restored);
+    bit changed = 1'b0;
+    if (!PAYLOAD_FP16) return;
+    for (int index = 0; index < N_LANES; index++) begin
+      logic [FLOAT_W-1:0] value;
+      logic [HALF_W-1:0] half;
+      value = lane_of(payload, index);
+      half = half_of(value);
+      changed |= single_of(half) != value;
+      cnt_lane_to_infinity += int'(half[14:0] == 15'h7C00 && value[30:23] != 8'hFF);
+      cnt_lane_to_zero += int'(half[14:0] == 15'd0 && value[30:0] != 31'd0);
+      cnt_lane_subnormal += int'(half[14:10] == 5'd0 && half[9:0] != 10'd0);
+      cnt_lane_quieted += int'(float_is_nan(value) && !value[22]);
+      cnt_lane_tie += int'(value[30:23] >= 8'd113 && value[30:23] < 8'd143 && value[12:0] == 13'h1000);
+    end
+    if (changed && restored) cnt_rounded_restored++;
+    if (changed && !restored) cnt_rounded_stream++;
+  endfunction
+
   // Monitor
   function automatic void monitor();
+
+    // An offer that was not taken stays as it was
+    if (store_held && !(store_valid && store_slot == store_slot_held
+                        && store_data == store_data_held)) begin
+      fail("store write changed before it was taken");
+    end
+    if (kg_held && !(kg_valid && kg_data == kg_data_held)) begin
+      fail("keygen item changed before it was taken");
+    end
+    cnt_store_held += int'(store_held);
+    cnt_kg_held += int'(kg_held);
+    store_held = store_valid && !store_ready;
+    store_slot_held = store_slot;
+    store_data_held = store_data;
+    kg_held = kg_valid && !kg_ready;
+    kg_data_held = kg_data;
 
     if (ev_in_stall !== (ray_valid && !ray_ready)) begin
       fail("input stall event disagrees with the handshake");
@@ -382,6 +577,7 @@ module tb_ath_ingest;
       busy[store_slot] = 1'b1;
       written[store_slot] = 1'b1;
       stored[store_slot] = store_data;
+      write_cycle[store_slot] = cycle;
       use_count[store_slot]++;
     end
 
@@ -395,58 +591,71 @@ module tb_ath_ingest;
           if (kg_data.cause != exp_q[0].cause || kg_data.ctx != exp_q[0].ctx) begin
             fail("close marker with wrong cause or context");
           end
+          check_latency("close marker", exp_q[0].accepted, cycle);
           void'(exp_q.pop_front());
           cnt_kg_marks++;
         end
       end else if (!written[kg_data.slot]) begin
         fail($sformatf("keygen item for slot %0d ahead of its store write", kg_data.slot));
       end else begin
+        logic [STORE_W-1:0] image;
+        tuser_t user;
         payload_t payload;
         int found;
         kg_in_t expected;
-        payload = stored[kg_data.slot];
+        image = stored[kg_data.slot];
+        user = tuser_t'(image[STORE_W-1-:TUSER_W]);
         written[kg_data.slot] = 1'b0;
         found = -1;
         for (int i = 0; i < exp_q.size() && exp_q[i].group == exp_q[0].group; i++) begin
-          if (!exp_q[i].marker && exp_q[i].admitted && exp_q[i].payload == payload) begin
+          if (!exp_q[i].marker && exp_q[i].admitted && store_image(exp_q[i].payload) == image) begin
             found = i;
             break;
           end
         end
         if (found < 0) begin
-          fail($sformatf("ray %0h out of order, lost or corrupted", payload.user.ray_id));
+          fail($sformatf("ray %0h out of order, lost or corrupted", user.ray_id));
         end else begin
+          payload_t accepted;
+          accepted = exp_q[found].payload;
+          payload = model_ray(accepted);
           if (exp_q[found].restored) begin
             cnt_kg_restored++;
           end
+          if (write_cycle[kg_data.slot] != cycle && latency_check) begin
+            fail($sformatf("store write of slot %0d in cycle %0d, keygen item in %0d", kg_data.slot,
+                           write_cycle[kg_data.slot], cycle));
+          end
+          check_latency("ray", exp_q[found].accepted, cycle);
+          count_rounding(accepted, exp_q[found].restored);
           exp_q.delete(found);
-        end
-        expected = expect_kg(payload, kg_data.slot);
-        if (kg_data.ctx != expected.ctx || kg_data.slot != expected.slot
-            || kg_data.nan != expected.nan || kg_data.dir_x != expected.dir_x
-            || kg_data.dir_y != expected.dir_y || kg_data.dir_z != expected.dir_z
-            || kg_data.origin_x != expected.origin_x || kg_data.origin_y != expected.origin_y
-            || kg_data.origin_z != expected.origin_z) begin
-          fail($sformatf("keygen fields %p, expected %p", kg_data, expected));
-        end
-        cnt_kg_rays++;
-        if (expected.nan) begin
-          int nan_lanes = 0;
-          int last_lane = 0;
-          cnt_kg_nan++;
-          for (int index = 0; index < N_LANES; index++) begin
-            if (float_is_nan(lane_of(payload, index))) begin
-              nan_lanes++;
-              last_lane = index;
+          expected = expect_kg(payload, kg_data.slot);
+          if (kg_data.ctx != expected.ctx || kg_data.slot != expected.slot
+              || kg_data.nan != expected.nan || kg_data.dir_x != expected.dir_x
+              || kg_data.dir_y != expected.dir_y || kg_data.dir_z != expected.dir_z
+              || kg_data.origin_x != expected.origin_x || kg_data.origin_y != expected.origin_y
+              || kg_data.origin_z != expected.origin_z) begin
+            fail($sformatf("keygen fields %p, expected %p", kg_data, expected));
+          end
+          cnt_kg_rays++;
+          if (expected.nan) begin
+            int nan_lanes = 0;
+            int last_lane = 0;
+            cnt_kg_nan++;
+            for (int index = 0; index < N_LANES; index++) begin
+              if (float_is_nan(lane_of(payload, index))) begin
+                nan_lanes++;
+                last_lane = index;
+              end
+            end
+            if (nan_lanes == 1) begin
+              nan_lane_seen[last_lane]++;
             end
           end
-          if (nan_lanes == 1) begin
-            nan_lane_seen[last_lane]++;
-          end
+          octant_seen[{expected.dir_x[FLOAT_W-1], expected.dir_y[FLOAT_W-1], expected.dir_z[FLOAT_W-1]}] = 1'b1;
         end
-        octant_seen[{expected.dir_x[FLOAT_W-1], expected.dir_y[FLOAT_W-1], expected.dir_z[FLOAT_W-1]}] = 1'b1;
-        taken_rays[payload.user.ctx]++;
-        held_q.push_back('{slot: kg_data.slot, ctx: payload.user.ctx,
+        taken_rays[user.ctx]++;
+        held_q.push_back('{slot: kg_data.slot, ctx: user.ctx,
                          due: cycle + longint'($urandom_range(free_delay_min, free_delay_max))});
       end
     end
@@ -529,7 +738,7 @@ module tb_ath_ingest;
         if (ev_restored != exp_q[oldest].restored) begin
           fail("restored event disagrees with the ray's source");
         end
-        if (ev_nan != ray_has_nan(exp_q[oldest].payload)) begin
+        if (ev_nan != ray_has_nan(model_ray(exp_q[oldest].payload))) begin
           fail("NaN event disagrees with the ray");
         end
         exp_q[oldest].admitted = 1'b1;
@@ -549,16 +758,17 @@ module tb_ath_ingest;
     if (ray_valid && ray_ready) begin
       cnt_accepted++;
       exp_q.push_back('{marker: 1'b0, restored: 1'b0, admitted: 1'b0, cause: MARK_FLUSH,
-                      ctx: ray_data.user.ctx, payload: ray_data, group: cycle});
+                      ctx: ray_data.user.ctx, payload: ray_data, group: cycle, accepted: cycle});
     end
     if (restore_valid && restore_ready) begin
       cnt_accepted++;
       exp_q.push_back('{marker: 1'b0, restored: 1'b1, admitted: 1'b0, cause: MARK_FLUSH,
-                      ctx: restore_data.user.ctx, payload: restore_data, group: cycle});
+                      ctx: restore_data.user.ctx, payload: restore_data, group: cycle,
+                      accepted: cycle});
     end
     if (mark_valid && mark_ready) begin
       exp_q.push_back('{marker: 1'b1, restored: 1'b0, admitted: 1'b0, cause: mark_cause,
-                      ctx: mark_ctx, payload: '0, group: cycle});
+                      ctx: mark_ctx, payload: '0, group: cycle, accepted: cycle});
     end
 
     if (exp_q.size() == 0) begin
@@ -672,6 +882,8 @@ module tb_ath_ingest;
     store_pct = 100;
     kg_pct = 100;
     special_pct = 5;
+    corner_pct = PAYLOAD_FP16 ? 20 : 0;
+    latency_check = 1'b0;
     free_delay_min = 0;
     free_delay_max = 50;
     free_hold = 1'b0;
@@ -1308,6 +1520,94 @@ module tb_ath_ingest;
     end_case("reset_in_traffic", errors_start);
   endtask
 
+  // Stream, restored rays and markers at full rate: each item reaches the store and keygen
+  // two cycles after it is accepted, in both builds
+  task automatic case_no_added_cycle();
+    int errors_start = errors;
+    int checked_before = cnt_latency_checked;
+    start_case();
+    ray_pct = 100;
+    restore_pct = 60;
+    mark_pct = 5;
+    special_pct = 20;
+    free_delay_min = 40;
+    free_delay_max = 40;
+    run(100);
+    latency_check = 1'b1;
+    run(4000);
+    latency_check = 1'b0;
+    drain();
+    if (cnt_latency_checked - checked_before < 3900) begin
+      fail($sformatf("latency checked on %0d items", cnt_latency_checked - checked_before));
+    end
+    end_case("no_added_cycle", errors_start);
+  endtask
+
+  // The testbench's own rounding against values the specification gives
+  task automatic case_reference_rounding();
+    int errors_start = errors;
+    logic [FLOAT_W-1:0] single_in[12] = '{
+        32'h7F800001, 32'hFFC00000, 32'h477FF000, 32'hC77FEF00, 32'h33000000, 32'hB3000001,
+        32'h80000001, 32'h80000000, 32'hFF800000, 32'h42C80FDF, 32'h3F800000, 32'h387FE000};
+    logic [HALF_W-1:0] half_out[12] = '{
+        16'h7E00, 16'hFE00, 16'h7C00, 16'hFBFF, 16'h0000, 16'h8001,
+        16'h8000, 16'h8000, 16'hFC00, 16'h5640, 16'h3C00, 16'h0400};
+    logic [HALF_W-1:0] half_in[5] = '{16'h0001, 16'h83FF, 16'h7E00, 16'hFD55, 16'h7BFF};
+    logic [FLOAT_W-1:0] single_out[5] = '{
+        32'h33800000, 32'hB87FC000, 32'h7FC00000, 32'hFFAAA000, 32'h477FE000};
+    for (int index = 0; index < 12; index++) begin
+      if (half_of(single_in[index]) != half_out[index]) begin
+        fail($sformatf("reference rounds %08h to %04h, expected %04h", single_in[index],
+                       half_of(single_in[index]), half_out[index]));
+      end
+    end
+    for (int index = 0; index < 5; index++) begin
+      if (single_of(half_in[index]) != single_out[index]) begin
+        fail($sformatf("reference widens %04h to %08h, expected %08h", half_in[index],
+                       single_of(half_in[index]), single_out[index]));
+      end
+    end
+    end_case("reference_rounding", errors_start);
+  endtask
+
+  // Rounding corners on both inputs, with held store writes and keygen items
+  task automatic case_rounding_at_ports();
+    int errors_start = errors;
+    start_case();
+    corner_pct = 60;
+    special_pct = 20;
+    ray_pct = 80;
+    restore_pct = 50;
+    mark_pct = 3;
+    store_pct = 50;
+    kg_pct = 60;
+    free_delay_max = 200;
+    // Signs that rounding must keep: tiny and zero directions in every octant
+    for (int octant = 0; octant < 8; octant++) begin
+      payload_t payload;
+      payload = make_ray(2'd1);
+      payload.data[LANE_DIR_X*FLOAT_W+:FLOAT_W] = {octant[2], 31'h33000000};
+      payload.data[LANE_DIR_Y*FLOAT_W+:FLOAT_W] = {octant[1], 8'h00, 23'd5};
+      payload.data[LANE_DIR_Z*FLOAT_W+:FLOAT_W] = {octant[0], 31'h477FF000};
+      ray_script.push_back(payload);
+    end
+    run(12000);
+    drain();
+    if (cnt_rounded_stream == 0 || cnt_rounded_restored == 0 || cnt_lane_to_infinity == 0
+        || cnt_lane_to_zero == 0 || cnt_lane_subnormal == 0 || cnt_lane_tie == 0
+        || cnt_lane_quieted == 0 || cnt_store_held == 0 || cnt_kg_held == 0) begin
+      fail($sformatf(
+           "rounded rays %0d stream, %0d restored; lanes %0d to infinity, %0d to zero, %0d subnormal, %0d ties, %0d quieted; %0d held writes, %0d held items",
+           cnt_rounded_stream, cnt_rounded_restored, cnt_lane_to_infinity, cnt_lane_to_zero,
+           cnt_lane_subnormal, cnt_lane_tie, cnt_lane_quieted, cnt_store_held, cnt_kg_held));
+    end
+    if (octant_seen != 8'hFF) begin
+      fail($sformatf("octants seen %b", octant_seen));
+    end
+    $display("  rounded rays: %0d stream, %0d restored", cnt_rounded_stream, cnt_rounded_restored);
+    end_case("rounding_at_ports", errors_start);
+  endtask
+
   // The first edge samples the unit's random start state, so its assertions skip that edge.
   // The scope is ignored by Verilator, which turns every assertion off and on again.
   initial begin
@@ -1326,6 +1626,16 @@ module tb_ath_ingest;
     cases_failed = 0;
     next_ray_id = '0;
     octant_seen = '0;
+    cnt_latency_checked = 0;
+    cnt_store_held = 0;
+    cnt_kg_held = 0;
+    cnt_rounded_stream = 0;
+    cnt_rounded_restored = 0;
+    cnt_lane_to_infinity = 0;
+    cnt_lane_to_zero = 0;
+    cnt_lane_subnormal = 0;
+    cnt_lane_tie = 0;
+    cnt_lane_quieted = 0;
     // Reset counts as held before time 0, so the first edge is not checked for quiet outputs
     rst_prev = 1'b1;
     rst_n = 1'b0;
@@ -1367,6 +1677,11 @@ module tb_ath_ingest;
       case_markers();
       case_config_churn();
       case_reset_in_traffic();
+      case_no_added_cycle();
+      if (PAYLOAD_FP16) begin
+        case_reference_rounding();
+        case_rounding_at_ports();
+      end
     end
 
     $display("ath_ingest: %0d passed, %0d failed", cases_passed, cases_failed);
