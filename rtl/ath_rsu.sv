@@ -1,7 +1,9 @@
 // Ray stream reorderer top level
 module ath_rsu
   import ath_pkg::*;
-(
+#(
+    parameter bit PAYLOAD_FP16 = 1'b0
+) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
     // ray input, AXI4-Stream
@@ -122,7 +124,7 @@ module ath_rsu
   logic store_wr_valid;
   logic store_wr_ready;
   slot_t store_wr_slot;
-  payload_t store_wr_data;
+  logic [store_width(PAYLOAD_FP16)-1:0] store_wr_data;
   logic kg_in_valid;
   logic kg_in_ready;
   kg_in_t kg_in_data;
@@ -173,7 +175,7 @@ module ath_rsu
   logic store_rd_valid;
   slot_t store_rd_slot;
   logic store_rd_data_valid;
-  payload_t store_rd_data;
+  logic [store_width(PAYLOAD_FP16)-1:0] store_rd_data;
   payload_t pkt_data;
   logic [N_CTX-1:0] dispatch_busy;
 
@@ -286,7 +288,9 @@ module ath_rsu
   assign o_hitpkt_tdata  = hitpkt_data.data;
   assign o_hitpkt_tuser  = hitpkt_data.user;
 
-  ath_regs u_regs (
+  ath_regs #(
+      .PAYLOAD_FP16(PAYLOAD_FP16)
+  ) u_regs (
       .i_clk               (i_clk),
       .i_rst_n             (rst_n_r),
       .i_psel              (i_apb_psel),
@@ -446,7 +450,9 @@ module ath_rsu
       .o_ev_stray_r      (ev_stray_r)
   );
 
-  ath_ingest u_ingest (
+  ath_ingest #(
+      .PAYLOAD_FP16(PAYLOAD_FP16)
+  ) u_ingest (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n_r),
       .i_ray_valid     (i_ray_tvalid),
@@ -499,7 +505,9 @@ module ath_rsu
       .o_data    (kg_out_data)
   );
 
-  ath_store u_store (
+  ath_store #(
+      .PAYLOAD_FP16(PAYLOAD_FP16)
+  ) u_store (
       .i_clk     (i_clk),
       .i_rst_n   (rst_n_r),
       .i_wr_valid(store_wr_valid),
@@ -608,7 +616,9 @@ module ath_rsu
       .o_root_empty(root_data.empty)
   );
 
-  ath_dispatch u_dispatch (
+  ath_dispatch #(
+      .PAYLOAD_FP16(PAYLOAD_FP16)
+  ) u_dispatch (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n_r),
       .i_sort_valid    (sorted_valid),

@@ -1,5 +1,5 @@
-# Structural checks on the synthesis view: no latch, loop, undriven or multiply driven net
-read_slang -DSYNTHESIS -f rtl/ath_rsu.f syn/fakeram_models.v --top ath_rsu
+# Structural checks on the synthesis view that make elab has read: no latch, loop, undriven or
+# multiply driven net
 hierarchy -check -top ath_rsu
 proc
 flatten

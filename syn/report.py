@@ -19,6 +19,10 @@ MULTIBIT_PATTERN = re.compile(r"^DFFHQN(H\d)?V\dX")
 LATCH_PATTERN = re.compile(r"^(DHL|DLL)")
 MACRO_PATTERN = re.compile(r"^fake(?:ram\d*|regfile)_(\d+)x(\d+)$")
 
+# The FP16 build's store banks hold the binary16 floats in this macro, which no unit of the FP32
+# build uses, so its presence tells the two builds apart
+FP16_STORE_MACRO = "fakeram_256x128"
+
 # "count area name" rows of yosys stat, where area is "-" when unknown
 STAT_ROW = re.compile(r"^\s+(\d+)\s+(?:-|[0-9.eE+-]+) (\s*)(\S+)$")
 
@@ -295,7 +299,10 @@ def main():
     parser.add_argument("--top", default="ath_rsu")
     parser.add_argument("--rtl-list", type=Path, default=Path("rtl/ath_rsu.f"),
                         help="RTL file list, which names the hit path's modules")
+    parser.add_argument("--payload-fp16", action="store_true",
+                        help="the run is the FP16 build, which must meet the storage limit")
     args = parser.parse_args()
+    build = "FP16" if args.payload_fp16 else "FP32"
 
     try:
         totals, units = parse_synth_stat(args.reports / "synth_stat.txt", args.top)
@@ -326,6 +333,10 @@ def main():
     if not macros:
         print("synth report: no fakeram macros in synth_stat.txt")
         return 1
+    if args.payload_fp16 != (FP16_STORE_MACRO in totals):
+        print(f"synth report: {FP16_STORE_MACRO} is {'missing' if args.payload_fp16 else 'present'},"
+              f" so the netlist is not the {build} build that was asked for")
+        return 1
 
     flops = count_matching(totals, FLOP_PATTERN)
     latches = count_matching(totals, LATCH_PATTERN)
@@ -334,6 +345,7 @@ def main():
     storage_bits = macro_bits + flops + latches
     bits_per_slot = storage_bits / SLOTS
 
+    print(f"{'Build':<28}{build:>10}")
     print(f"{'Standard cells':<28}{standard_cells:>10,}")
     print(f"{'Flip-flops':<28}{flops:>10,}")
     print(f"{'Latches':<28}{latches:>10,}")
@@ -392,8 +404,12 @@ def main():
               f" {bits_per_slot - BITS_PER_SLOT_LIMIT:.1f} above the specification's limit"
               f" of {BITS_PER_SLOT_LIMIT} (ray path {ray_bits / SLOTS:.1f},"
               f" hit path {hit_bits / SLOTS:.1f}).")
-        print("synth report: this is a known miss of the block, listed in the README")
+        if not args.payload_fp16:
+            print("synth report: this is a known miss of the block, listed in the README")
         status = 1
+    else:
+        print(f"synth report: {bits_per_slot:.1f} bits per slot, within the specification's limit"
+              f" of {BITS_PER_SLOT_LIMIT}")
     return status
 
 
