@@ -410,3 +410,85 @@ tests that cover it.
      - In treelet mode a CTX_EXP or CTX_BASE write is refused unless the context is
        disabled and holds no slot.
      - ``treelet_grid_rules``, ``test-ath_regs``
+
+FP16 payload option
+-------------------
+
+The FP16 payload option was reviewed the same way before its design began, by a reviewer
+who had no part in it and who looked for faults in ordinary operation, at limits and mode
+changes, and against the budgets. Rows F1 to F5 are its findings. Tests of the FP16 build
+are the top-level tests run on that build (``make top16-test-NAME``) and the unit tests
+``make test-<unit>_fp16``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A restore of 16 records from a 4 KB-aligned address, with a restore buffer of
+       12 beats, the smallest the specification allows. A reader that always asks for
+       16 beats never has room for its burst, so it never issues it and the restore
+       hangs.
+     - High
+     - No change. The restore reader holds 24 beats and shortens each burst to its free
+       room, to no fewer than 8 beats unless the 4 KB boundary or the end of the restore
+       cuts it first. The specification asks only for room for every beat of the burst
+       that is issued, which this meets.
+     - ``restore_rate`` and ``restore_burst_limit`` in both builds
+       (``top16-test-restore_rate``, ``top16-test-restore_burst_limit``)
+   * - F2
+     - SAVE closes a batch that holds 1,000 rays of the saving context, with the write
+       channel always ready. Pass 2 takes about 3,000 cycles at three W beats per record,
+       so the next batch of 1,024 rays leaves about 4,000 cycles after its close with
+       no port backpressured.
+     - Medium
+     - No design change, because a 48-byte record takes three beats on the 128-bit
+       write channel. The specification states the delay while a save runs (about 2D
+       cycles behind a batch holding D rays of a saving context) and applies the
+       3,500-cycle bound only to batches that no save delays. The README lists the case
+       as a known miss with its measured figure.
+     - ``save_delay_bound`` (FP32 build), which measures close to dispatch for both
+       batches
+   * - F3
+     - A ray is accepted in cycle t and a CTX_BASE write reaches the key pipeline from
+       t+2. A rounding register in the input unit would make the ray enter the key
+       pipeline a cycle later than in the FP32 build, so it would take the new base,
+       a model that predicts as in the FP32 build would be wrong, and a close marker
+       could overtake the ray.
+     - Medium
+     - The rounding sits between the input buffer's head and the input unit's output
+       stage, and the widening between the store's read register and the output beat
+       register. Neither adds a cycle, so the FP16 build keeps every cycle rule of the
+       FP32 build.
+     - ``config_timing`` and ``marker_cycle`` in the FP16 build, and the scoreboard's
+       check of the key pipeline's input observation point (``kg_in_valid``,
+       ``kg_in_data``) in every FP16 test
+   * - F4
+     - The widening exists only in the FP16 build. If it loads while TVALID is high and
+       TREADY low, a held beat changes. FP16 tests that never lower TREADY, inject no
+       AXI error and have no abort in pass 2 would not see this, and the FP16 build's
+       store, input unit and dispatch have paths that only their own layout times.
+     - Medium
+     - The FP16 tests run with random output backpressure and include AXI error
+       responses, an abort and a save in pass 2 with the output stalled and the store
+       full, bypass reads from a store skid entry and reset in mid-traffic. The FP16
+       build's store, input unit and dispatch are laid out, and its block is timed.
+     - The FP16 subset under random output backpressure, with ``save_slverr``,
+       ``restore_decerr``, ``abort_pass2_stalled``, ``save_pass2_stalled``,
+       ``fp16_bypass_skid`` and ``reset_mid``. ``make pnr`` and ``make pnr-sta`` of the
+       FP16 build (outside CI)
+   * - F5
+     - e = -6, base x 6144, and a box from x = 100.03, whose low x cell is 257. A ray at
+       x = 100.031 rounds to 100.0 in binary16 and gets cell 256, so it misses the box
+       it lies in.
+     - Low
+     - In the FP16 build the driver rounds each box bound to binary16 by the block's
+       rule before converting it to cells. Rounding is monotonic, so every ray inside
+       the unrounded box matches. The specification gives the rule beside the driver's
+       other conversion rules.
+     - ``fp16_treelet_faces`` (FP16 build)

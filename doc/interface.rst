@@ -3,10 +3,11 @@ Atherstone-RSU interface specification
 
 Atherstone-RSU sits between the shaders and the traversal unit. It takes one ray per
 cycle, keeps the ray's 282-bit payload in one of 2,048 slots and sorts only a 46-bit
-pair of key and slot number. Sorted rays leave in packets of up to 16 that share a
-context, a direction octant and, optionally, a Morton-code prefix. This document
-specifies everything that can be seen at the ports and in the registers. The units
-inside are described in ``doc/design``.
+pair of key and slot number. A build with the FP16 payload option keeps the ray's floats
+as binary16 instead, in 154 bits per slot (see `FP16 payload option`_). Sorted rays
+leave in packets of up to 16 that share a context, a direction octant and, optionally, a
+Morton-code prefix. This document specifies everything that can be seen at the ports and
+in the registers. The units inside are described in ``doc/design``.
 
 Clock and reset
 ---------------
@@ -264,6 +265,7 @@ On input, flags [7:4] are reserved and ignored. On output, TDATA, the ray ID, th
 context and flags [3:0] are exactly as received. Flag [4] is the NaN flag, set when
 any of the eight floats is a NaN. Flags [7:5] are the octant of the ray's key, so every
 beat of a packet carries the same octant and the first beat carries the packet's octant.
+In the FP16 build the output TDATA is the rounded ray (see `FP16 payload option`_).
 
 Keys
 ----
@@ -463,6 +465,16 @@ the ray at (0.5, 100, 100) from the box that really holds it, while its own rays
 the grid, match nothing. A box that reaches past the grid's edge only loses the rays
 that origin keys clamp as well.
 
+In the FP16 build a ray near a face of a box can round out of it, so the driver first
+rounds each bound to binary16 by the rule of `Rounding and widening`_, widens it back to
+single and converts that value as above. Rounding is monotonic, so every ray whose
+unrounded origin lies in the box still matches it. A ray just outside the box can match
+as well, when its rounded origin falls in a cell of the rounded box. For example, with
+e = -6 and base x 6144, a box from x = 100.03 gets low x cell
+floor(100.03 × 64) - 6144 = 257 from the unrounded bound. A ray at x = 100.031 lies
+inside that box, but it rounds to 100.0 and gets cell 256, so it would miss. The rounded
+bound is 100.0 as well, which gives low x cell 256, and the ray matches.
+
 Examples, with context 1 in treelet mode, e = 0, base 0 on every axis and direction
 (1.0, 1.0, 1.0) (octant 0). Entry 0 is owned by context 1 with low (10, 20, 30) and high
 (19, 29, 39), and entry 3 by context 1 with low (15, 0, 0) and high (100, 100, 100).
@@ -518,6 +530,192 @@ modes inside the block. The treelet table entries that a treelet-mode ray can ma
 its context's CTX_EXP and CTX_BASE, cannot be written while the ray is inside the block
 (see the register table), so its treelet does not depend on the cycle in which the key
 pipeline reads the table.
+
+FP16 payload option
+-------------------
+
+A build of ``ath_rsu`` with the parameter ``PAYLOAD_FP16`` set to 1 keeps the eight
+floats of every ray (origin x, y, z, direction x, y, z, tmin and tmax) as IEEE 754
+binary16 values in its payload store. A slot then holds 154 bits, 128 bits of floats and
+the 26 TUSER bits, instead of 282. The default, ``PAYLOAD_FP16 = 0``, is the FP32 build,
+which the rest of this document describes. Software tells the two builds apart by
+CONFIG.PAYLOAD_FP16.
+
+Every port keeps its format in the FP16 build. TDATA carries eight singles at the ray
+input and the packet output, save records are 48 bytes of singles, and the hit path is
+unchanged.
+
+The FP16 build behaves exactly as the FP32 build would on the input ray with each of its
+eight floats rounded to binary16 and widened back to single, which we call the rounded
+ray. The cycle timing is the same at every port and observation point. Keys, the NaN
+flag, the octant, quotas, batches, order, packets, drops, saves and restores all follow
+from the rounded ray, and the output TDATA is the rounded ray, bit-exact. The ray ID,
+the context and flags [3:0] pass unchanged. The observation points of
+`Testbench observation points`_ keep their cycles, and ``kg_in_data`` carries the
+rounded ray's origin and direction as singles.
+
+Rounding and widening
+~~~~~~~~~~~~~~~~~~~~~
+
+Each float is rounded from single to binary16 on its own, by the rules below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Single
+     - binary16
+   * - Finite, magnitude above 2^-25 and below 65,520
+     - The nearest binary16 value, normal or subnormal, with a tie going to the even
+       mantissa (roundTiesToEven)
+   * - Magnitude of 65,520 or more, infinities included
+     - Infinity of the same sign
+   * - Magnitude of at most 2^-25 (half the smallest binary16 subnormal), every single
+       subnormal and zeros included
+     - Zero of the same sign
+   * - NaN
+     - A quiet NaN with the single's sign, exponent 31, mantissa bit 9 set and mantissa
+       bits [8:0] taken from the single's mantissa bits [21:13]
+
+The overflow and zero rows agree with roundTiesToEven. 65,520 lies halfway between
+65,504 and 2^16, and 2^-25 halfway between 0 and 2^-24, and both ties go to the even
+side. A NaN is never rounded by value, so a signalling NaN whose upper payload bits are 0
+becomes a quiet NaN and never an infinity.
+
+Widening from binary16 to single is exact. A subnormal is normalized, zeros and
+infinities keep their sign, and a NaN keeps its sign with its 10 mantissa bits as the top
+10 bits of the single's mantissa (bits [22:13]) and 0 below them.
+
+Rounding never changes a sign bit, so the octant of every ray, -0.0 included, is that of
+the unrounded ray. A NaN stays a NaN and no other value becomes one, so the NaN flag and
+the NaN key are those of the unrounded ray as well. A ray's cells, direction bins and
+treelet follow from its rounded floats and can differ from those of the FP32 build.
+
+Examples:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 12 16 26
+
+   * - Single
+     - Value
+     - binary16
+     - Widened
+     - Case
+   * - 0x3F80_0000
+     - 1.0
+     - 0x3C00
+     - 0x3F80_0000
+     - Exact
+   * - 0x3F80_1000
+     - 1 + 2^-11
+     - 0x3C00
+     - 0x3F80_0000
+     - Tie, down to even
+   * - 0x3F80_3000
+     - 1 + 3 × 2^-11
+     - 0x3C02
+     - 0x3F80_4000
+     - Tie, up to even
+   * - 0x3F80_1001
+     - One single ulp above 1 + 2^-11
+     - 0x3C01
+     - 0x3F80_2000
+     - Just above a tie
+   * - 0x477F_E000
+     - 65,504
+     - 0x7BFF
+     - 0x477F_E000
+     - Largest binary16 value
+   * - 0x477F_EFFF
+     - 65,519.996, the largest single below 65,520
+     - 0x7BFF
+     - 0x477F_E000
+     - Rounds down
+   * - 0x477F_F000
+     - 65,520
+     - 0x7C00
+     - 0x7F80_0000
+     - Overflow to infinity
+   * - 0xC77F_F000
+     - -65,520
+     - 0xFC00
+     - 0xFF80_0000
+     - Overflow to -infinity
+   * - 0x387F_F000
+     - 1023.75 × 2^-24
+     - 0x0400
+     - 0x3880_0000
+     - Rounds up to the smallest normal, 2^-14
+   * - 0x3380_0000
+     - 2^-24
+     - 0x0001
+     - 0x3380_0000
+     - Smallest subnormal
+   * - 0x3300_0000
+     - 2^-25
+     - 0x0000
+     - 0x0000_0000
+     - Tie, down to zero
+   * - 0x3300_0001
+     - One single ulp above 2^-25
+     - 0x0001
+     - 0x3380_0000
+     - Just above the tie
+   * - 0x33C0_0000
+     - 1.5 × 2^-24
+     - 0x0002
+     - 0x3400_0000
+     - Subnormal tie, up to even
+   * - 0x3420_0000
+     - 2.5 × 2^-24
+     - 0x0002
+     - 0x3400_0000
+     - Subnormal tie, down to even
+   * - 0x0040_0000
+     - 2^-127, a single subnormal
+     - 0x0000
+     - 0x0000_0000
+     - Zero
+   * - 0x8000_0000
+     - -0.0
+     - 0x8000
+     - 0x8000_0000
+     - Sign kept
+   * - 0xFF80_0000
+     - -infinity
+     - 0xFC00
+     - 0xFF80_0000
+     - Sign kept
+   * - 0x7F80_0001
+     - Signalling NaN, payload in the low bits only
+     - 0x7E00
+     - 0x7FC0_0000
+     - Quieted, never infinity
+   * - 0xFFC0_0000
+     - Quiet NaN, negative
+     - 0xFE00
+     - 0xFFC0_0000
+     - Sign kept
+   * - 0x7FBF_E000
+     - Signalling NaN, payload bits [21:13] all set
+     - 0x7FFF
+     - 0x7FFF_E000
+     - Quieted, upper payload kept
+   * - 0x42C8_0F5C, 0x42C8_0FDF
+     - 100.03 and 100.031
+     - 0x5640
+     - 0x42C8_0000
+     - Both round to 100.0
+
+Save and restore in the FP16 build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Save records are 48 bytes of singles in both builds, in the format of `Records`_. The
+FP16 build writes the rounded ray, widened to singles. A restored record enters the input
+like a stream ray and is rounded there, so a record that an FP16 build saved comes back
+bit-exact, and a record that the FP32 build saved is rounded on its way in. Both builds
+read each other's records.
 
 Contexts
 --------
@@ -779,7 +977,8 @@ record n of a save.
      - Bits [25:0] hold the ray's TUSER as it was received, bits [127:26] are 0
 
 On restore, bits [127:26] of beat 2 are ignored and the context field of the TUSER is
-replaced by the restore's target context.
+replaced by the restore's target context. The records of the FP16 build are described
+under `Save and restore in the FP16 build`_.
 
 Bursts
 ~~~~~~
@@ -856,6 +1055,22 @@ the context's rays have drained, it holds no hit and every issued burst has had 
 response, the context returns to DISABLED and SAVE_ERROR is set. ABORT_DONE is not set
 for it. SAVE_RECORDS then holds the number of records acknowledged with OKAY before the
 first error.
+
+Dispatch during a save
+~~~~~~~~~~~~~~~~~~~~~~
+
+A record takes three W beats on the 128-bit write channel, so even with AWREADY and
+WREADY always high the save writer takes one diverted ray every three cycles, where the
+packet output takes one ray per cycle. Dispatch takes the sorted stream in order, so a
+batch holding D rays of a saving context needs about 3D cycles for them instead of D,
+and the next batch's dispatch is delayed by about 2D cycles. This holds in both builds.
+
+The dispatch bound of `Performance`_ (every ray within 3,500 cycles of its batch's close)
+therefore applies only to batches whose dispatch no save delays in this way. For
+example, a SAVE that closes a batch holding 1,000 rays of the saving context delays the
+next batch by about 2,000 cycles. A full batch of another context that closes behind it
+then has rays dispatched more than 3,500 cycles after its close, with neither the packet
+output nor the write channel backpressured.
 
 Restore
 ~~~~~~~
@@ -1105,7 +1320,7 @@ ignored on writes.
      - ID
      - RO
      - [31:16] block code 0x4154 ("AT"), [15:8] major version, [7:0] minor version.
-       Release 1.3 reads 0x4154_0103
+       Release 1.4 reads 0x4154_0104 in both builds
    * - 0x004
      - CTRL
      - WO
@@ -1159,6 +1374,12 @@ ignored on writes.
      - RESTORE_RECORDS
      - RO
      - [15:0] records of the last restore taken by the input, reset 0
+   * - 0x038
+     - CONFIG
+     - RO
+     - [0] PAYLOAD_FP16, 1 in the FP16 build and 0 in the FP32 build (see
+       `FP16 payload option`_). Bits [31:1] read 0. A write is refused with PSLVERR as
+       for every read-only register
    * - 0x040
      - STATUS
      - RO
@@ -1515,7 +1736,8 @@ Performance
      - 16,384 rays from random contexts at full input rate, threshold 1024, no
        output backpressure. The ceiling is 0.5, because one tree runs both passes
    * - Every ray dispatched within 3,500 cycles of its batch closing
-     - No backpressure on the packet output or the save writer
+     - No backpressure on the packet output or the save writer, and no save delaying
+       the batch's dispatch (see `Dispatch during a save`_)
    * - At most 360 bits of SRAM and flip-flops per slot
      - Counted from ``make synth`` and the macro configuration
    * - At least 0.9 hits per cycle

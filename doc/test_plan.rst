@@ -492,7 +492,7 @@ Contexts, quotas and registers
        read non-zero after the refused write. The register reads back unchanged, and
        the rays sent after a refusal must keep the old mode. The scoreboard predicts
        PSLVERR for every CTX_KEY write in every test
-   * - Treelet registers: ID 0x4154_0103, the reset values of every TREE_LO (0x3FFF_FFFF)
+   * - Treelet registers: ID 0x4154_0104, the reset values of every TREE_LO (0x3FFF_FFFF)
        and TREE_HI (0), of CTX_KEY and of the grid, MODE 3 refused, the field layout,
        TREE_HI bit 30 reading 0, byte strobes and the unmapped words around the table
      - ``treelet_registers``: every word is read after reset, written with a pattern of
@@ -963,6 +963,152 @@ Reset and port timing
        synthesis view, and ``make synth`` checks the netlist with
        ``syn/port_paths.tcl``. Neither is part of ``make test``, and ``make synth``
        runs outside CI
+
+FP16 build
+~~~~~~~~~~
+
+The FP16 build (``PAYLOAD_FP16 = 1``) runs its own tests beside the FP32 build, which
+keeps the whole suite. The top-level testbench is built a second time with the parameter
+set and runs one test per ``make top16-test-NAME``, and ``make test`` runs the FP16
+subset (``TOP_FP16_TESTS``) after the FP32 suite. Every FP16 top-level run but those
+that measure a target (``throughput``) has random backpressure on the packet output, with
+TREADY high in 60% of the cycles by default (``TOP_FP16_READY``). The unit testbenches of
+the units that change take the same parameter and run as ``make test-<unit>_fp16``.
+
+The reference model rounds every input ray by the rules of the specification with a
+rounding function of its own, then predicts as in the FP32 build. So in the FP16 build
+the scoreboard checks every packet beat, save record, key and counter against the rounded
+ray, bit-exact and in the same cycle as in the FP32 build, and the key pipeline's input
+observation point (``kg_in_valid``, ``kg_in_data``) in every cycle. The lists below may
+be trimmed to the tests that are in the tree at release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Item
+     - Covered by
+   * - Rounding and widening of one float follow the rules of the specification
+     - ``test-ath_fp16`` checks ``ath_fp16_round`` and ``ath_fp16_widen`` against a
+       model written from the rules with integer arithmetic on the bit fields: every
+       binary16 value widened and rounded back, every single exponent with mantissas at,
+       just below and just above each tie, with and without sticky bits, the overflow
+       threshold (65,504, 0x477F_EFFF, 65,520 and their neighbours), the subnormal and
+       zero boundary (2^-24, 2^-25, their neighbours and subnormal ties), single
+       subnormals, ±0, ±infinity, signalling and quiet NaNs of both signs with payloads in
+       the low 13 bits and in the top 9 bits, and several million random singles on a
+       fixed seed. It counts each rounding class (tie to even up, tie to even down,
+       overflow to infinity, underflow to zero, subnormal result, NaN quieted), fails
+       when one was never met, and stops at the first mismatch with the input, expected
+       and seen values
+   * - Rounding a widened value gives back every binary16 value, and every NaN its
+       quieted form
+     - ``make formal`` (fp16 round trip, a SymbiYosys proof over ``ath_fp16_widen``
+       followed by ``ath_fp16_round``)
+   * - The input unit rounds every ray, from the stream and from the restore port, with
+       no added cycle, so the store, the key pipeline and the NaN counter see only the
+       rounded ray
+     - ``test-ath_ingest_fp16``: the cases of ``test-ath_ingest`` in the FP16 build, with
+       every store write and key pipeline input checked against a rounding function of
+       the testbench, restore-port rays included, and every hand-over in the cycle of the
+       FP32 build
+   * - The store holds 154-bit payloads, and its skid entries and skid read follow the
+       width
+     - ``test-ath_store_fp16`` (the cases of ``test-ath_store``, read after write via
+       skid and follow every write among them)
+   * - Dispatch widens the payload between the store's read register and the output beat
+       register, and before the save writer, with no added cycle. A held beat keeps its
+       data while TVALID is high and TREADY low
+     - ``test-ath_dispatch_fp16`` (widening checked against the testbench's own function,
+       output beats held under TREADY low, save data)
+   * - CONFIG reads 1 in the FP16 build and 0 in the FP32 build, refuses writes with
+       PSLVERR whatever the strobes, and ID reads 0x4154_0104 in both builds
+     - ``test-ath_regs_fp16``, ``test-ath_regs``, ``fp16_registers`` in both builds
+   * - The main path on the rounded ray: order, packets, batches and the ray targets
+     - ``smoke``, ``random_traffic`` (random output backpressure and input gaps),
+       ``throughput`` (0.45 rays per cycle and the 3,500-cycle bound), ``identical_1024``
+   * - Keys of the rounded ray: the octant from the sign bits, cells of far and special
+       origins
+     - ``corner_octant``, ``corner_far``, and the ``cells_fp16_*`` runs, which compare the
+       reference model and the block with keys from ``dv/scripts/cells.py``. In FP16 mode
+       the script rounds with NumPy's own float16 conversion and applies the NaN rule of
+       the specification itself. The vector files hold ties and the values just below and
+       above them, sticky bits, 65,504, 0x477F_EFFF and 65,520, 2^-24, 2^-25 and their
+       neighbours, subnormal results, single subnormals, ±0, ±infinity, NaNs with
+       payloads in the low and the top bits, and origins within one binary16 spacing of
+       a cell edge on both sides
+   * - Rays leave bit-exact as the rounded ray, with its keys and order
+     - ``fp16_rounding_ports``: rays whose eight floats are rounding corners (ties to even
+       up and down, just below and above ties, sticky bits, 65,504, 0x477F_EFFF, 65,520,
+       2^-24, 2^-25 and their neighbours, subnormal results, single subnormals, ±0,
+       ±infinity)
+   * - NaN rays keep flag [4], the NaN key and CNT_NAN_RAYS, and leave with the quieted
+       payload
+     - ``fp16_nan_rays``: signalling and quiet NaNs of both signs with payloads only in
+       the low 13 bits and in the top bits, in every lane
+   * - The sign survives rounding, so -0.0 and infinite direction components select the
+       octant of the unrounded ray
+     - ``fp16_directions`` (also directions that round to 0 or overflow to infinity)
+   * - Cells come from the rounded origin
+     - ``fp16_far_origins``: origins far off the grid and beyond the cell range, and
+       origins within one binary16 spacing of a cell edge on both sides
+   * - With box bounds rounded by the driver, every ray inside the unrounded box matches
+     - ``fp16_treelet_faces``: treelet mode with rays within one binary16 spacing of each
+       face, inside and outside, the specification's example (e = -6, base x 6144, a box
+       from x = 100.03 and a ray at 100.031) among them
+   * - Records of the FP32 build are rounded on restore, and records of the FP16 build
+       come back bit-exact
+     - ``fp16_restore_fp32_records`` (singles that binary16 cannot hold and NaN payloads
+       in the low bits), ``fp16_round_trip`` (the records hold the widened rounded ray),
+       ``save_basic``, ``restore_basic``, ``round_trip``
+   * - AXI error responses on save and restore, an abort and a save in pass 2 with the
+       output stalled and the store full
+     - ``save_slverr``, ``restore_decerr``, ``abort_pass2_stalled``,
+       ``save_pass2_stalled``
+   * - The restore reader's rate and burst rules
+     - ``restore_rate``, ``restore_burst_limit``
+   * - A bypass ray read back from the store while its write still waits in a skid entry
+       leaves with its payload exact
+     - ``fp16_bypass_skid`` (bypass traffic at full rate beside a dispatching sorted batch,
+       so reads meet writes on one bank)
+   * - Every cycle rule of the FP32 build holds, because rounding and widening add no
+       cycle
+     - ``config_timing``, ``marker_cycle``, and the scoreboard at the key pipeline's input
+       in every test
+   * - Reset in mid-traffic and at the first edge, and the first accesses after reset
+     - ``reset_mid``, ``reset_edge``, ``fp16_reset_first_access`` (a ray, an APB access
+       and a packet transfer in the first cycle after reset ends)
+   * - The dispatch delay while a save runs (FP32 build)
+     - ``save_delay_bound``: a SAVE of a context holding 1,000 rays of one batch, a full
+       batch of another context behind it, the write channel always ready and no output
+       backpressure. It checks the delay of the second batch against the specification's
+       statement (about 2D cycles), prints both batches' close-to-dispatch figures as
+       ``MEASURE`` lines and prints the comparison with the 3,500-cycle target, which this
+       case misses
+
+The cover points of the rounding classes are in ``dv/coverage/tb_cover_fp16.sv``, bound
+into ``ath_rsu`` of the FP16 build. The testbench classes each float of every ray
+accepted at the ray input, so they count only in FP16 runs. They have not been counted in
+a full ``make coverage`` run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Name
+     - What it shows
+   * - ``cp_fp16_tie_up``
+     - A float is a tie and rounds up to the even mantissa
+   * - ``cp_fp16_tie_down``
+     - A float is a tie and rounds down to the even mantissa
+   * - ``cp_fp16_overflow``
+     - A finite float rounds to infinity
+   * - ``cp_fp16_underflow``
+     - A non-zero float rounds to zero
+   * - ``cp_fp16_subnormal``
+     - A float rounds to a binary16 subnormal
+   * - ``cp_fp16_nan_quieted``
+     - A signalling NaN is quieted
 
 Cover points
 ------------

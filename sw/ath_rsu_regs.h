@@ -17,6 +17,7 @@
 #define ATH_RSU_RESTORE_COUNT       0x02Cu
 #define ATH_RSU_SAVE_RECORDS        0x030u
 #define ATH_RSU_RESTORE_RECORDS     0x034u
+#define ATH_RSU_CONFIG              0x038u
 #define ATH_RSU_STATUS              0x040u
 #define ATH_RSU_IRQ_STATUS          0x044u
 #define ATH_RSU_IRQ_ENABLE          0x048u
@@ -80,8 +81,8 @@
 #define ATH_RSU_CNT_HIT_CLOSE_TIMEOUT   0x264u
 #define ATH_RSU_CNT_HIT_OUT_STALL   0x268u
 
-/* ID: block code, major and minor version (release 1.3) */
-#define ATH_RSU_ID_VALUE            0x41540103u
+/* ID: block code, major and minor version (release 1.4, both builds) */
+#define ATH_RSU_ID_VALUE            0x41540104u
 #define ATH_RSU_ID_CODE_SHIFT       16u
 #define ATH_RSU_ID_CODE_MASK        0xFFFF0000u
 #define ATH_RSU_ID_CODE             0x4154u
@@ -89,6 +90,9 @@
 #define ATH_RSU_ID_MAJOR_MASK       0x0000FF00u
 #define ATH_RSU_ID_MINOR_SHIFT      0u
 #define ATH_RSU_ID_MINOR_MASK       0x000000FFu
+
+/* CONFIG, read only: build options */
+#define ATH_RSU_CONFIG_PAYLOAD_FP16 0x00000001u
 
 /* CTRL */
 #define ATH_RSU_CTRL_COUNTER_CLEAR  0x00000001u
