@@ -24,11 +24,13 @@ if [[ ${1:-} == --row ]]; then
     exit 0
   fi
   target=${test#test-}
-  if ! make -s -C "$dir" "build/$target/Vtb_$target" JOBS=2 >"$dir/build.log" 2>&1; then
+  # An FP16 build of a unit test keeps the testbench's own name
+  binary="build/$target/Vtb_${target%_fp16}"
+  if ! make -s -C "$dir" "$binary" JOBS=2 >"$dir/build.log" 2>&1; then
     echo "BUILD-ERROR" >"$dir/result"
     exit 0
   fi
-  (cd "$dir" && timeout "$limit" "build/$target/Vtb_$target" +verilator+rand+reset+2 +verilator+seed+1 >run.log 2>&1)
+  (cd "$dir" && timeout "$limit" "$binary" +verilator+rand+reset+2 +verilator+seed+1 >run.log 2>&1)
   status=$?
   if [[ $status -eq 124 ]]; then
     echo "TIMEOUT" >"$dir/result"
