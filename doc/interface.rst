@@ -30,7 +30,10 @@ every AXI4 valid and ready output
 low whenever their TVALID is low. They stay low through the first cycle after reset, the first
 cycle with ``i_rst_n`` high, and the ports work from the second cycle after reset. For
 example, with ``i_rst_n`` sampled low at edges 1 to 4 and high from edge 5, the ports are
-low from edge 1 to edge 5 and the first transfer can happen at edge 6.
+low from edge 1 to edge 5 and the first transfer can happen at edge 6. The hit input is
+one cycle later, because ``o_hit_tready`` comes from a flip-flop of the hit path that
+leaves reset with the rest of the block: it is first high in the third cycle after reset,
+and the first hit can be taken at edge 7.
 
 A transfer at the first edge with ``i_rst_n`` low still takes place at the port, because
 the block itself is reset only at the next edge, and whatever it carried in is lost to
