@@ -24,8 +24,9 @@ if [[ ${1:-} == --row ]]; then
     exit 0
   fi
   target=${test#test-}
-  # An FP16 build of a unit test keeps the testbench's own name
-  binary="build/$target/Vtb_${target%_fp16}"
+  # An FP16 build of a unit test (test-<unit>_fp16) keeps the testbench's own name
+  binary="build/$target/Vtb_$target"
+  [[ -d dv/unit/$target ]] || binary="build/$target/Vtb_${target%_fp16}"
   if ! make -s -C "$dir" "$binary" JOBS=2 >"$dir/build.log" 2>&1; then
     echo "BUILD-ERROR" >"$dir/result"
     exit 0
