@@ -7,7 +7,7 @@ JOBS ?= $(shell nproc)
 
 RTL_F := rtl/ath_rsu.f
 UNITS := ath_merge ath_rungen ath_runmem ath_keygen ath_ingest ath_store ath_batch ath_dispatch ath_regs ath_ctx ath_ctx_save ath_ctx_restore \
-	ath_hit_gather ath_hit_store ath_hit_drain
+	ath_hit_gather ath_hit_store ath_hit_drain ath_fp16
 
 SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -O2 -CFLAGS -O1
@@ -17,18 +17,28 @@ RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 
 all: lint test elab
 
-# Lint: Verilator -Wall and slang on the simulation and the synthesis builds
+# Lint: Verilator -Wall and slang on the simulation and the synthesis views, FP32 build first,
+# then the FP16 build
 lint:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module ath_rsu
 	$(VERILATOR) --lint-only -Wall -DSYNTHESIS rtl/lint.vlt -f $(RTL_F) syn/fakeram_models.v --top-module ath_rsu
 	slang --quiet -f $(RTL_F) --top ath_rsu
 	slang --quiet -DSYNTHESIS -f $(RTL_F) syn/fakeram_models.v --top ath_rsu
+	$(VERILATOR) --lint-only -Wall -GPAYLOAD_FP16=1 rtl/lint.vlt -f $(RTL_F) --top-module ath_rsu
+	$(VERILATOR) --lint-only -Wall -GPAYLOAD_FP16=1 -DSYNTHESIS rtl/lint.vlt -f $(RTL_F) syn/fakeram_models.v \
+		--top-module ath_rsu
+	slang --quiet -G PAYLOAD_FP16=1 -f $(RTL_F) --top ath_rsu
+	slang --quiet -G PAYLOAD_FP16=1 -DSYNTHESIS -f $(RTL_F) syn/fakeram_models.v --top ath_rsu
 	@echo "lint: clean"
 
-# Elaboration checks in Yosys
+# Elaboration checks in Yosys on both builds. The front end elaborates as it reads, so the
+# FP16 build is read again with the parameter set rather than changed with chparam.
+ELAB_READ = read_slang -DSYNTHESIS $(1) -f $(RTL_F) syn/fakeram_models.v --top ath_rsu
+
 elab:
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+	yosys -q -l $(BUILD)/elab/elab.log -p '$(call ELAB_READ); script syn/elab.ys'
+	yosys -q -l $(BUILD)/elab/elab_fp16.log -p '$(call ELAB_READ,-G PAYLOAD_FP16=1); script syn/elab.ys'
 	@echo "elab: clean"
 
 # Unit testbenches: dv/unit/<unit>/tb.f builds module tb_<unit>
@@ -44,7 +54,7 @@ endef
 $(foreach unit,$(UNITS),$(eval $(call unit_rules,$(unit))))
 
 # The same testbenches in the FP16 build: test-<unit>_fp16 sets PAYLOAD_FP16 on tb_<unit>
-FP16_UNITS := ath_ingest ath_store ath_dispatch
+FP16_UNITS := ath_ingest ath_store ath_dispatch ath_regs
 define unit_fp16_rules
 $(BUILD)/$(1)_fp16/Vtb_$(1): FORCE
 	@mkdir -p $(BUILD)/$(1)_fp16
@@ -64,8 +74,10 @@ $(foreach unit,$(FP16_UNITS),$(eval $(call unit_fp16_rules,$(unit))))
 KNOWN_FAIL ?= $(KNOWN_FAIL_TESTS)
 
 # Every unit and top-level test, with one summary line
+# Both top-level builds come first with every job, since the runs build with two
 test:
-	KNOWN_FAIL="$(KNOWN_FAIL)" dv/scripts/run_tests.sh $(addprefix test-,$(UNITS)) $(addprefix top-test-,$(TOP_TESTS))
+	$(MAKE) --no-print-directory -j2 top-build top16-build
+	KNOWN_FAIL="$(KNOWN_FAIL)" dv/scripts/run_tests.sh $(addprefix test-,$(UNITS)) $(addprefix top-test-,$(TOP_TESTS)) $(addprefix top16-test-,$(TOP_FP16_TESTS))
 
 # Every test on each seed of SEEDS (outside CI), one summary line per seed and a total. The
 # top-level testbench is built before the first seed so that the runs only share it.
@@ -86,9 +98,12 @@ clean:
 	rm -rf $(BUILD)
 
 # Synthesis of the full block with the OpenROAD flow, timed after floorplan (outside CI)
-# FLOW_HOME comes from the environment of the flow installation
+# FLOW_HOME comes from the environment of the flow installation. PAYLOAD_FP16=1 gives the FP16
+# build, in a flow variant of its own so that both builds' results can sit side by side.
+PAYLOAD_FP16 ?= 0
+SYNTH_VARIANT = $(if $(filter 1,$(PAYLOAD_FP16)),full_fp16,full)
 SYNTH_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	WORK_HOME=$(CURDIR)/$(BUILD)/syn FLOW_VARIANT=full
+	WORK_HOME=$(CURDIR)/$(BUILD)/syn FLOW_VARIANT=$(SYNTH_VARIANT) PAYLOAD_FP16=$(PAYLOAD_FP16)
 
 # The port path check and the storage report both run, so one failure does not hide the other
 synth:
@@ -96,8 +111,9 @@ synth:
 	$(SYNTH_FLOW) floorplan
 	@status=0; \
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/port_paths.tcl RUN_LOG_NAME_STEM=port_paths || status=1; \
-	python3 syn/report.py $(BUILD)/syn/reports/asap7/ath_rsu/full \
-		--netlist $(BUILD)/syn/results/asap7/ath_rsu/full/1_2_yosys.v || status=1; \
+	python3 syn/report.py $(BUILD)/syn/reports/asap7/ath_rsu/$(SYNTH_VARIANT) \
+		--netlist $(BUILD)/syn/results/asap7/ath_rsu/$(SYNTH_VARIANT)/1_2_yosys.v \
+		$(if $(filter 1,$(PAYLOAD_FP16)),--payload-fp16) || status=1; \
 	exit $$status
 
 # Layout of each unit on its own with the stock OpenROAD flow (outside CI). The block is too

@@ -21,6 +21,11 @@ package tb_model_pkg;
   localparam logic [31:0] TREE_HI_MASK = 32'hBFFF_FFFF;
   localparam int unsigned NO_TREELET = 31;
 
+  // Set by the scoreboard in the FP16 build, where key_of(), treelet_box() and as_built() work
+  // on floats rounded to binary16 as the block does. Verilator refuses a package variable in
+  // a function that is not inlined, so only those small wrappers read it.
+  bit payload_fp16 = 0;
+
   function automatic bit is_nan(input logic [31:0] f);
     /*verilator no_inline_task*/
     return f[30:23] == 8'hFF && f[22:0] != 0;
@@ -90,6 +95,117 @@ package tb_model_pkg;
     /*verilator no_inline_task*/
     for (int i = 0; i < N_LANES; i++) if (is_nan(lane(data, i))) return 1;
     return 0;
+  endfunction
+
+  // Single to binary16, roundTiesToEven. We count the result in quanta of 2^quantum, the
+  // spacing of binary16 at the single's exponent, and never below the subnormal spacing 2^-24.
+  function automatic logic [15:0] half_of(input logic [31:0] f);
+    /*verilator no_inline_task*/
+    longint unsigned mantissa, count, rest, tie;
+    int exponent, quantum, shift;
+    logic sign;
+    sign = f[31];
+
+    // Infinities, NaNs, zeros and single subnormals
+    if (f[30:23] == 8'hFF) return f[22:0] == 0 ? {sign, 5'h1F, 10'h000} : {sign, 5'h1F, 1'b1, f[21:13]};
+    if (f[30:23] == 0) return {sign, 15'd0};
+
+    // f is mantissa * 2^(exponent - 23)
+    mantissa = {1'b1, f[22:0]};
+    exponent = int'(f[30:23]) - 127;
+    quantum = exponent - 10 > -24 ? exponent - 10 : -24;
+    shift = quantum - (exponent - 23);
+    if (shift > 30) return {sign, 15'd0};
+    count = mantissa >> shift;
+    rest = mantissa & ((64'd1 << shift) - 1);
+    tie = 64'd1 << (shift - 1);
+    if (rest > tie || (rest == tie && count[0])) count++;
+
+    // A carry past 11 bits moves to the next binade
+    if (count >= 2048) begin
+      count >>= 1;
+      quantum++;
+    end
+    if (count < 1024) return {sign, 5'd0, 10'(count)};
+    if (quantum + 25 >= 31) return {sign, 5'h1F, 10'h000};
+    return {sign, 5'(quantum + 25), 10'(count)};
+  endfunction
+
+  // Binary16 to single, exact
+  function automatic logic [31:0] single_of(input logic [15:0] h);
+    /*verilator no_inline_task*/
+    int top;
+    if (h[14:10] == 5'h1F) return {h[15], 8'hFF, h[9:0], 13'd0};
+    if (h[14:10] != 0) return {h[15], 8'(int'(h[14:10]) + 112), h[9:0], 13'd0};
+    if (h[9:0] == 0) return {h[15], 31'd0};
+    top = 0;
+    for (int i = 0; i < 10; i++) if (h[i]) top = i;
+    return {h[15], 8'(top + 103), 23'({h[9:0], 13'd0} << (10 - top))};
+  endfunction
+
+  function automatic logic [31:0] rounded(input logic [31:0] f);
+    /*verilator no_inline_task*/
+    return single_of(half_of(f));
+  endfunction
+
+  function automatic logic [TDATA_W-1:0] rounded_data(input logic [TDATA_W-1:0] data);
+    /*verilator no_inline_task*/
+    logic [TDATA_W-1:0] result;
+    for (int i = 0; i < N_LANES; i++) result[32*i+:32] = rounded(data[32*i+:32]);
+    return result;
+  endfunction
+
+  // The ray as the block keeps it: rounded in the FP16 build, unchanged in the FP32 build
+  function automatic payload_t as_built(input payload_t ray);
+    payload_t result;
+    result = ray;
+    if (payload_fp16) result.data = rounded_data(ray.data);
+    return result;
+  endfunction
+
+  // Rounding examples of the specification and every binary16 value widened and rounded back
+  localparam logic [31:0] HALF_EXAMPLES[25][3] = '{
+      '{32'h3F80_0000, 16'h3C00, 32'h3F80_0000},
+      '{32'h3F80_1000, 16'h3C00, 32'h3F80_0000},
+      '{32'h3F80_3000, 16'h3C02, 32'h3F80_4000},
+      '{32'h3F80_1001, 16'h3C01, 32'h3F80_2000},
+      '{32'h477F_E000, 16'h7BFF, 32'h477F_E000},
+      '{32'h477F_EFFF, 16'h7BFF, 32'h477F_E000},
+      '{32'h477F_F000, 16'h7C00, 32'h7F80_0000},
+      '{32'h3380_0000, 16'h0001, 32'h3380_0000},
+      '{32'h3300_0000, 16'h0000, 32'h0000_0000},
+      '{32'h3300_0001, 16'h0001, 32'h3380_0000},
+      '{32'h33C0_0000, 16'h0002, 32'h3400_0000},
+      '{32'h3420_0000, 16'h0002, 32'h3400_0000},
+      '{32'h387F_C000, 16'h03FF, 32'h387F_C000},
+      '{32'h387F_E000, 16'h0400, 32'h3880_0000},
+      '{32'h8000_0001, 16'h8000, 32'h8000_0000},
+      '{32'h8000_0000, 16'h8000, 32'h8000_0000},
+      '{32'hFF80_0000, 16'hFC00, 32'hFF80_0000},
+      '{32'h7F80_0001, 16'h7E00, 32'h7FC0_0000},
+      '{32'hFFC0_0000, 16'hFE00, 32'hFFC0_0000},
+      '{32'h7FBF_E000, 16'h7FFF, 32'h7FFF_E000},
+      '{32'hC77F_F000, 16'hFC00, 32'hFF80_0000},
+      '{32'h387F_F000, 16'h0400, 32'h3880_0000},
+      '{32'h0040_0000, 16'h0000, 32'h0000_0000},
+      '{32'h42C8_0F5C, 16'h5640, 32'h42C8_0000},
+      '{32'h42C8_0FDF, 16'h5640, 32'h42C8_0000}
+  };
+
+  function automatic void half_selftest();
+    /*verilator no_inline_task*/
+    foreach (HALF_EXAMPLES[i])
+      if (half_of(HALF_EXAMPLES[i][0]) != 16'(HALF_EXAMPLES[i][1]) ||
+          rounded(HALF_EXAMPLES[i][0]) != HALF_EXAMPLES[i][2])
+        $fatal(1, "model: 0x%08h rounds to 0x%04h and widens to 0x%08h", HALF_EXAMPLES[i][0],
+               half_of(HALF_EXAMPLES[i][0]), rounded(HALF_EXAMPLES[i][0]));
+    for (int h = 0; h < 65536; h++) begin
+      logic [15:0] value, back;
+      value = 16'(h);
+      back = half_of(single_of(value));
+      if (value[14:10] == 5'h1F && value[9:0] != 0) value[9] = 1'b1;
+      if (back != value) $fatal(1, "model: binary16 0x%04h comes back as 0x%04h", h, back);
+    end
   endfunction
 
   // Magnitude as mantissa times 2^scale, denormals included
@@ -272,21 +388,20 @@ package tb_model_pkg;
     return key;
   endfunction
 
-  // Key in origin or direction mode, which never read the treelet table
+  // Key in origin or direction mode, which never read the treelet table, of the ray as the
+  // build keeps it
   function automatic key_t key_of(input payload_t ray, input grid_t grid);
-    /*verilator no_inline_task*/
     if (grid.mode == KEY_TREELET)
       $fatal(1, "model: a treelet key needs the table (key_with_table)");
-    return key_with_table(ray, grid, treelet_table_reset());
+    return key_with_table(as_built(ray), grid, treelet_table_reset());
   endfunction
 
   // Driver conversion of a float box to the cells of a grid. Each bound is clamped to the
   // grid, and a box wholly off the grid on some axis is left disabled, because its clamped
   // slab along the edge would take on-grid rays of other boxes.
-  function automatic void treelet_box(input logic [31:0] minimum[3],
-                                      input logic [31:0] maximum[3], input grid_t grid,
-                                      output bit enable,
-                                      output int unsigned low[3], output int unsigned high[3]);
+  function automatic void box_cells(input logic [31:0] minimum[3], input logic [31:0] maximum[3],
+                                    input grid_t grid, output bit enable,
+                                    output int unsigned low[3], output int unsigned high[3]);
     /*verilator no_inline_task*/
     enable = 1;
     for (int axis = 0; axis < 3; axis++) begin
@@ -298,6 +413,20 @@ package tb_model_pkg;
       low[axis] = cell_of(minimum[axis], int'(grid.exponent), int'(grid.base[axis]));
       high[axis] = cell_of(maximum[axis], int'(grid.exponent), int'(grid.base[axis]));
     end
+  endfunction
+
+  // The FP16 driver rounds each bound to binary16 first, so every ray inside the box still
+  // matches once it is rounded
+  function automatic void treelet_box(input logic [31:0] minimum[3],
+                                      input logic [31:0] maximum[3], input grid_t grid,
+                                      output bit enable,
+                                      output int unsigned low[3], output int unsigned high[3]);
+    logic [31:0] lower[3], upper[3];
+    for (int axis = 0; axis < 3; axis++) begin
+      lower[axis] = payload_fp16 ? rounded(minimum[axis]) : minimum[axis];
+      upper[axis] = payload_fp16 ? rounded(maximum[axis]) : maximum[axis];
+    end
+    box_cells(lower, upper, grid, enable, low, high);
   endfunction
 
   // Treelet key examples of the specification, with entries 0 and 3
@@ -356,8 +485,8 @@ package tb_model_pkg;
       $fatal(1, "model: NaN treelet key");
 
     // A box with x from -5000 to -2000 at e 0 and base 0 is left disabled
-    treelet_box('{32'hC59C_4000, 32'h0000_0000, 32'h0000_0000},
-                '{32'hC4FA_0000, 32'h4348_0000, 32'h4348_0000}, grid, enable, low, high);
+    box_cells('{32'hC59C_4000, 32'h0000_0000, 32'h0000_0000},
+              '{32'hC4FA_0000, 32'h4348_0000, 32'h4348_0000}, grid, enable, low, high);
     if (enable || low[0] != 0 || high[0] != 0 || high[1] != 200 || high[2] != 200)
       $fatal(1, "model: off-grid box converts to enable %0d", enable);
   endfunction

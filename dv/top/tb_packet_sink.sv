@@ -50,6 +50,15 @@ module tb_packet_sink
 
   initial tready = 1'b0;
 
+  // Random TREADY for a whole run, until a test sets its own pattern
+  initial begin
+    int unsigned percent;
+    if ($value$plusargs("pkt_ready_percent=%d", percent)) begin
+      if (percent == 0 || percent > 100) $fatal(1, "sink: +pkt_ready_percent=%0d", percent);
+      set_random(percent);
+    end
+  end
+
   always @(posedge clk) cycle++;
 
   // Protocol checks on the held beat

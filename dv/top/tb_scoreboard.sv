@@ -4,7 +4,9 @@
 module tb_scoreboard
   import ath_pkg::*;
   import tb_model_pkg::*;
-(
+#(
+    parameter bit PAYLOAD_FP16 = 1'b0
+) (
     input logic                  clk,
     input logic                  rst_n,
     // ray input
@@ -79,8 +81,8 @@ module tb_scoreboard
     input logic [           1:0] rresp
 );
 
-  // ID of release 1.3, as the register table gives it
-  localparam logic [31:0] ID_READ = 32'h4154_0103;
+  // ID of release 1.4 in both builds
+  localparam logic [31:0] ID_READ = 32'h4154_0104;
 
   localparam int unsigned DRAIN_BOUND = 3500;
   localparam int unsigned BYPASS_SHARE_GAP = 48;
@@ -304,8 +306,11 @@ module tb_scoreboard
   longint aw_valid_since, ar_valid_since;
   bit aw_valid_prev, ar_valid_prev;
 
-  // Measurements and switches
+  // Measurements and switches. Under the random output backpressure of a whole run, only
+  // batches that met no stall are held to the close-to-dispatch bound, since the bound is
+  // stated for an output that keeps up.
   bit bound_check = 1;
+  bit bound_backpressured = 1;
   bit reserve_check = 0;
   logic [COUNT_W-1:0] occupancy_prev[N_CTX];
   longint max_occupancy[N_CTX];
@@ -472,6 +477,8 @@ module tb_scoreboard
 
   initial begin
     treelet_selftest();
+    half_selftest();
+    payload_fp16 = PAYLOAD_FP16;
     model_reset();
     clear_measurements();
     for (int c = 0; c < N_CTX; c++) occupancy_prev[c] = 0;
@@ -581,7 +588,7 @@ module tb_scoreboard
     write_only = 0;
     if (a[1:0] != 0) return 0;
     case (a)
-      REG_ID, REG_SAVE_RECORDS, REG_RESTORE_RECORDS, REG_STATUS, REG_FREE_COUNT: begin
+      REG_ID, REG_CONFIG, REG_SAVE_RECORDS, REG_RESTORE_RECORDS, REG_STATUS, REG_FREE_COUNT: begin
         read_only = 1;
         return 1;
       end
@@ -687,7 +694,7 @@ module tb_scoreboard
 
   // Key a ray of the given context would take in the key pipeline now
   function automatic key_t key_now(input payload_t ray);
-    return key_with_table(ray, grid[int'(ray.user.ctx)], tree);
+    return key_with_table(as_built(ray), grid[int'(ray.user.ctx)], tree);
   endfunction
 
   // Predicted PSLVERR of a write, applied to the mirror when legal
@@ -872,6 +879,10 @@ module tb_scoreboard
         data = ID_READ;
         mask = '1;
       end
+      REG_CONFIG: begin
+        data = 32'(PAYLOAD_FP16);
+        mask = '1;
+      end
       REG_SAVE_RECORDS: begin
         data = 32'(save_records_value);
         mask = save_records_known ? '1 : 32'hFFFF_0000;
@@ -920,11 +931,11 @@ module tb_scoreboard
     ray_t ray;
     int c;
     c = payload.user.ctx;
-    ray.payload = payload;
+    ray.payload = as_built(payload);
     ray.raw_user = payload.user;
     ray.payload.user.flags[7:4] = 0;
-    ray.key = key_with_table(payload, grid[c], tree);
-    ray.nan = ray_has_nan(payload.data);
+    ray.key = key_with_table(ray.payload, grid[c], tree);
+    ray.nan = ray_has_nan(ray.payload.data);
     ray.bypass = bypass[c];
     ray.restored = 0;
     ray.saved = 0;
@@ -1187,7 +1198,8 @@ module tb_scoreboard
         if (latency > max_close_to_dispatch_backpressured)
           max_close_to_dispatch_backpressured = latency;
       end else if (latency > max_close_to_dispatch) max_close_to_dispatch = latency;
-      if (bound_check && latency > DRAIN_BOUND)
+      if (bound_check && latency > DRAIN_BOUND &&
+          (bound_backpressured || stall_total == batches[b].stalls_at_close))
         $fatal(1, "scoreboard: batch %0d of %0d rays took %0d cycles from close to its last dispatch, bound %0d",
                b, batches[b].size, latency, DRAIN_BOUND);
     end
@@ -1888,11 +1900,11 @@ module tb_scoreboard
       $fatal(1, "scoreboard: restore record %0d read at cycle %0d differs from memory at the RESTORE command",
              n, when);
     restore_arrived++;
-    ray.payload = record;
+    ray.payload = as_built(record);
     ray.raw_user = record.user;
     ray.payload.user.flags[7:4] = 0;
-    ray.key = key_with_table(record, grid[c], tree);
-    ray.nan = ray_has_nan(record.data);
+    ray.key = key_with_table(ray.payload, grid[c], tree);
+    ray.nan = ray_has_nan(ray.payload.data);
     ray.bypass = bypass[c];
     ray.restored = 1;
     ray.saved = 0;

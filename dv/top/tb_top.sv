@@ -1,7 +1,9 @@
 // Top-level testbench of the ray stream reorderer
 `timescale 1ps / 1ps
 
-module tb_top;
+module tb_top #(
+    parameter bit PAYLOAD_FP16 = 1'b0
+);
   import ath_pkg::*;
   import tb_model_pkg::*;
 
@@ -70,7 +72,9 @@ module tb_top;
 `ifdef GATE_LEVEL
   tb_gate_rsu u_dut (
 `else
-  ath_rsu u_dut (
+  ath_rsu #(
+      .PAYLOAD_FP16(PAYLOAD_FP16)
+  ) u_dut (
 `endif
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -212,7 +216,9 @@ module tb_top;
   );
 
   // Reference model and scoreboard on the ports and the observation points
-  tb_scoreboard u_scoreboard (
+  tb_scoreboard #(
+      .PAYLOAD_FP16(PAYLOAD_FP16)
+  ) u_scoreboard (
       .clk           (clk),
       .rst_n         (rst_n),
       .ray_tvalid    (ray_tvalid),
@@ -316,6 +322,10 @@ module tb_top;
   `include "tb_top_tests_review.svh"
   `include "tb_top_tests_restore.svh"
   `include "tb_top_tests_treelet.svh"
+  `include "tb_top_tests_fp16.svh"
+
+  // A run under random output backpressure holds only unstalled batches to the drain bound
+  initial if ($test$plusargs("pkt_ready_percent=")) u_scoreboard.bound_backpressured = 0;
 
   initial begin
     u_memory.expect_idle = 1;
@@ -324,7 +334,9 @@ module tb_top;
     // Every test runs in a fork of its own, which Verilator compiles into a function of its
     // own, so the build splits into files that compile in parallel. Called inline, all tests
     // made one function that took over ten minutes in one compiler process.
-    case (test_name)
+    if (test_name.substr(0, 4) == "fp16_" || test_name == "save_delay_bound")
+      fork run_fp16_test(test_name); join
+    else case (test_name)
       "smoke": fork test_smoke(); join
       "random_traffic": fork test_random_traffic(); join
       "corner_octant": fork test_corner_octant(); join

@@ -118,8 +118,8 @@ localparam int OP_ABORT = 4;
 localparam int OP_SAVE = 5;
 localparam int OP_RESTORE = 6;
 
-// ID of release 1.2, as the register table gives it
-localparam logic [31:0] ID_RELEASE = 32'h4154_0103;
+// ID of release 1.4, as the register table gives it
+localparam logic [31:0] ID_RELEASE = 32'h4154_0104;
 
 task automatic configure_context(input int c, input int exponent, input int base_x,
                                  input int base_y, input int base_z, input bit bypass = 0);

@@ -337,11 +337,11 @@ task automatic check_record_output(input string name, input payload_t records[$]
              expected);
     if (seen == 0) continue;
     beat = u_sink.received[where[id]];
-    if (beat.user.ctx != CTX_W'(target) || beat.data !== records[n].data ||
+    if (beat.user.ctx != CTX_W'(target) || beat.data !== as_built(records[n]).data ||
         beat.user.flags[3:0] !== records[n].user.flags[3:0])
       $fatal(1, "%s: record %0d left as context %0d flags %04b TDATA 0x%h, expected context %0d flags %04b TDATA 0x%h",
              name, n, beat.user.ctx, beat.user.flags[3:0], beat.data, target,
-             records[n].user.flags[3:0], records[n].data);
+             records[n].user.flags[3:0], as_built(records[n]).data);
   end
 endtask
 

@@ -305,7 +305,7 @@ endtask
 function automatic bit probe_left(input payload_t probe);
   foreach (u_sink.received[i])
     if (u_sink.received[i].user.ray_id == probe.user.ray_id &&
-        u_sink.received[i].data == probe.data)
+        u_sink.received[i].data == as_built(probe).data)
       return 1;
   return 0;
 endfunction

@@ -148,9 +148,9 @@ task automatic check_save_split(input string name, input int c, input int first,
       $fatal(1, "%s: record %0d holds ID 0x%04h, which is no ray of context %0d accepted at the input",
              name, n, id, c);
     if (seen.exists(id)) $fatal(1, "%s: record %0d repeats ID 0x%04h", name, n, id);
-    if (record.data !== sent[id].data)
-      $fatal(1, "%s: record %0d (ID 0x%04h) holds TDATA 0x%h, the ray was accepted with 0x%h",
-             name, n, id, record.data, sent[id].data);
+    if (record.data !== as_built(sent[id]).data)
+      $fatal(1, "%s: record %0d (ID 0x%04h) holds TDATA 0x%h, the ray was accepted as 0x%h",
+             name, n, id, record.data, as_built(sent[id]).data);
     if (record.user !== sent[id].user)
       $fatal(1, "%s: record %0d (ID 0x%04h) holds TUSER 0x%07h, the ray was accepted with 0x%07h",
              name, n, id, record.user, sent[id].user);
@@ -189,7 +189,7 @@ task automatic check_restored_output(input string name, input payload_t restored
     beat = u_sink.received[i];
     id = int'(beat.user.ray_id);
     if (!index.exists(id)) continue;
-    expected = restored[index[id]];
+    expected = as_built(restored[index[id]]);
     if (beat.user.ctx != CTX_W'(target))
       $fatal(1, "%s: restored ray ID 0x%04h left as context %0d, expected context %0d", name, id,
              beat.user.ctx, target);
@@ -756,7 +756,7 @@ task automatic test_restore_rate();
     int id;
     record = saved_record(save_area, n, padding);
     id = int'(record.user.ray_id);
-    if (!index.exists(id) || padding != 0 || record !== restored[index[id]])
+    if (!index.exists(id) || padding != 0 || record !== as_built(restored[index[id]]))
       $fatal(1, "restore_rate: record %0d (ID 0x%04h) matches no restored ray as it entered", n,
              id);
     if (seen.exists(id)) $fatal(1, "restore_rate: record %0d repeats ID 0x%04h", n, id);

@@ -71,7 +71,7 @@ task automatic test_save_basic();
     logic [127:0] user_beat;
     record = read_record(base, n);
     user_beat = u_memory.read_line(longint'(base) + RECORD_BYTES * n + 32);
-    if (record != sent[order[n]] || user_beat[127:TUSER_W] != 0)
+    if (record != as_built(sent[order[n]]) || user_beat[127:TUSER_W] != 0)
       $fatal(1, "save_basic: record %0d holds ID 0x%04h, expected ray ID 0x%04h as sent", n,
              record.user.ray_id, sent[order[n]].user.ray_id);
   end
@@ -122,7 +122,7 @@ task automatic test_restore_basic();
     if (n < 0 || seen.exists(n)) $fatal(1, "restore_basic: ray ID 0x%04h unexpected or repeated",
                                         out.user.ray_id);
     seen[n] = 1;
-    if (out.data != written[n].data || out.user.ctx != 2 ||
+    if (out.data != as_built(written[n]).data || out.user.ctx != 2 ||
         out.user.flags[3:0] != written[n].user.flags[3:0])
       $fatal(1, "restore_basic: record %0d left as ID 0x%04h context %0d flags %08b", n,
              out.user.ray_id, out.user.ctx, out.user.flags);

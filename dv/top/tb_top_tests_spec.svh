@@ -787,7 +787,8 @@ task automatic restore_with_waiting(input string name, input int target, input b
       record = read_record(save_area, n);
       found = 0;
       foreach (records[i])
-        if (records[i].user.ray_id == record.user.ray_id && records[i].data == record.data &&
+        if (records[i].user.ray_id == record.user.ray_id &&
+            as_built(records[i]).data == record.data &&
             record.user.ctx == CTX_W'(target))
           found = 1;
       if (!found)

@@ -6,7 +6,7 @@ logic [31:0] tree_high_mirror[N_TREELETS];
 
 localparam logic [31:0] TREE_LOW_AT_RESET = 32'h3FFF_FFFF;
 localparam logic [31:0] TREE_HIGH_UNUSED = 32'h4000_0000;
-localparam logic [31:0] ID_TREELET_RELEASE = 32'h4154_0103;
+localparam logic [31:0] ID_TREELET_RELEASE = 32'h4154_0104;
 localparam int NO_MATCH = 31;
 
 function automatic logic [APB_ADDR_W-1:0] tree_address(input int entry, input bit high);
@@ -524,6 +524,36 @@ task automatic test_treelet_examples();
   key_log_on = 0;
 endtask
 
+// The corner tasks list their origins first and send them from one call site. The simulator
+// inlines every call of a task into the test's function, and about 80 sends made that one
+// function take most of the testbench's compile time.
+typedef struct {
+  int c;
+  logic [31:0] x;
+  logic [31:0] y;
+  logic [31:0] z;
+  int expected;
+} corner_point_t;
+
+corner_point_t corner_points[$];
+
+function automatic void add_corner_origin(input int c, input logic [31:0] x, input logic [31:0] y,
+                                          input logic [31:0] z, input int expected);
+  corner_points.push_back('{c: c, x: x, y: y, z: z, expected: expected});
+endfunction
+
+function automatic void add_corner_cell(input int c, input real x, input real y, input real z,
+                                        input int expected);
+  add_corner_origin(c, grid_float(c, 0, x), grid_float(c, 1, y), grid_float(c, 2, z), expected);
+endfunction
+
+task automatic send_corner_points(input string name);
+  foreach (corner_points[i])
+    send_treelet_origin(name, corner_points[i].c, corner_points[i].x, corner_points[i].y,
+                        corner_points[i].z, corner_points[i].expected);
+  corner_points.delete();
+endtask
+
 // Directed origins of round 0
 task automatic corner_points_table(input string name);
   int low[3] = '{100, 200, 300};
@@ -541,103 +571,105 @@ task automatic corner_points_table(input string name);
         2: origin[axis] = float_below(grid_float(1, axis, real'(high[axis] + 1)));
         default: origin[axis] = grid_float(1, axis, real'(high[axis] + 1));
       endcase
-      send_treelet_origin(name, 1, origin[0], origin[1], origin[2], side[0] ? NO_MATCH : 2);
+      add_corner_origin(1, origin[0], origin[1], origin[2], side[0] ? NO_MATCH : 2);
     end
   end
-  send_treelet_cell(name, 1, 100.0, 200.0, 300.0, 2);
-  send_treelet_cell(name, 1, 140.5, 260.5, 330.5, 2);
+  add_corner_cell(1, 100.0, 200.0, 300.0, 2);
+  add_corner_cell(1, 140.5, 260.5, 330.5, 2);
 
   // Overlaps: A with entry 5, entry 1 inside entry 5
-  send_treelet_cell(name, 1, 135.5, 250.5, 325.5, 2);
-  send_treelet_cell(name, 1, 135.5, 250.5, 320.0, 2);
-  send_treelet_cell(name, 1, 160.5, 280.5, 350.5, 5);
-  send_treelet_cell(name, 1, 172.5, 292.5, 392.5, 1);
-  send_treelet_cell(name, 1, 176.5, 292.5, 392.5, 5);
+  add_corner_cell(1, 135.5, 250.5, 325.5, 2);
+  add_corner_cell(1, 135.5, 250.5, 320.0, 2);
+  add_corner_cell(1, 160.5, 280.5, 350.5, 5);
+  add_corner_cell(1, 172.5, 292.5, 392.5, 1);
+  add_corner_cell(1, 176.5, 292.5, 392.5, 5);
 
   // Entry 4 is empty on y
-  send_treelet_cell(name, 1, 20.5, 7.5, 20.5, NO_MATCH);
-  send_treelet_cell(name, 1, 20.5, 5.5, 20.5, NO_MATCH);
-  send_treelet_cell(name, 1, 20.5, 10.5, 20.5, NO_MATCH);
+  add_corner_cell(1, 20.5, 7.5, 20.5, NO_MATCH);
+  add_corner_cell(1, 20.5, 5.5, 20.5, NO_MATCH);
+  add_corner_cell(1, 20.5, 10.5, 20.5, NO_MATCH);
 
   // Entries of contexts 0 and 2 and a disabled entry
-  send_treelet_cell(name, 1, 95.5, 195.5, 295.5, NO_MATCH);
-  send_treelet_cell(name, 1, 610.5, 610.5, 610.5, NO_MATCH);
-  send_treelet_cell(name, 1, 660.5, 660.5, 660.5, 9);
+  add_corner_cell(1, 95.5, 195.5, 295.5, NO_MATCH);
+  add_corner_cell(1, 610.5, 610.5, 610.5, NO_MATCH);
+  add_corner_cell(1, 660.5, 660.5, 660.5, 9);
 
   // Entry 7 at x = 0 and entry 8 at x = 1023, with origins clamped onto them
-  send_treelet_cell(name, 1, 0.0, 420.5, 420.5, 7);
-  send_treelet_cell(name, 1, 0.5, 420.5, 420.5, 7);
-  send_treelet_origin(name, 1, float_below(grid_float(1, 0, 0.0)), grid_float(1, 1, 420.5),
-                      grid_float(1, 2, 420.5), NO_MATCH);
-  send_treelet_cell(name, 1, -1.0e6, 420.5, 420.5, NO_MATCH);
-  send_treelet_origin(name, 1, FLOAT_NEG_INF, grid_float(1, 1, 420.5), grid_float(1, 2, 420.5),
-                      NO_MATCH);
-  send_treelet_cell(name, 1, 1023.0, 510.5, 510.5, 8);
-  send_treelet_cell(name, 1, 1023.5, 510.5, 510.5, 8);
-  send_treelet_cell(name, 1, 1024.0, 510.5, 510.5, NO_MATCH);
-  send_treelet_cell(name, 1, 5000.0, 510.5, 510.5, NO_MATCH);
-  send_treelet_origin(name, 1, FLOAT_INF, grid_float(1, 1, 510.5), grid_float(1, 2, 510.5),
-                      NO_MATCH);
-  send_treelet_origin(name, 1, FLOAT_MAX, grid_float(1, 1, 510.5), grid_float(1, 2, 510.5),
-                      NO_MATCH);
+  add_corner_cell(1, 0.0, 420.5, 420.5, 7);
+  add_corner_cell(1, 0.5, 420.5, 420.5, 7);
+  add_corner_origin(1, float_below(grid_float(1, 0, 0.0)), grid_float(1, 1, 420.5),
+                    grid_float(1, 2, 420.5), NO_MATCH);
+  add_corner_cell(1, -1.0e6, 420.5, 420.5, NO_MATCH);
+  add_corner_origin(1, FLOAT_NEG_INF, grid_float(1, 1, 420.5), grid_float(1, 2, 420.5),
+                    NO_MATCH);
+  add_corner_cell(1, 1023.0, 510.5, 510.5, 8);
+  add_corner_cell(1, 1023.5, 510.5, 510.5, 8);
+  add_corner_cell(1, 1024.0, 510.5, 510.5, NO_MATCH);
+  add_corner_cell(1, 5000.0, 510.5, 510.5, NO_MATCH);
+  add_corner_origin(1, FLOAT_INF, grid_float(1, 1, 510.5), grid_float(1, 2, 510.5),
+                    NO_MATCH);
+  add_corner_origin(1, FLOAT_MAX, grid_float(1, 1, 510.5), grid_float(1, 2, 510.5),
+                    NO_MATCH);
 
   // Entry 12 is the single cell at the grid's low corner, entry 13 a single cell inside
-  send_treelet_cell(name, 1, 0.0, 0.0, 0.0, 12);
-  send_treelet_cell(name, 1, 0.5, 0.5, 0.5, 12);
+  add_corner_cell(1, 0.0, 0.0, 0.0, 12);
+  add_corner_cell(1, 0.5, 0.5, 0.5, 12);
   for (int axis = 0; axis < 3; axis++) begin
     logic [31:0] origin[3];
     for (int other = 0; other < 3; other++) origin[other] = grid_float(1, other, 0.0);
     origin[axis] = float_below(origin[axis]);
-    send_treelet_origin(name, 1, origin[0], origin[1], origin[2], NO_MATCH);
+    add_corner_origin(1, origin[0], origin[1], origin[2], NO_MATCH);
   end
-  send_treelet_cell(name, 1, 300.5, 300.5, 300.5, 13);
-  send_treelet_cell(name, 1, 300.5, 300.5, 299.5, NO_MATCH);
-  send_treelet_cell(name, 1, 301.0, 300.5, 300.5, NO_MATCH);
+  add_corner_cell(1, 300.5, 300.5, 300.5, 13);
+  add_corner_cell(1, 300.5, 300.5, 299.5, NO_MATCH);
+  add_corner_cell(1, 301.0, 300.5, 300.5, NO_MATCH);
 
   // Entry 15 alone
-  send_treelet_cell(name, 1, 925.5, 125.5, 125.5, 15);
+  add_corner_cell(1, 925.5, 125.5, 125.5, 15);
 
   // Zeros and denormals land on box A's low corner, the negative denormal one cell out
-  send_treelet_origin(name, 1, FLOAT_ZERO, FLOAT_ZERO, FLOAT_ZERO, 2);
-  send_treelet_origin(name, 1, FLOAT_NEG_ZERO, FLOAT_NEG_ZERO, FLOAT_NEG_ZERO, 2);
-  send_treelet_origin(name, 1, FLOAT_NEG_ZERO, FLOAT_ZERO, FLOAT_NEG_ZERO, 2);
-  send_treelet_origin(name, 1, FLOAT_ZERO, grid_float(1, 1, 230.5), FLOAT_NEG_ZERO, 2);
-  send_treelet_origin(name, 1, 32'h0000_0001, FLOAT_ZERO, 32'h007F_FFFF, 2);
-  send_treelet_origin(name, 1, 32'h8000_0001, FLOAT_ZERO, FLOAT_ZERO, NO_MATCH);
-  send_treelet_origin(name, 1, FLOAT_ZERO, 32'h8000_0001, FLOAT_ZERO, NO_MATCH);
+  add_corner_origin(1, FLOAT_ZERO, FLOAT_ZERO, FLOAT_ZERO, 2);
+  add_corner_origin(1, FLOAT_NEG_ZERO, FLOAT_NEG_ZERO, FLOAT_NEG_ZERO, 2);
+  add_corner_origin(1, FLOAT_NEG_ZERO, FLOAT_ZERO, FLOAT_NEG_ZERO, 2);
+  add_corner_origin(1, FLOAT_ZERO, grid_float(1, 1, 230.5), FLOAT_NEG_ZERO, 2);
+  add_corner_origin(1, 32'h0000_0001, FLOAT_ZERO, 32'h007F_FFFF, 2);
+  add_corner_origin(1, 32'h8000_0001, FLOAT_ZERO, FLOAT_ZERO, NO_MATCH);
+  add_corner_origin(1, FLOAT_ZERO, 32'h8000_0001, FLOAT_ZERO, NO_MATCH);
 
   // Infinities
-  send_treelet_origin(name, 1, FLOAT_INF, grid_float(1, 1, 230.5), grid_float(1, 2, 315.5),
-                      NO_MATCH);
-  send_treelet_origin(name, 1, grid_float(1, 0, 120.5), FLOAT_INF, grid_float(1, 2, 315.5),
-                      NO_MATCH);
-  send_treelet_origin(name, 1, grid_float(1, 0, 120.5), grid_float(1, 1, 230.5), FLOAT_NEG_INF,
-                      NO_MATCH);
-  send_treelet_origin(name, 1, FLOAT_INF, FLOAT_INF, FLOAT_INF, NO_MATCH);
+  add_corner_origin(1, FLOAT_INF, grid_float(1, 1, 230.5), grid_float(1, 2, 315.5),
+                    NO_MATCH);
+  add_corner_origin(1, grid_float(1, 0, 120.5), FLOAT_INF, grid_float(1, 2, 315.5),
+                    NO_MATCH);
+  add_corner_origin(1, grid_float(1, 0, 120.5), grid_float(1, 1, 230.5), FLOAT_NEG_INF,
+                    NO_MATCH);
+  add_corner_origin(1, FLOAT_INF, FLOAT_INF, FLOAT_INF, NO_MATCH);
 
   // Context 2 owns entries 0 and 10
-  send_treelet_cell(name, 2, 95.5, 195.5, 295.5, 0);
-  send_treelet_cell(name, 2, 150.5, 250.5, 350.5, 0);
-  send_treelet_cell(name, 2, 10.5, 10.5, 10.5, 10);
-  send_treelet_cell(name, 2, 1023.5, 5.5, 5.5, 10);
-  send_treelet_cell(name, 2, 1024.0, 5.5, 5.5, NO_MATCH);
-  send_treelet_cell(name, 2, -0.5, 5.5, 5.5, NO_MATCH);
+  add_corner_cell(2, 95.5, 195.5, 295.5, 0);
+  add_corner_cell(2, 150.5, 250.5, 350.5, 0);
+  add_corner_cell(2, 10.5, 10.5, 10.5, 10);
+  add_corner_cell(2, 1023.5, 5.5, 5.5, 10);
+  add_corner_cell(2, 1024.0, 5.5, 5.5, NO_MATCH);
+  add_corner_cell(2, -0.5, 5.5, 5.5, NO_MATCH);
+  send_corner_points(name);
 endtask
 
 task automatic corner_points_nested(input string name);
-  send_treelet_cell(name, 1, 75.5, 150.5, 150.5, 0);
-  send_treelet_cell(name, 1, 50.0, 100.0, 100.0, 0);
-  send_treelet_cell(name, 1, 75.5, 200.5, 200.5, 0);
-  send_treelet_cell(name, 1, 49.5, 150.5, 150.5, NO_MATCH);
+  add_corner_cell(1, 75.5, 150.5, 150.5, 0);
+  add_corner_cell(1, 50.0, 100.0, 100.0, 0);
+  add_corner_cell(1, 75.5, 200.5, 200.5, 0);
+  add_corner_cell(1, 49.5, 150.5, 150.5, NO_MATCH);
   for (int i = 0; i < N_TREELETS; i++) begin
-    send_treelet_cell(name, 1, real'(100 + 20 * i), 150.5, 150.5, i);
-    send_treelet_cell(name, 1, real'(100 + 20 * i) + 0.5, 150.5, 150.5, i);
-    send_treelet_cell(name, 1, real'(101 + 20 * i), 150.5, 150.5, i == 15 ? NO_MATCH : i + 1);
+    add_corner_cell(1, real'(100 + 20 * i), 150.5, 150.5, i);
+    add_corner_cell(1, real'(100 + 20 * i) + 0.5, 150.5, 150.5, i);
+    add_corner_cell(1, real'(101 + 20 * i), 150.5, 150.5, i == 15 ? NO_MATCH : i + 1);
   end
-  send_treelet_cell(name, 1, 400.5, 150.5, 150.5, 15);
-  send_treelet_cell(name, 1, 400.5, 201.0, 150.5, NO_MATCH);
-  send_treelet_cell(name, 2, 75.5, 150.5, 150.5, NO_MATCH);
-  send_treelet_cell(name, 2, 400.5, 150.5, 150.5, NO_MATCH);
+  add_corner_cell(1, 400.5, 150.5, 150.5, 15);
+  add_corner_cell(1, 400.5, 201.0, 150.5, NO_MATCH);
+  add_corner_cell(2, 75.5, 150.5, 150.5, NO_MATCH);
+  add_corner_cell(2, 400.5, 150.5, 150.5, NO_MATCH);
+  send_corner_points(name);
 endtask
 
 task automatic test_treelet_corners();

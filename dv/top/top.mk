@@ -27,7 +27,23 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 	hit_drop_clear hit_held_drop hit_out_clear hit_held_out \
 	hit_threshold_raise abort_restore_end \
 	treelet_registers treelet_examples treelet_corners treelet_mixed_batch treelet_random \
-	treelet_write_rules treelet_grid_rules treelet_save_restore throughput_treelet treelet_workload
+	treelet_write_rules treelet_grid_rules treelet_save_restore throughput_treelet treelet_workload \
+	fp16_registers save_delay_bound
+
+# The FP16 subset: tests that reach the rounding and widening paths, run on a second build
+# with PAYLOAD_FP16 set
+TOP_FP16_CASES := fp16_rounding fp16_cell_edges fp16_tree_faces
+
+TOP_FP16_TESTS := smoke random_traffic throughput identical_1024 corner_octant corner_far \
+	save_basic restore_basic round_trip save_slverr restore_decerr abort_pass2_stalled \
+	save_pass2_stalled restore_rate restore_burst_limit config_timing marker_cycle reset_mid reset_edge \
+	fp16_registers fp16_rounding_ports fp16_nan_rays fp16_directions fp16_far_origins fp16_treelet_faces \
+	fp16_restore_fp32_records fp16_round_trip fp16_bypass_skid fp16_reset_first_access save_delay_bound \
+	$(addprefix cells_,$(TOP_FP16_CASES))
+
+# FP16 runs have random output backpressure, except those that measure a target
+TOP_FP16_READY ?= 60
+TOP_FP16_TARGETS := throughput save_delay_bound
 
 # Make targets (top-test-NAME) whose failure is reported but does not fail the run
 KNOWN_FAIL_TESTS ?=
@@ -58,3 +74,30 @@ top-test-cells_%: top-build
 
 top-test-%: top-build
 	$(TOP_BIN) $(RUN_FLAGS) +test=$*
+
+# FP16 build
+TOP16_DIR := $(BUILD)/top_fp16
+TOP16_BIN := $(TOP16_DIR)/Vtb_top
+
+.PHONY: top16-build top16-tests
+
+top16-build:
+	@mkdir -p $(TOP16_DIR)
+	@flock $(TOP16_DIR)/build.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(TOP16_BIN)
+
+$(TOP16_BIN): $(TOP_SOURCES)
+	@mkdir -p $(TOP16_DIR)
+	@$(VERILATOR) $(SIM_FLAGS) $(TOP_SIM_FLAGS) -GPAYLOAD_FP16=1 --timescale 1ps/1ps -Wno-TIMESCALEMOD \
+		--Mdir $(TOP16_DIR) --top-module tb_top -f $(RTL_F) -f dv/top/tb.f -o Vtb_top \
+		> $(TOP16_DIR)/build.log 2>&1 || { tail -40 $(TOP16_DIR)/build.log; exit 1; }
+
+top16-tests: $(addprefix top16-test-,$(TOP_FP16_TESTS))
+
+top16-ready = $(if $(filter $(1),$(TOP_FP16_TARGETS)),,+pkt_ready_percent=$(TOP_FP16_READY))
+
+top16-test-cells_%: top16-build
+	python3 dv/scripts/cells.py dv/tests/cases/$*.vec
+	$(TOP16_BIN) $(RUN_FLAGS) $(call top16-ready,cells_$*) +test=cells +case=$*
+
+top16-test-%: top16-build
+	$(TOP16_BIN) $(RUN_FLAGS) $(call top16-ready,$*) +test=$*
