@@ -77,7 +77,8 @@ KNOWN_FAIL ?= $(KNOWN_FAIL_TESTS)
 # Both top-level builds come first with every job, since the runs build with two
 test:
 	$(MAKE) --no-print-directory -j2 top-build top16-build
-	KNOWN_FAIL="$(KNOWN_FAIL)" dv/scripts/run_tests.sh $(addprefix test-,$(UNITS)) $(addprefix top-test-,$(TOP_TESTS)) $(addprefix top16-test-,$(TOP_FP16_TESTS))
+	KNOWN_FAIL="$(KNOWN_FAIL)" dv/scripts/run_tests.sh $(addprefix test-,$(UNITS)) $(addprefix test-,$(addsuffix _fp16,$(FP16_UNITS))) \
+		$(addprefix top-test-,$(TOP_TESTS)) $(addprefix top16-test-,$(TOP_FP16_TESTS))
 
 # Every test on each seed of SEEDS (outside CI), one summary line per seed and a total. The
 # top-level testbench is built before the first seed so that the runs only share it.
