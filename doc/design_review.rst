@@ -481,7 +481,7 @@ are the top-level tests run on that build (``make top16-test-NAME``) and the uni
      - The FP16 subset under random output backpressure, with ``save_slverr``,
        ``restore_decerr``, ``abort_pass2_stalled``, ``save_pass2_stalled``,
        ``fp16_bypass_skid`` and ``reset_mid``. ``make pnr`` and ``make pnr-sta`` of the
-       FP16 build (outside CI)
+       FP16 build (outside CI), which have not run yet
    * - F5
      - e = -6, base x 6144, and a box from x = 100.03, whose low x cell is 257. A ray at
        x = 100.031 rounds to 100.0 in binary16 and gets cell 256, so it misses the box

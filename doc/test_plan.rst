@@ -971,7 +971,7 @@ The FP16 build (``PAYLOAD_FP16 = 1``) runs its own tests beside the FP32 build, 
 keeps the whole suite. The top-level testbench is built a second time with the parameter
 set and runs one test per ``make top16-test-NAME``, and ``make test`` runs the FP16
 subset (``TOP_FP16_TESTS``) after the FP32 suite. Every FP16 top-level run but those
-that measure a target (``throughput``) has random backpressure on the packet output, with
+that measure a target (``throughput`` and ``save_delay_bound``) has random backpressure on the packet output, with
 TREADY high in 60% of the cycles by default (``TOP_FP16_READY``). The unit testbenches of
 the units that change take the same parameter and run as ``make test-<unit>_fp16``.
 
@@ -979,8 +979,7 @@ The reference model rounds every input ray by the rules of the specification wit
 rounding function of its own, then predicts as in the FP32 build. So in the FP16 build
 the scoreboard checks every packet beat, save record, key and counter against the rounded
 ray, bit-exact and in the same cycle as in the FP32 build, and the key pipeline's input
-observation point (``kg_in_valid``, ``kg_in_data``) in every cycle. The lists below may
-be trimmed to the tests that are in the tree at release.
+observation point (``kg_in_valid``, ``kg_in_data``) in every cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1088,8 +1087,7 @@ be trimmed to the tests that are in the tree at release.
 
 The cover points of the rounding classes are in ``dv/coverage/tb_cover_fp16.sv``, bound
 into ``ath_rsu`` of the FP16 build. The testbench classes each float of every ray
-accepted at the ray input, so they count only in FP16 runs. They have not been counted in
-a full ``make coverage`` run.
+accepted at the ray input, so they count only in FP16 runs.
 
 .. list-table::
    :header-rows: 1
@@ -1097,18 +1095,21 @@ a full ``make coverage`` run.
 
    * - Name
      - What it shows
-   * - ``cp_fp16_tie_up``
+   * - ``cp_round_tie_even_up``
      - A float is a tie and rounds up to the even mantissa
-   * - ``cp_fp16_tie_down``
+   * - ``cp_round_tie_even_down``
      - A float is a tie and rounds down to the even mantissa
-   * - ``cp_fp16_overflow``
+   * - ``cp_round_overflow``
      - A finite float rounds to infinity
-   * - ``cp_fp16_underflow``
+   * - ``cp_round_underflow``
      - A non-zero float rounds to zero
-   * - ``cp_fp16_subnormal``
+   * - ``cp_round_subnormal``
      - A float rounds to a binary16 subnormal
-   * - ``cp_fp16_nan_quieted``
+   * - ``cp_round_nan_quieted``
      - A signalling NaN is quieted
+   * - ``cp_round_nan_low_payload``
+     - A signalling NaN with payload bits only in the low 13 bits is quieted, so it would
+       become infinity without the quiet bit
 
 Cover points
 ------------
