@@ -70,8 +70,11 @@ endef
 $(foreach unit,$(UNITS),$(eval $(call cov_unit,$(unit),,)))
 $(foreach unit,$(FP16_UNITS),$(eval $(call cov_unit,$(unit),_fp16,-GPAYLOAD_FP16=1)))
 
+# The top-level builds take four jobs, because the runs' two jobs would compile the testbench
+# in two very large files
+COV_TOP_JOBS ?= 4
 cov_top_build = mkdir -p $(@D); \
-	$(VERILATOR) $(SIM_FLAGS) $(TOP_SIM_FLAGS) $(COV_TOP_FLAGS) $(1) --timescale 1ps/1ps -Wno-TIMESCALEMOD \
+	$(VERILATOR) $(subst -j $(JOBS),-j $(COV_TOP_JOBS),$(SIM_FLAGS)) $(TOP_SIM_FLAGS) $(COV_TOP_FLAGS) $(1) --timescale 1ps/1ps -Wno-TIMESCALEMOD \
 		--Mdir $(@D) --top-module tb_top -f $(RTL_F) -f dv/top/tb.f $(2) \
 		-o Vtb_top > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
