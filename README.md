@@ -2,7 +2,8 @@
 
 Atherstone-RSU is a ray stream reorderer for the ray-tracing block of a mobile GPU's
 shader cluster. It sits between the shaders and the traversal unit, takes one ray per
-cycle, keeps the 282-bit payloads in 2,048 SRAM slots and sorts batches of up to 1,024
+cycle, keeps the 282-bit payloads in 2,048 SRAM slots (154 bits in the FP16 build) and
+sorts batches of up to 1,024
 rays by context, direction octant and the Morton code of their origins. Rays leave in
 packets of up to 16 that share a context, an octant and a neighbourhood, so the
 traversal unit's BVH fetches stay coherent. A context can be saved to memory and
@@ -13,9 +14,14 @@ by direction first, for glossy reflection rays that leave one small patch in a s
 directions, or by the treelet of the traversal unit's BVH whose top-level box holds the
 ray's origin, so each packet starts in one treelet.
 
-This is release 1.3, which adds treelet keys to release 1.2 and its direction-bin keys
-and hit return path. The ID register reads 0x4154_0103, the block code "AT" followed by
-major version 1 and minor version 3.
+This is release 1.4, which adds the FP16 payload option to release 1.3 and its treelet
+keys, direction-bin keys and hit return path. A build with `PAYLOAD_FP16 = 1` keeps the
+eight floats of every ray as binary16 in a store of about half the size, and behaves
+exactly as the default build would on the ray rounded to binary16, with the same ports and
+the same cycle timing. The ID register reads 0x4154_0104 in both builds, the block code
+"AT" followed by major version 1 and minor version 4, and CONFIG.PAYLOAD_FP16 tells
+software which build it talks to. The FP16 build is synthesized but not yet laid out, and
+the layout of the default build is not closed (see Known issues).
 
 ```
  rays (AXI4-Stream) ──► ath_ingest ──payload──► ath_store (4 banks) ◄──read── ath_dispatch ──► packets (AXI4-Stream)
@@ -37,6 +43,11 @@ major version 1 and minor version 3.
                           └──── bin table at hand-over ──► ath_hit_drain ──► hit packets (AXI4-Stream)
                                                               └─► entries freed
 ```
+
+In the FP16 build, ath_ingest rounds every ray to binary16 between the head of its input
+buffer and its output stage, the store keeps 154-bit words, and ath_dispatch widens the
+read data back to singles before the output beat and the save writer. Neither adds a
+cycle.
 
 ## Features
 
@@ -70,6 +81,11 @@ major version 1 and minor version 3.
   on a fill threshold, a hit-flush, a hit of an aborting or saving context, a full bin
   table, a full store or a timeout. An abort or save completes only once the context
   holds no hit, so no stale hit meets the context's next work.
+- FP16 payload option (`PAYLOAD_FP16`, default 0): the store keeps binary16 floats in
+  512 x 154 banks of 256 x 128 and 256 x 32 macros, which brings the block with its hit
+  path to 256 bits per slot. Rounding is roundTiesToEven with the specification's rules
+  for overflow, underflow, single subnormals and NaN payloads, and widening is exact, so
+  every output ray is the input ray rounded to binary16, bit-exact, in singles.
 - APB4 registers with one interrupt and event counters. The APB response comes from
   flip-flops with one wait state, and no input port reaches an output port
   combinationally. The C header is `sw/ath_rsu_regs.h`.
@@ -82,14 +98,14 @@ table in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the p
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds |
-| `make test` | Every unit test and top-level test, ending in one `N passed, N failed` line |
+| `make lint` | Verilator `-Wall` and slang on the simulation and synthesis views of both builds |
+| `make test` | Every unit test and top-level test, the unit tests of the FP16 build and its top-level subset (`top16-test-NAME`, under random output backpressure except where a target is measured), ending in one `N passed, N failed` line |
 | `make regress SEEDS="1 2 3"` | Every unit test and top-level test on each seed, one summary line per seed and a total, failing if a test fails that is not a listed known failure (outside CI) |
-| `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net, and no combinational path from an input port to an output port |
+| `make elab` | Yosys elaboration of both builds: no latch, combinational loop, undriven or multiply driven net, and no combinational path from an input port to an output port |
 | `make mutants` | Deliberate one-line faults in copies of the RTL, each run against its test |
-| `make coverage` | Line and branch coverage of the RTL over every test, with the cover points |
-| `make formal` | SymbiYosys proofs of the merge cell, the merge tree, the free list and the hit gather |
-| `make synth` | OpenROAD flow synthesis and floorplan on ASAP7, then the port path check and the storage report (needs `FLOW_HOME`, outside CI) |
+| `make coverage` | Line and branch coverage of the RTL over every test of both builds, merged, with the cover points |
+| `make formal` | SymbiYosys proofs of the merge cell, the merge tree, the free list, the hit gather and the binary16 converters |
+| `make synth` | OpenROAD flow synthesis and floorplan on ASAP7, then the port path check and the storage report (`PAYLOAD_FP16=1` for the FP16 build; needs `FLOW_HOME`, outside CI) |
 | `make pnr` | Layout of each unit with the OpenROAD flow on ASAP7, then `make pnr-sta` and `make pnr-report` (needs `FLOW_HOME`, outside CI) |
 | `make pnr-sta` | OpenSTA timing of the assembled block: the top-level glue and every unit's routed netlist with its parasitics, at WC and BC |
 | `make pnr-report` | The layout table below from the flow's reports; `README=1` writes it into this file |
@@ -98,20 +114,22 @@ table in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the p
 | `make gate-reset` | Icarus simulation of the netlist on the ASAP7 cell models from X through reset: every control output low from the first edge with `i_rst_n` low through the first cycle after reset and known after that, `o_pkt_tlast` low whenever `o_pkt_tvalid` is, and the ID register read (needs `FLOW_HOME`, outside CI) |
 
 The test command is `make test`. `.ci/run` installs what is missing and runs lint,
-elab, formal, mutants, coverage and test. On this release no complete `.ci/run` was
-made on the final tree. On a clean clone with an empty HOME it ran lint, elab, formal and
-mutants in 37.4 minutes on 8 cores shared with layout flows, and stopped there on mutant
-row 70, which was then waived. `make coverage` (11.4 minutes, passed) and `make test`
-(15.5 minutes, 133 passed and 0 failed) then ran on clean clones of the final tree with
-an empty HOME. On release 1.2 a whole `.ci/run` took 40.8 minutes.
-The top-level testbench runs every test in a fork of its own, which Verilator compiles
-into a C++ function of its own, so the build splits into about 50 files that compile in
-parallel, and it is built without Verilator's gate optimization (`-fno-gate`), which took
-most of Verilator's own single-threaded time on it. On a shared 8-core machine under a
-load of about 11, a clean top-level build takes 2 minutes 12 seconds with `JOBS=4` and
-2 minutes 37 seconds with `JOBS=2`. Before, with all tests in one function of 205,000
-lines, it took 16 minutes 26 seconds and 16 minutes 47 seconds, nearly all of it one
-compiler process on that file.
+elab, formal, mutants, coverage and test. On this release no complete `.ci/run` ran on the final tree. On a
+clean clone with an empty HOME, on 8 cores shared with layout flows, synthesis and a
+coverage run, it ran lint, elab, formal and mutants in 61 minutes, all passing, and was
+then stopped. `make coverage` ran on another clean clone of the same tree with an empty
+HOME and passed in 37 minutes on the same shared machine, and `make test` ran on the
+same tree with 169 passed and 0 failed. Two later changes are not in those runs: `make test`
+now also runs the four unit tests of the FP16 build, which pass on their own, and the
+coverage top-level builds take four jobs.
+`make test` builds both top-level testbenches first with every job, then runs the tests
+four at a time with two jobs each. Every top-level test runs in a fork of its own, which
+Verilator compiles into a C++ function of its own, and the testbench is built without
+Verilator's gate optimization (`-fno-gate`), which took most of Verilator's own
+single-threaded time on it. Verilator then concatenates the generated files into as many
+compiler runs as it has build jobs, so a build with few jobs compiles a few very large
+files. On this release a top-level build with `JOBS=4` took 9 minutes on a machine shared
+with layout flows, and a build with `JOBS=2` over 30 minutes.
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla and Yices,
 eqy and Python 3 with NumPy are needed.
 
@@ -130,7 +148,10 @@ named test.
 | The same with every context in treelet mode, random tables | at least 0.45 rays per cycle | 0.467 | `make test` (`top-test-throughput_treelet`) |
 | Largest cycles from a batch's close to its last dispatch, no backpressure | at most 3,500 | 2,264 (throughput), 2,268 (direction mode at b = 5), 2,283 (treelet mode), 2,493 (bypass), 2,262 (random traffic), 2,265 (with hit traffic) | `make test` |
 | The same with a save running, write channel always ready | at most 3,500 | 2,981, against 2,271 for the same traffic without the save | `make test` (`top-test-save_dispatch_bound`) |
+| The same when a SAVE closes a batch holding 1,000 rays of the saving context and a full batch of another context closes behind it (review row F2) | at most 3,500 | 4,160 for the batch behind the save, above the target (see Known issues), against 2,234 without the save. The save delays it by 1,926 cycles, where the specification gives about 2D = 2,000. The same in the FP16 build | `make test` (`top-test-save_delay_bound`, `top16-test-save_delay_bound`) |
 | Random traffic batches that met output backpressure (no bound applies) | | 3,411 | `make test` (`top-test-random_traffic`) |
+| FP16 build: throughput as above | at least 0.45 rays per cycle | 0.467, close to last dispatch at most 2,264 cycles | `make test` (`top16-test-throughput`) |
+| FP16 build: random traffic under random output backpressure (ready 60% of cycles) | at most 3,500 for batches that met no backpressure | 2,215, and 3,664 for batches that met backpressure | `make test` (`top16-test-random_traffic`) |
 | Glossy patch, 1,024 rays at b = 3 in one batch: rays, distinct direction bins and distinct surface points per packet | figures, not targets | origin mode 16.00, 10.92, 4.00; direction mode with PREFIX 0 16.00, 2.44, 14.20; direction mode with PREFIX 8 (2 + 2b) 8.33, 1.00, 7.57 | `make test` (`top-test-glossy`) |
 | Treelet workload, 16 boxes of mixed sizes with overlaps, 1,024 secondary rays from surfaces inside them in one octant: rays per packet, distinct treelets per packet, share of packets spanning more than one treelet | figures, not targets | origin mode 16.00, 2.02, 65.6%; treelet mode with PREFIX 0 16.00, 1.22, 20.3%; treelet mode with PREFIX 5 14.42, 1.00, 0% | `make test` (`top-test-treelet_workload`) |
 | Key pipeline latency, all three key modes | | 5 cycles (4 before direction keys) | `make test-ath_keygen` |
@@ -140,28 +161,34 @@ named test.
 | Cycles from a hit batch's hand-over to its last hit out, no backpressure | at most the batch's hits plus 32 | at most the batch's hits plus 3 | `make test` (`top-test-hit_throughput`), `make test-ath_hit_drain` |
 | Pass 1 and pass 2 of a 1,024-pair batch, random keys | about 1,024 plus a small latency | 1,079 and 1,088 cycles | `make test-ath_runmem` |
 | Storage per slot | at most 360 bits | 384.4 bits, above the limit (see Known issues): 763,392 macro bits and 23,875 flip-flops, of which the ray path holds 358.3 bits per slot and the hit path 26.1 | `make synth` |
+| Storage per slot, FP16 build | at most 360 bits | 256.0 bits: 501,248 macro bits (eight 256 x 128 and sixteen 256 x 32 macros in the store among them) and 23,137 flip-flops, of which the ray path holds 229.9 bits per slot and the hit path 26.1 | `make synth PAYLOAD_FP16=1` |
 | Hit path storage | at most 56,000 bits | 53,459 bits: six 128 x 64 register-file tiles (49,152 bits), 3,962 flip-flops in the three hit units and 345 in the register file (HIT_THRESHOLD, HIT_TIMEOUT, the hit-flush flag and the ten hit counters) | `make synth` |
 | Input-to-output port paths | none | none | `make elab`, `make synth` |
-| Clock at the ASAP7 slow corner | 384 MHz | 491.6 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +570.0 ps, on the path from `i_apb_paddr` through the context register decode to CTX_QUOTA | `make synth` |
-| Treelet match stage and an APB write into the treelet table at 384 MHz, WC | | match +1,671.6 ps (from the stage-3 sums to the treelet register), APB write through the table's refusal check +1,116.2 ps, both after floorplan | `make synth` |
+| Clock at the ASAP7 slow corner, FP16 build | 384 MHz | 461.9 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +438.8 ps, on the path from `i_apb_paddr` through the context register decode to CTX_QUOTA, so the rounding and widening stages have at least that | `make synth PAYLOAD_FP16=1` |
+| Clock at the ASAP7 slow corner | 384 MHz | 470.6 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +478.9 ps, on the path from `i_apb_pstrb` through the context register merge to CTX_BASE | `make synth` |
+| Treelet match stage and an APB write into the treelet table at 384 MHz, WC | | match +1,699.2 ps (from the stage-3 sums to the treelet register), APB write through the table's refusal check +1,214.1 ps, both after floorplan, the same in both builds | `make synth` |
 | Flip-flops added by treelet keys | at most 1,200 | 1,021: 1,008 for the table and 4 for the wider CTX_KEY.MODE in the register file, and 9 in ath_keygen (973 against 964). The removed CNT_HIT_CLOSE_ENTRIES took 32 away, so the block has 989 more than release 1.2 | `make synth` |
 | Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file, measured on release 1.2 | `make synth` |
-| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | ten routed with no DRC violation on the final RTL and nine of them pass. ath_ingest misses its store write port's hold budget by 6.8 ps at BC. ath_ctx, ath_regs and ath_rungen were not laid out on this release (see Known issues) | `make pnr` |
-| Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | not run on this release, because three units have no layout of its RTL. On release 1.2: setup +173.9 ps at WC and +1,003.1 ps at BC, hold +14.6 ps at WC, 11 endpoints at BC (worst -47.9 ps, see Known issues) | `make pnr-sta` |
-| Netlist passes a top-level test | the smoke test | passes on the netlist of this release, and so do `random_traffic`, `dirkey_corners`, `treelet_corners`, `treelet_examples` and nine hit-path tests (`GATE_TEST="..."`, seed 1), after `make gate-order` proved the probe order on the same netlist | `make gate-sim` |
-| Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlist of this release (ID 0x4154_0103) | `make gate-reset` |
-| RTL line and branch coverage | 90% | 99.7% of lines (2,370 of 2,378), 99.2% of branches (960 of 968), no exclusions, every cover point hit (79, the treelet match cases among them) | `make coverage` |
-| Mutants | every row killed or proved equivalent | 75 rows, 12 of them drawn on this release's changed lines of ath_keygen and the register file, and row 44 gone with the line of the removed hit cause: 69 killed, 4 proved equivalent by eqy (sat strategy at depth 10, and abc pdr on the direction key of row 64), 2 waived with their reasons (rows 66 and 70, see Known issues) | `make mutants` |
+| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | six routed on this release's RTL with no DRC violation, and all six pass, ath_ingest now among them. ath_store was stopped by the out-of-memory killer in detailed routing, and ath_ctx, ath_runmem, ath_merge, ath_rungen, ath_keygen and ath_hit_gather were not laid out on this release (see Known issues) | `make pnr` |
+| Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | not run on this release, because the store has no layout of it. On release 1.2: setup +173.9 ps at WC and +1,003.1 ps at BC, hold +14.6 ps at WC, 11 endpoints at BC (worst -47.9 ps, see Known issues) | `make pnr-sta` |
+| Netlist passes a top-level test | the smoke test | not run on this release. On release 1.3's netlist the smoke test passed, and so did `random_traffic`, `dirkey_corners`, `treelet_corners`, `treelet_examples` and nine hit-path tests (`GATE_TEST="..."`, seed 1), after `make gate-order` proved the probe order on the same netlist | `make gate-sim` |
+| Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on this release's netlists of both builds (ID 0x4154_0104) | `make gate-reset` |
+| RTL line and branch coverage | 90% | 99.7% of lines (2,448 of 2,456), 99.0% of branches (979 of 989), over every test of both builds merged, with two exclusions (the empty X arm of each converter's check block, which Verilator cannot reach), every cover point hit (86, the seven rounding classes among them) | `make coverage` |
+| Mutants | every row killed or proved equivalent | 83 rows, 13 of them drawn on this release's new and changed lines of the converters, ath_ingest, ath_dispatch, ath_store and the register file, and rows 70, 72, 73, 76 and 78 gone with their lines: 77 killed, 4 proved equivalent by eqy (sat strategy at depth 10, and abc pdr on the direction key of row 64), 2 waived with their reasons (rows 66 and 82, see Known issues) | `make mutants` |
 | Merge cell proofs at 4-bit keys | | sortedness, counted permutation and progress unbounded | `make formal` |
 | Merge tree proofs at 4-bit keys | | sortedness unbounded; counts, tokens and ties bounded at depth 10; progress within 6 cycles, bounded at depth 20 | `make formal` |
 | Free-list conservation | | unbounded from reset at 16 slots; 2,048 slots bounded at depth 16 from a reachable state | `make formal` |
 | Hit gather entry conservation and ownership | | unbounded from reset at 8 entries and 2 bins | `make formal` |
+| Binary16 converters | | complete over every input (combinational, depth 1): rounding a widened value gives it back, NaNs by the quieting rule; rounding keeps the sign and makes no NaN; both converters equal independent models | `make formal` |
+| Binary16 converters against an independent model | | 4,590,510 checks: every binary16 value, every single exponent with mantissas around each rounding boundary, thresholds, NaN payloads and 4 million random singles, every rounding class reached | `make test` (`test-ath_fp16`) |
 
 Flip-flops per unit from `make synth`: ath_ctx 4,694 (save writer and restore reader
 included), runmem 2,487, regs 2,476 (1,008 of them the treelet table and 345 hit
 registers and counters), hit gather 2,364, rungen 1,859, merge 1,771, dispatch 1,771,
 store 1,475, hit drain 1,410, ingest 1,308, keygen 973, batch 726, hit store 188, and 373
-that the flow flattened into the top.
+that the flow flattened into the top. In the FP16 build (`make synth PAYLOAD_FP16=1`) the
+store has 835, ingest 1,180 and dispatch 1,801, and the register file 2,476 as in the
+FP32 build.
 
 ## Layout
 
@@ -190,40 +217,45 @@ Each unit laid out on its own by `make pnr` (OpenROAD flow, ASAP7, 2,604 ps cloc
 | Unit | Cells | Macros | Area (um^2) | Utilization | DRC | GR overflow | Setup WNS WC | Setup WNS BC | Setup TNS | Hold WNS WC | Hold WNS BC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | ath_ctx | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_store | 24,475 | 16 | 27,361 | 59.9% | 0 | 0 | 90.9 | 515.7 | 0.0 | 86.8 | 7.0 | pass |
-| ath_runmem | 19,839 | 16 | 6,421 | 33.6% | 0 | 0 | 67.2 | 521.1 | 0.0 | 72.1 | 8.5 | pass |
-| ath_merge | 13,224 | 0 | 1,741 | 41.0% | 0 | 0 | 347.2 | 637.2 | 0.0 | 92.2 | 23.2 | pass |
+| ath_store | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_runmem | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_merge | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
 | ath_rungen | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
 | ath_dispatch | 10,048 | 0 | 1,411 | 41.8% | 0 | 0 | 426.4 | 680.6 | 0.0 | 57.9 | 27.8 | pass |
-| ath_ingest | 10,750 | 3 | 2,500 | 43.1% | 0 | 0 | 242.5 | 584.2 | 0.0 | 71.9 | -6.8 | FAIL |
-| ath_regs | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_keygen | 13,455 | 0 | 1,585 | 43.3% | 0 | 0 | 538.0 | 723.3 | 0.0 | 86.9 | 25.8 | pass |
+| ath_ingest | 11,405 | 3 | 2,548 | 43.9% | 0 | 0 | 212.3 | 571.2 | 0.0 | 81.4 | 10.0 | pass |
+| ath_regs | 18,409 | 0 | 2,484 | 43.0% | 0 | 0 | 235.2 | 686.5 | 0.0 | 109.8 | 34.3 | pass |
+| ath_keygen | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
 | ath_batch | 4,430 | 0 | 583 | 41.9% | 0 | 0 | 518.8 | 721.2 | 0.0 | 47.6 | 18.1 | pass |
-| ath_hit_gather | 16,166 | 0 | 2,209 | 42.8% | 0 | 0 | 520.3 | 715.4 | 0.0 | 88.6 | 24.5 | pass |
+| ath_hit_gather | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
 | ath_hit_store | 3,300 | 6 | 1,936 | 36.0% | 0 | 0 | 1039.5 | 1351.8 | 0.0 | 102.2 | 18.4 | pass |
 | ath_hit_drain | 9,773 | 0 | 1,273 | 43.1% | 0 | 0 | 504.7 | 746.6 | 0.0 | 100.9 | 32.2 | pass |
 <!-- pnr table end -->
 
-Ten of the thirteen units were laid out again for this release, on its final RTL and
-with its budgets, with every net routed and no DRC violation. Nine pass at both corners.
-ath_ctx, ath_regs and ath_rungen were not. The out-of-memory killer stopped ath_regs three
-times and ath_ctx once in detailed routing while other flows, synthesis and CI ran beside
-them, and a last start of all three was stopped to leave the machine to the CI checks.
-They are ERROR in the table, and `make pnr-sta`, which needs every unit, was not run on
-this release. The files of ath_ctx and ath_rungen are unchanged from release 1.2, where
-both passed, and only the shared package around them changed.
+The table comes from the layouts of release 1.4's FP32 build, and a unit marked ERROR has
+no layout of this release. On release 1.3, ath_store, ath_runmem, ath_merge, ath_keygen and
+ath_hit_gather passed at both corners on RTL that this release leaves unchanged (for the
+store, an identical FP32 netlist), and ath_ctx and ath_rungen passed on release 1.2.
+ath_regs, whose RTL changed, passes with +34.3 ps of hold at BC. The flow is deterministic, and ath_hit_store,
+ath_batch, ath_hit_drain and ath_dispatch came out with exactly the figures of release 1.3.
+The FP32 netlists of ath_ingest, ath_store and ath_dispatch were synthesized again after the
+FP16 option went in and are identical to those laid out (the store's byte for byte, and
+ingest's and dispatch's apart from the source line numbers in their attributes).
 
-The store was laid out on the reset budget of release 1.2 (minimum reset input delay 0)
-and passes with +7.0 ps of hold at BC. Its netlist, synthesized again from this release's
-RTL, is identical to the one it was laid out from. Timed with an input delay of 0 on its
-own routed netlist, its write inputs need 182.2 ps of hold at BC, because its macros take
-their clock late through its own tree. ath_ingest's store write port therefore holds for
-200 ps, and its other outputs have the block's budget (`syn/constraint.sdc`). ath_ingest
-still misses that budget by 6.8 ps at BC (`o_store_wr_data[99]`), after missing 260 ps by
-10.7 ps and 200 ps on every output by 8.3 ps in release 1.2. Against the store's need of
-182.2 ps its path would have about 11 ps to spare, which only `make pnr-sta` can confirm.
-ath_runmem repairs hold with a 20 ps margin and gave the same figures as in release 1.2,
-whose `make pnr-sta` found one path inside it 0.4 ps short at BC.
+ath_store was stopped by the out-of-memory killer after 85 minutes, in the second
+iteration of detailed routing at 15.0 GB, while top-level test builds ran beside it, and
+there was no time left for another run of about 95 minutes. Without it, `make pnr-sta`
+cannot time the block, so it was not run on this release. On release 1.3 the store passed
+with +7.0 ps of hold at BC on the same netlist and budgets.
+
+ath_ingest now passes its own budgets at both corners, with +10.0 ps of hold at BC against
+the 200 ps that its store write port holds for. The flow repairs hold on global-route
+parasitics, and in three earlier layouts detailed routing took about 27 ps back on that
+port, so with a 20 ps repair margin the port ended 6.8 to 10.7 ps short. The unit now
+repairs with a 40 ps margin (`syn/config.mk`). The 200 ps budget stands for the store's
+own need of 182.2 ps at BC, measured on its routed netlist of release 1.3 with an input
+delay of 0, because its macros take their clock late through its own tree. Registering
+the write port inside the store was not tried. Only `make pnr-sta` can show the real
+margin between the two units.
 
 The last `make pnr-sta`, on the layouts of release 1.2 with the store laid out before the
 reset budget, gave setup +173.9 ps at WC and +1,003.1 ps at BC, hold +14.6 ps at WC and 11
@@ -232,10 +264,13 @@ bank 3 chip enables). The path through which a slot grant holds a save (review r
 had +721.2 ps at WC. Top-level wires between units carry no parasitics in that timing,
 and the top's reset flip-flop has an ideal clock.
 
-The gate-level checks ran on the synthesized netlist of this release's final RTL.
-`make gate-reset` (Icarus, ASAP7 cell models, every flip-flop starting at X) passes: every
-control output is low from the first edge with `i_rst_n` low through the first cycle
-after reset and known from then on, and the ID register reads 0x4154_0103.
+On this release `make gate-reset` (Icarus, ASAP7 cell models, every flip-flop starting
+at X) ran on the synthesized netlists of both builds (for the FP16 build with
+`GATE_NETLIST` set to its netlist) and passes: every control output is low from the first
+edge with `i_rst_n` low through the first cycle after reset and known from then on, and
+the ID register reads 0x4154_0104. No other gate-level check ran on release 1.4. The rest of this paragraph is
+about the netlist of release 1.3, whose register file differs from this release's by
+CONFIG, the ID and the shared treelet lock.
 `make gate-order` proves with Yosys `sat` on the flattened netlist that every observation
 point the gate-level wrapper rebuilds reads the right nets in the right order (21
 relations, 523 s). While the check was written, on a netlist of release 1.2's RTL, a copy
@@ -252,15 +287,13 @@ top-level test was run on the netlist.
 
 ## Known issues
 
-- Layout is not closed (see "Layout"). On this release ten units are routed and nine
-  pass. ath_ctx, ath_regs and ath_rungen have no layout of this release's RTL, so
-  `make pnr-sta` did not run and the block's timing between units is known only from
-  release 1.2 (11 hold violations at BC, worst -47.9 ps, from the top's reset flip-flop
-  into ath_store, which has since been laid out again with the reset budget and passes on
-  its own). ath_ingest misses its store write port's hold budget of 200 ps at BC by
-  6.8 ps, its third miss of its own output budget. The store's write inputs need
-  182.2 ps. The top's glue is not laid out, so its reset flip-flop is timed with an ideal
-  clock, and top-level wires carry no parasitics.
+- Layout is not closed (see "Layout"). On this release six units are routed and pass, and seven have no layout of this release. The store was stopped
+  by the out-of-memory killer in detailed routing, so `make pnr-sta` did not run and the
+  block's timing between units is known only from release 1.2 (11 hold violations at BC,
+  worst -47.9 ps, from the top's reset flip-flop into ath_store, which was laid out again
+  on release 1.3 with the reset budget and passed on its own). The top's glue is not laid
+  out, so its reset flip-flop is timed with an ideal clock, and top-level wires carry no
+  parasitics.
 - The scoreboards follow rays and hits through the observation points of the
   specification (input head, key pipeline, bypass FIFO, slot frees, context states and
   the hit store's read port), so admissions, keys, fates and counters are predicted in
@@ -297,11 +330,13 @@ top-level test was run on the netlist.
   padding bits that the mask removes for every DIR_BITS from 1 to 5. It differs only for
   DIR_BITS 6 and 7, which the register file refuses, so eqy on the unit alone finds the
   difference.
-- Mutant row 70, drawn on the register file's counter bank, survives and is waived with
-  its reason. It changes `>` to `>=` in the read mux's slot choice, which differs only for
-  the reserved word 0x260, whose read data is forced to 0. eqy with that slot net
-  unmatched still failed on the bank's read data partition, and the cause was not found
-  in this session, so two of the 75 rows are waived.
+- Mutant row 82, drawn on the register file's counter bank, survives and is waived with
+  its reason. It changes `>` to `>=` in `slot_of`, which differs only for the reserved
+  word 0x260, whose read data is forced to 0. It is the fault of the earlier row 70, which
+  left the table when the read mux's copy of that choice became a call of `slot_of`. eqy
+  with `rd_slot` unmatched split the register file into 4,562 partitions and had not
+  finished after 22 minutes on a loaded machine, so it was stopped, and rows 66 and 82
+  are the two waived rows.
 - The key generator always runs five division steps and keeps the top b bits of the
   quotient, which gives the same bin as b steps. The two-step stage was timed on its own
   at 1,097 ps at WC after synthesis (`doc/design/keygen.rst`).
@@ -318,6 +353,33 @@ top-level test was run on the netlist.
 - A save raises the close-to-dispatch figure from 2,271 to 2,981 cycles on the same
   traffic, because the save writer takes a diverted ray only every three cycles. Both
   are inside the bound.
+- A SAVE that closes a batch holding 1,000 rays of the saving context delays the next
+  batch by 1,926 cycles, so a full batch of another context behind it has its last ray
+  out 4,160 cycles after its close, 660 above the 3,500-cycle target, with neither the
+  packet output nor the write channel backpressured (review row F2). A 48-byte record
+  takes three W beats of the 128-bit master, so this follows from the bus width, and the
+  specification states the bound only for batches that no save delays.
+- The FP16 build is synthesized (`make synth PAYLOAD_FP16=1`) but not laid out. `make pnr`
+  and `make pnr-sta` do not yet pass the build to the flow, so its store, ingest and
+  dispatch have no layout and the FP16 block has no timing from routed units. That run
+  synthesized the FP16 build under the FP32 build's flow variant, because it was made from
+  a tree whose Makefile did not yet name the FP16 variant, and its storage report then
+  stopped on the build check (a 256 x 128 macro in what it took for the FP32 build). The
+  figures in "Measured results" are from `syn/report.py --payload-fp16` on that same
+  netlist. `make synth` prints the treelet paths as watched paths, but not yet the rounding
+  and widening stages, whose slack is known only as part of the block's worst slack of
+  +438.8 ps. `make gate-sim` was not run on the FP16 netlist.
+- The top-level FP16 test `fp16_bypass_skid` sends bypass rays at full rate beside sorted
+  traffic, so reads meet writes that wait in the store's skid, but it cannot see from the
+  ports whether a given read was served from a skid entry. The store's own testbench
+  checks 4,142 reads from a skid entry in the FP16 build.
+- In the FP16 build, dispatch keeps singles in its five-entry beat buffer. Keeping the
+  binary16 words there would save about 640 flip-flops, but it would put the widening on
+  the output path.
+- Verilator groups the top-level testbench's C++ into as many files as build jobs, so a
+  build with `JOBS=2` compiles two very large files. The forks of `treelet_write_rules`
+  and `treelet_grid_rules` are about 110,000 lines each. The fork of `treelet_corners`
+  was 310,000 lines until its origins were sent from one call site.
 - Flip-flops above their unit budgets in the plan: ath_ctx 4,694 (budget 2,500, the two
   engines' record buffers), ath_dispatch 1,771 (budget 1,200). The ray path's total of
   18,547 is within its budget of 23,040.
