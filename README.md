@@ -118,10 +118,11 @@ elab, formal, mutants, coverage and test. On this release no complete `.ci/run` 
 clean clone with an empty HOME, on 8 cores shared with layout flows, synthesis and a
 coverage run, it ran lint, elab, formal and mutants in 61 minutes, all passing, and was
 then stopped. `make coverage` ran on another clean clone of the same tree with an empty
-HOME and passed in 37 minutes on the same shared machine, and `make test` ran on the
-same tree with 169 passed and 0 failed. Two later changes are not in those runs: `make test`
-now also runs the four unit tests of the FP16 build, which pass on their own, and the
-coverage top-level builds take four jobs.
+HOME and passed in 37 minutes on the same shared machine. `make test` on a clean clone of
+the final tree with an empty HOME gave 173 passed and 0 failed in 19.4 minutes on an idle
+machine, 17 of them for the two top-level builds. The last change to the coverage
+top-level builds (four jobs each) was not run in a whole `make coverage`. A whole
+`.ci/run` is estimated at about 90 minutes on 8 cores, well above the half hour aimed at.
 `make test` builds both top-level testbenches first with every job, then runs the tests
 four at a time with two jobs each. Every top-level test runs in a fork of its own, which
 Verilator compiles into a C++ function of its own, and the testbench is built without
