@@ -1,3 +1,4 @@
+-Idv/unit
 rtl/ath_pkg.sv
 rtl/ath_fifo.sv
 rtl/ath_reg_slice.sv

@@ -272,23 +272,7 @@ module tb_ath_dispatch
     return payload;
   endfunction
 
-  // Binary16 to single, exact
-  function automatic logic [FLOAT_W-1:0] single_of(logic [HALF_W-1:0] value);
-    logic sign;
-    int field;
-    int mantissa;
-    int top;
-    sign = value[15];
-    field = int'(value[14:10]);
-    mantissa = int'(value[9:0]);
-    if (field == 31) return {sign, 8'hFF, 10'(mantissa), 13'd0};
-    if (field > 0) return {sign, 8'(field - 15 + 127), 10'(mantissa), 13'd0};
-    if (mantissa == 0) return {sign, 31'd0};
-    top = 9;
-    while (mantissa[top] == 1'b0) top--;
-    // The value is mantissa * 2^-24, and its leading one leaves the fraction
-    return {sign, 8'(top - 24 + 127), 23'((mantissa - (1 << top)) << (23 - top))};
-  endfunction
+  `include "fp16_reference.svh"
 
   // Random binary16 payload as the FP16 build stores it, with NaNs of both kinds, infinities,
   // signed zeros and subnormals in some lanes

@@ -1,3 +1,4 @@
+-Idv/unit
 rtl/ath_pkg.sv
 rtl/ath_reg_slice.sv
 rtl/ath_spram.sv
