@@ -122,11 +122,17 @@ synth:
 # SDC: each unit port gets the block's port budgets. PNR_JOBS units run at once.
 PNR_ALL_UNITS := ath_ctx ath_store ath_runmem ath_merge ath_rungen ath_dispatch ath_ingest ath_regs ath_keygen ath_batch \
 	ath_hit_gather ath_hit_store ath_hit_drain
-PNR_UNITS ?= $(PNR_ALL_UNITS)
+# The FP16 build (PAYLOAD_FP16=1) lays out only the units whose RTL depends on the build, in a
+# work folder of its own; make pnr-sta of that build times the other units from their FP32
+# layouts, which it links into the FP16 folder.
+PNR_FP16_UNITS := ath_store ath_ingest ath_dispatch ath_regs
+PNR_FP16 := $(filter 1,$(PAYLOAD_FP16))
+PNR_WORK = $(BUILD)/$(if $(PNR_FP16),pnr_fp16,pnr)
+PNR_UNITS ?= $(if $(PNR_FP16),$(PNR_FP16_UNITS),$(PNR_ALL_UNITS))
 PNR_JOBS ?= 3
 # The flow runs in a make of its own, without this one's -j and -k, which it does not support
 PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_WORK) PAYLOAD_FP16=$(PAYLOAD_FP16)
 
 pnr:
 	@test -n "$(FLOW_HOME)" && test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
@@ -135,10 +141,10 @@ pnr:
 	$(MAKE) pnr-report || status=1; exit $$status
 
 pnr-unit-%:
-	@mkdir -p $(BUILD)/pnr
+	@mkdir -p $(PNR_WORK)
 	@echo "pnr: $* started $$(date -u +%H:%M)"
-	@$(PNR_FLOW) DESIGN_NAME=$* FLOW_VARIANT=$* > $(BUILD)/pnr/$*.log 2>&1 \
-		|| { echo "pnr: $* failed, see $(BUILD)/pnr/$*.log"; tail -20 $(BUILD)/pnr/$*.log; exit 1; }
+	@$(PNR_FLOW) DESIGN_NAME=$* FLOW_VARIANT=$* > $(PNR_WORK)/$*.log 2>&1 \
+		|| { echo "pnr: $* failed, see $(PNR_WORK)/$*.log"; tail -20 $(PNR_WORK)/$*.log; exit 1; }
 	@echo "pnr: $* finished $$(date -u +%H:%M)"
 
 # Timing of the assembled block: the glue of ath_rsu, synthesized with the units as black
@@ -150,11 +156,14 @@ PNR_GLUE_FLOW = $(PNR_FLOW) DESIGN_NAME=ath_rsu FLOW_VARIANT=glue SYNTH_HIERARCH
 
 pnr-sta:
 	@test -n "$(FLOW_HOME)" && test -d "$(FLOW_HOME)" || { echo "pnr-sta: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(BUILD)/pnr
-	@$(PNR_GLUE_FLOW) $(CURDIR)/$(BUILD)/pnr/results/asap7/ath_rsu/glue/1_2_yosys.v > $(BUILD)/pnr/glue.log 2>&1 \
-		|| { echo "pnr-sta: glue synthesis failed, see $(BUILD)/pnr/glue.log"; tail -20 $(BUILD)/pnr/glue.log; exit 1; }
+	@mkdir -p $(PNR_WORK)/results/asap7/ath_rsu
+	@$(if $(PNR_FP16),for unit in $(filter-out $(PNR_FP16_UNITS),$(PNR_ALL_UNITS)); do \
+		ln -sfn $(CURDIR)/$(BUILD)/pnr/results/asap7/ath_rsu/$$unit $(PNR_WORK)/results/asap7/ath_rsu/$$unit; done)
+	@$(PNR_GLUE_FLOW) $(CURDIR)/$(PNR_WORK)/results/asap7/ath_rsu/glue/1_2_yosys.v > $(PNR_WORK)/glue.log 2>&1 \
+		|| { echo "pnr-sta: glue synthesis failed, see $(PNR_WORK)/glue.log"; tail -20 $(PNR_WORK)/glue.log; exit 1; }
 	@$(PNR_GLUE_FLOW) run OPENROAD_EXE=$$(command -v sta) RUN_SCRIPT=$(CURDIR)/syn/block_sta.tcl \
 		RUN_LOG_NAME_STEM=block_sta
 
 pnr-report:
-	python3 syn/pnr_report.py $(if $(README),--readme README.md) $(BUILD)/pnr $(PNR_UNITS)
+	python3 syn/pnr_report.py $(if $(README),--readme README.md) $(if $(PNR_FP16),--payload-fp16) \
+		$(PNR_WORK) $(PNR_UNITS)

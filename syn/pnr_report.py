@@ -10,13 +10,17 @@ from pathlib import Path
 PLATFORM = "asap7"
 NICKNAME = "ath_rsu"
 CORNERS = ("WC", "BC")
-MARK_START = "<!-- pnr table start -->"
-MARK_END = "<!-- pnr table end -->"
+# The FP16 build's table has markers of its own
+MARKS = {False: ("<!-- pnr table start -->", "<!-- pnr table end -->"),
+         True: ("<!-- pnr fp16 table start -->", "<!-- pnr fp16 table end -->")}
 HEADER = ("Unit", "Cells", "Macros", "Area (um^2)", "Utilization", "DRC",
           "GR overflow", "Setup WNS WC", "Setup WNS BC", "Setup TNS",
           "Hold WNS WC", "Hold WNS BC", "Result")
 NOTE = ("Each unit laid out on its own by `make pnr` (OpenROAD flow, ASAP7, 2,604 ps"
         " clock, corners WC and BC). Slack in ps.")
+NOTE_FP16 = ("The FP16 build's units whose RTL depends on the build, each laid out on its own by"
+             " `make pnr PAYLOAD_FP16=1` (OpenROAD flow, ASAP7, 2,604 ps clock, corners WC and"
+             " BC). Slack in ps.")
 BOUND = (" A slack marked >= is a lower bound, because the flow reported only the worst"
          " path over both corners.")
 
@@ -145,13 +149,14 @@ def table(rows):
     return "\n".join(lines)
 
 
-def update_readme(path, text):
+def update_readme(path, text, fp16):
+    mark_start, mark_end = MARKS[fp16]
     readme = path.read_text()
-    start = readme.find(MARK_START)
-    end = readme.find(MARK_END)
+    start = readme.find(mark_start)
+    end = readme.find(mark_end)
     if start < 0 or end < start:
-        sys.exit(f"pnr_report: {path} has no '{MARK_START}' ... '{MARK_END}' pair")
-    start += len(MARK_START)
+        sys.exit(f"pnr_report: {path} has no '{mark_start}' ... '{mark_end}' pair")
+    start += len(mark_start)
     path.write_text(readme[:start] + "\n" + text + "\n" + readme[end:])
 
 
@@ -160,6 +165,8 @@ def main():
     parser.add_argument("work", type=Path, help="WORK_HOME of the layout runs")
     parser.add_argument("units", nargs="+")
     parser.add_argument("--readme", type=Path, help="write the table between the markers")
+    parser.add_argument("--payload-fp16", action="store_true",
+                        help="the FP16 build's layouts, written between their own markers")
     args = parser.parse_args()
 
     rows = []
@@ -175,10 +182,10 @@ def main():
             failed.append(unit)
 
     text = table(rows)
-    note = NOTE + (BOUND if ">=" in text else "")
+    note = (NOTE_FP16 if args.payload_fp16 else NOTE) + (BOUND if ">=" in text else "")
     print(text + "\n\n" + note)
     if args.readme:
-        update_readme(args.readme, note + "\n\n" + text)
+        update_readme(args.readme, note + "\n\n" + text, args.payload_fp16)
     if failed:
         print(f"pnr_report: failed: {' '.join(failed)}", file=sys.stderr)
         return 1
