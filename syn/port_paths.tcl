@@ -31,20 +31,79 @@ foreach path_end $path_ends {
   lappend pairs [list $end $start]
 }
 
-# Treelet match stage and the APB write into the treelet table, timed at WC for the README
-foreach {label from_pins to_cells} {
-  "treelet match" {} u_keygen/treelet4_r*
-  "APB into the treelet table" i_apb_paddr* u_regs/u_tree/o_treelets*
-} {
-  set to_pins [get_pins -quiet -of_objects [get_cells -quiet $to_cells] -filter "direction == input"]
-  if { [llength $to_pins] == 0 } {
-    puts "watched path: FAIL, no cells match $to_cells"
-    exit 1
+# The FP16 build's store banks keep their halves in 256 x 128 macros, which no unit of the
+# FP32 build uses, so the netlist itself tells the builds apart. PAYLOAD_FP16 from make synth
+# must agree with it.
+set fp16_build 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if { [[$inst getMaster] getName] eq "fakeram_256x128" } {
+    set fp16_build 1
+    break
   }
-  if { $from_pins eq "" } {
-    set path [find_timing_paths -path_delay max -to $to_pins -scene WC]
-  } else {
-    set path [find_timing_paths -path_delay max -from [get_ports $from_pins] -to $to_pins -scene WC]
+}
+if { [env_var_exists_and_non_empty PAYLOAD_FP16]
+     && ($::env(PAYLOAD_FP16) eq "1") != $fp16_build } {
+  puts "watched path: FAIL, PAYLOAD_FP16 is $::env(PAYLOAD_FP16) but $design_file\
+    [expr { $fp16_build ? "holds" : "has no" }] fakeram_256x128"
+  exit 1
+}
+
+# Watched paths, timed at WC for the README: label, start and end cell patterns. A start is
+# empty, input ports, or the flip-flops of a pattern whose bit index lies in a range.
+set watched {
+  {"treelet match" {} u_keygen/treelet4_r*}
+  {"APB into the treelet table" {ports i_apb_paddr*} u_regs/u_tree/o_treelets*}
+}
+
+# Rounding and widening of the FP16 build. The floats are bits 0 to 255 of ingest's buffer
+# head, and the halves bits 0 to 127 of its output stage and of the store's read register
+# (both named after their ports). Starting from those bits alone keeps the load enables and
+# the TUSER fields out of the figures.
+if { $fp16_build } {
+  lappend watched \
+    {"binary16 rounding" {cells u_ingest/u_buffer.o_data* 0 255} u_ingest/o_store_wr_data*} \
+    {"widening into keygen" {cells u_ingest/o_store_wr_data* 0 127}
+      {u_keygen/tag1_r* u_keygen/axis1_r* u_keygen/dominant1_r*}} \
+    {"widening into the beat buffer" {cells u_store/o_rd_data* 0 127}
+      u_dispatch/u_beat_fifo/mem_r*}
+}
+
+foreach entry $watched {
+  lassign $entry label from to_patterns
+
+  set to_pins {}
+  foreach pattern $to_patterns {
+    set pins [get_pins -quiet -of_objects [get_cells -quiet $pattern] -filter "direction == input"]
+    if { [llength $pins] == 0 } {
+      puts "watched path: FAIL, no cells match $pattern"
+      exit 1
+    }
+    lappend to_pins {*}$pins
+  }
+
+  set from_args {}
+  if { [lindex $from 0] eq "ports" } {
+    set from_args [list -from [get_ports [lindex $from 1]]]
+  } elseif { [lindex $from 0] eq "cells" } {
+    lassign $from kind pattern low high
+    set start_cells {}
+    foreach cell [get_cells -quiet $pattern] {
+      if { [regexp {\[([0-9]+)\\?\][^\[]*$} [get_full_name $cell] -> bit]
+           && $bit >= $low && $bit <= $high } {
+        lappend start_cells $cell
+      }
+    }
+    if { [llength $start_cells] == 0 } {
+      puts "watched path: FAIL, no cells match $pattern with a bit index from $low to $high"
+      exit 1
+    }
+    set from_args [list -from $start_cells]
+  }
+
+  set path [find_timing_paths -path_delay max {*}$from_args -to $to_pins -scene WC]
+  if { [llength $path] == 0 } {
+    puts "watched path: FAIL, no timed path for $label"
+    exit 1
   }
   puts [format "watched path: %s, slack %.1f ps at WC, %s to %s" $label \
     [get_property $path slack] [get_full_name [get_property $path startpoint]] \
