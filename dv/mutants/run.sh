@@ -3,36 +3,97 @@
 # Usage: run.sh UNIT... ; only rows of the named units run.
 # A kill is a failing test run (an assertion, a check or the cycle watchdog).
 # A build error, a vanished line or a wall-clock time-out is no kill and fails this script.
-# A survivor marked equivalent passes only when dv/mutants/equiv.sh proves it with eqy.
+# A survivor marked equivalent passes only when dv/mutants/equiv.sh proves it.
 set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 work=${MUTANT_DIR:-build/mutants}
-parallel=${PARALLEL:-4}
+# A row's build spends most of its time verilating on one thread and then recompiles only a
+# few files, so one row per core keeps the cores busy.
+jobs=${MUTANT_JOBS:-2}
+parallel=${PARALLEL:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-300}
+export MUTANT_DIR=$work MUTANT_JOBS=$jobs MUTANT_TIMEOUT=$limit
 
-# One row, run by xargs
+# The builds below run their own make with their own jobs
+if [[ ${1:-} == --base || ${1:-} == --row ]]; then
+  unset MAKEFLAGS MFLAGS MAKELEVEL
+fi
+
+# Build folder and binary of a test target
+# An FP16 build of a unit test (test-<unit>_fp16) keeps the testbench's own name
+locate() {
+  target=${1#test-}
+  binary="build/$target/Vtb_$target"
+  [[ -d dv/unit/$target ]] || binary="build/$target/Vtb_${target%_fp16}"
+}
+
+run_test() {
+  (cd "$1" && timeout "$limit" "$binary" +verilator+rand+reset+2 +verilator+seed+1 >"$2" 2>&1)
+}
+
+# Unmutated build of one test, run once
+# Its tree and object folder are the starting point of every row of that test, and the test
+# must pass on it, or no failure of a row would mean anything.
+if [[ ${1:-} == --base ]]; then
+  locate "$2"
+  dir="$work/base/$target"
+  rm -rf "$dir"
+  mkdir -p "$dir/tree"
+  cp -r rtl dv syn Makefile "$dir/tree"/
+  start=$SECONDS
+  if ! make -s -C "$dir/tree" "$binary" JOBS="$jobs" VERILATOR=dv/mutants/verilate.sh \
+    >"$dir/build.log" 2>&1; then
+    echo "BASE-BUILD-ERROR" >"$dir/result"
+    exit 0
+  fi
+  built=$SECONDS
+  run_test "$dir/tree" ../run.log
+  status=$?
+  echo "build $((built - start)) s, run $((SECONDS - built)) s" >"$dir/seconds"
+  if [[ $status -eq 0 ]]; then
+    echo "PASSED" >"$dir/result"
+  elif [[ $status -eq 124 ]]; then
+    echo "BASE-TIMEOUT" >"$dir/result"
+  else
+    echo "BASE-FAILS" >"$dir/result"
+  fi
+  exit 0
+fi
+
+# One row, run by the schedule
 if [[ ${1:-} == --row ]]; then
-  shift
-  id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  id=$2
+  IFS=$'\t' read -r _ unit file line _ old new test waiver \
+    < <(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
+  locate "$test"
+  base="$work/base/$target"
   dir="$work/$id"
   rm -rf "$dir"
   mkdir -p "$dir"
-  cp -r rtl dv syn Makefile "$dir"/
+  base_result=$(cat "$base/result" 2>/dev/null || echo "BASE-MISSING")
+  if [[ $base_result != PASSED ]]; then
+    echo "$base_result" >"$dir/result"
+    exit 0
+  fi
+
+  # Copy with times kept, so that make sees the unmutated objects as up to date
+  cp -a "$base/tree/." "$dir"/
   if ! python3 dv/mutants/apply.py "$dir/$file" "$line" "$old" "$new"; then
     echo "LINE-GONE" >"$dir/result"
+    rm -rf "$dir/build"
     exit 0
   fi
-  target=${test#test-}
-  # An FP16 build of a unit test (test-<unit>_fp16) keeps the testbench's own name
-  binary="build/$target/Vtb_$target"
-  [[ -d dv/unit/$target ]] || binary="build/$target/Vtb_${target%_fp16}"
-  if ! make -s -C "$dir" "$binary" JOBS=2 >"$dir/build.log" 2>&1; then
+  start=$SECONDS
+  if ! make -s -C "$dir" "$binary" JOBS="$jobs" VERILATOR=dv/mutants/verilate.sh >"$dir/build.log" 2>&1; then
     echo "BUILD-ERROR" >"$dir/result"
+    rm -rf "$dir/build"
     exit 0
   fi
-  (cd "$dir" && timeout "$limit" "$binary" +verilator+rand+reset+2 +verilator+seed+1 >run.log 2>&1)
+  built=$SECONDS
+  run_test "$dir" run.log
   status=$?
+  echo "build $((built - start)) s, run $((SECONDS - built)) s" >"$dir/seconds"
   if [[ $status -eq 124 ]]; then
     echo "TIMEOUT" >"$dir/result"
   elif [[ $status -ne 0 ]]; then
@@ -40,7 +101,18 @@ if [[ ${1:-} == --row ]]; then
   else
     echo "SURVIVED" >"$dir/result"
   fi
-  rm -rf "$dir/build/$target"
+  rm -rf "$dir/build"
+
+  # The proof runs in the row's slot, beside the other rows' builds. eqy's own make reads
+  # MAKEFLAGS, so the partitions run as many at once as the builds' compile jobs.
+  # Stdin comes from /dev/null so that eqy cannot read the table
+  if [[ $status -eq 0 && (${waiver:-} == equivalent || ${waiver:-} == "equivalent "*) ]]; then
+    if MAKEFLAGS=-j$jobs dv/mutants/equiv.sh "$id" </dev/null >"$dir/equiv.log" 2>&1; then
+      echo "PROVED-EQUIVALENT" >"$dir/result"
+    else
+      echo "NOT-PROVED" >"$dir/result"
+    fi
+  fi
   exit 0
 fi
 
@@ -48,10 +120,46 @@ units=" $* "
 [[ -f $table ]] || { echo "mutants: $table missing"; exit 1; }
 mkdir -p "$work"
 
-tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind old new test waiver; do
+# Schedule
+# Make runs the rows, each after the unmutated build of its test. Tests with more rows come
+# first, a row marked equivalent counting three times for its proof, and within a test the
+# rows marked equivalent lead, so the longest chains start first and the tail is short.
+declare -A weight
+ids=() tests=() proofs=()
+while IFS=$'\t' read -r id unit file line kind old new test waiver; do
   [[ $units == *" $unit "* ]] || continue
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 6 -P "$parallel" "$0" --row
+  proof=0
+  [[ ${waiver:-} == equivalent || ${waiver:-} == "equivalent "* ]] && proof=1
+  rm -rf "${work:?}/$id"
+  ids+=("$id")
+  tests+=("$test")
+  proofs+=("$proof")
+  weight[$test]=$((${weight[$test]:-0} + 1 + 2 * proof))
+done < <(tail -n +2 "$table")
+order=$(for test in "${!weight[@]}"; do echo "${weight[$test]} $test"; done | sort -k1,1nr -k2,2 | cut -d' ' -f2)
+
+schedule="$work/schedule.mk"
+{
+  printf 'all:'
+  for test in $order; do
+    for proof in 1 0; do
+      for i in "${!ids[@]}"; do
+        if [[ ${tests[i]} == "$test" && ${proofs[i]} == "$proof" ]]; then
+          printf ' row-%s' "${ids[i]}"
+        fi
+      done
+    done
+  done
+  printf '\n.PHONY: all\n'
+  for test in $order; do
+    printf 'base-%s:\n\t@dv/mutants/run.sh --base %s\n' "$test" "$test"
+  done
+  for i in "${!ids[@]}"; do
+    printf 'row-%s: base-%s\n\t@dv/mutants/run.sh --row %s\n' "${ids[i]}" "${tests[i]}" "${ids[i]}"
+  done
+} >"$schedule"
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s -k -j "$parallel" -f "$schedule" all
+rm -rf "$work"/base/*/tree
 
 bad=0
 ran=0
@@ -59,14 +167,6 @@ while IFS=$'\t' read -r id unit file line kind old new test waiver; do
   [[ $units == *" $unit "* ]] || continue
   ran=$((ran + 1))
   result=$(cat "$work/$id/result" 2>/dev/null || echo NO-RESULT)
-  # Stdin comes from /dev/null so that eqy cannot read the table
-  if [[ $result == SURVIVED && (${waiver:-} == equivalent || ${waiver:-} == "equivalent "*) ]]; then
-    if dv/mutants/equiv.sh "$id" </dev/null >"$work/$id/equiv.log" 2>&1; then
-      result=PROVED-EQUIVALENT
-    else
-      result=NOT-PROVED
-    fi
-  fi
   printf 'mutant %-3s %-13s %-17s %s:%s  %s -> %s\n' "$id" "$unit" "$result" "$file" "$line" "$old" "$new"
   case $result in
     KILLED | PROVED-EQUIVALENT) ;;
