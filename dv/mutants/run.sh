@@ -3,7 +3,8 @@
 # Usage: run.sh UNIT... ; only rows of the named units run.
 # A kill is a failing test run (an assertion, a check or the cycle watchdog).
 # A build error, a vanished line or a wall-clock time-out is no kill and fails this script.
-# A survivor marked equivalent passes only when dv/mutants/equiv.sh proves it.
+# A survivor marked equivalent passes only when dv/mutants/equiv.sh proves it, with eqy or, for
+# the rows of sby.txt, with sby.
 set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv

@@ -8,7 +8,7 @@ test; the product RTL is never changed. A kill is a failing test run, including 
 assertion or the cycle watchdog. A build error or a wall-clock time-out is no kill.
 A ninth column of `equivalent` marks a survivor that cannot change any output of its unit,
 and it may go on to say how the proof is set up. `run.sh` then calls `equiv.sh ID`, which
-proves the mutated unit equivalent to the original with eqy, and the row passes only if the
+proves the mutated unit equivalent to the original with eqy or sby, and the row passes only if the
 proof does. Any other text in the ninth column is the reason a surviving row is waived.
 
 Each test named by the rows is first built and run without a fault under
@@ -29,3 +29,10 @@ sequential. Where k-induction cannot close such a partition, because a stalled s
 hold an unreachable value for any number of cycles, `pdr.txt` names it for abc pdr instead.
 These are eqy's partition names, so a renamed net leaves the row unproved rather than
 passing it.
+
+A row listed in `sby.txt` is proved with sby instead. Both designs are flattened under the top
+that the list names, either a harness here that adds the unit's input rules (`keygen_legal.sv`)
+or an RTL module below the unit, and joined by `equiv_make`, so both read the gold value of
+each net matched by name. `equiv_simple` proves most matches, `equiv_assert.v` turns the rest
+into assertions, and abc pdr proves them without a bound. `nomatch.txt` applies to these rows
+too.
