@@ -80,13 +80,16 @@ test:
 	KNOWN_FAIL="$(KNOWN_FAIL)" dv/scripts/run_tests.sh $(addprefix test-,$(UNITS)) $(addprefix test-,$(addsuffix _fp16,$(FP16_UNITS))) \
 		$(addprefix top-test-,$(TOP_TESTS)) $(addprefix top16-test-,$(TOP_FP16_TESTS))
 
-# Every test on each seed of SEEDS (outside CI), one summary line per seed and a total. The
-# top-level testbench is built before the first seed so that the runs only share it.
+# Every test of both builds on each seed of SEEDS (outside CI), one summary line per seed and a
+# total. Both top-level testbenches are built, one after the other, before the first seed so
+# that the runs only share them.
 SEEDS ?= 1
 regress:
 	@$(MAKE) -s top-build
+	@$(MAKE) -s top16-build
 	SEEDS="$(SEEDS)" LOG_ROOT=$(BUILD)/regress KNOWN_FAIL="$(KNOWN_FAIL)" dv/scripts/regress.sh \
-		$(addprefix test-,$(UNITS)) $(addprefix top-test-,$(TOP_TESTS))
+		$(addprefix test-,$(UNITS)) $(addprefix test-,$(addsuffix _fp16,$(FP16_UNITS))) \
+		$(addprefix top-test-,$(TOP_TESTS)) $(addprefix top16-test-,$(TOP_FP16_TESTS))
 
 # Mutants of every unit whose own tests pass
 MUTANT_UNITS ?= $(UNITS)
