@@ -1,6 +1,7 @@
 # Net order of the gate-level observation points, proven with Yosys sat
 
 set timeout 120
+set payload_fp16 [expr {[info exists ::env(GATE_PAYLOAD_FP16)] && $::env(GATE_PAYLOAD_FP16) == 1}]
 
 # Wrapper map
 # Each assign in the wrapper gives a probe, or one element of an array probe, with its netlist
@@ -355,9 +356,64 @@ proc float_nan {value} {
     return [expr {(($value >> 23) & 0xFF) == 0xFF && ($value & 0x7FFFFF) != 0}]
 }
 
+# Binary16 to single, exactly
+proc half_single {half} {
+    set sign [expr {$half >> 15}]
+    set exponent [expr {($half >> 10) & 0x1F}]
+    set mantissa [expr {$half & 0x3FF}]
+    if {$exponent == 31} {
+        return [expr {($sign << 31) | (0xFF << 23) | ($mantissa << 13)}]
+    }
+    if {$exponent == 0} {
+        if {$mantissa == 0} {
+            return [expr {$sign << 31}]
+        }
+        set exponent 1
+        while {($mantissa & 0x400) == 0} {
+            set mantissa [expr {$mantissa << 1}]
+            incr exponent -1
+        }
+        set mantissa [expr {$mantissa & 0x3FF}]
+    }
+    return [expr {($sign << 31) | (($exponent + 112) << 23) | ($mantissa << 13)}]
+}
+
+# Rays are {lanes context}, with lanes 0 to 5 as singles
+set rays {}
+if {$payload_fp16} {
+    # The FP16 build rounds every float at the input, so we offer binary16 values, widened,
+    # which come back unchanged except that a signalling NaN gets its quiet bit. The positions
+    # code the 16 bits of each lane's binary16 value. Two more rays, 1.0 in every lane and
+    # subnormals below 2^-15, tell exponent bit 4 from bits 5 and 6 and from the mantissa.
+    # Bits 5 and 6 are equal in every widened binary16 value, so no ray tells them apart.
+    for {set pattern 0} {$pattern < [pattern_count 98]} {incr pattern} {
+        set lanes {}
+        for {set lane 0} {$lane < 6} {incr lane} {
+            lappend lanes [half_single [word $pattern [expr {16 * $lane}] 16]]
+        }
+        lappend rays [list $lanes [word $pattern 96 2]]
+    }
+    foreach halves {{0x3C00 0x3C00 0x3C00 0x3C00 0x3C00 0x3C00} \
+        {0x0001 0x0002 0x0004 0x0010 0x0040 0x0100}} {
+        set lanes {}
+        foreach half $halves {
+            lappend lanes [half_single $half]
+        }
+        lappend rays [list $lanes 0]
+    }
+} else {
+    for {set pattern 0} {$pattern < [pattern_count 194]} {incr pattern} {
+        set lanes {}
+        for {set lane 0} {$lane < 6} {incr lane} {
+            lappend lanes [word $pattern [expr {32 * $lane}] 32]
+        }
+        lappend rays [list $lanes [word $pattern 192 2]]
+    }
+}
+
 set kg_in [bits kg_in_data]
 set observed [concat [lrange $kg_in 0 192] [lrange $kg_in 204 208]]
-set patterns [pattern_count 194]
+set patterns [llength $rays]
 set first 3
 set steps [expr {$first + $patterns + 1}]
 set sets {}
@@ -373,16 +429,21 @@ for {set step 1} {$step <= $steps} {incr step} {
         continue
     }
     # Origin and direction in lanes 0 to 5, context in TUSER bits 17 and 16
-    set lanes {}
+    lassign [lindex $rays $pattern] lanes context
     set nan 0
     set data 0
+    set kept {}
     for {set lane 0} {$lane < 6} {incr lane} {
-        set value [word $pattern [expr {32 * $lane}] 32]
-        lappend lanes $value
-        set nan [expr {$nan || [float_nan $value]}]
+        set value [lindex $lanes $lane]
         set data [expr {$data | ($value << (32 * $lane))}]
+        if {[float_nan $value]} {
+            set nan 1
+            if {$payload_fp16} {
+                set value [expr {$value | 0x400000}]
+            }
+        }
+        lappend kept $value
     }
-    set context [word $pattern 192 2]
     lappend sets [list $step {i_ray_tvalid o_ray_tready} 3] \
         [list $step [port i_ray_tdata 0 256] $data] \
         [list $step [port i_ray_tuser 0 26] [expr {$context << 16}]]
@@ -390,7 +451,7 @@ for {set step 1} {$step <= $steps} {incr step} {
     # observed list puts in its bits 194 and 193
     set value $nan
     foreach lane {3 4 5 0 1 2} {
-        set value [expr {($value << 32) | [lindex $lanes $lane]}]
+        set value [expr {($value << 32) | [lindex $kept $lane]}]
     }
     lappend expects [list [expr {$step + 2}] $observed [expr {$value | ($context << 193)}]]
 }

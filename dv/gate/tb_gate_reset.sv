@@ -4,6 +4,8 @@
 module tb_gate_reset;
   import ath_pkg::*;
 
+  parameter bit PAYLOAD_FP16 = 1'b0;
+
   localparam int unsigned HALF_PERIOD = 1302;
   localparam int unsigned SKEW = 200;
 
@@ -14,14 +16,16 @@ module tb_gate_reset;
   localparam int RESET_EDGES = 4;
   localparam int IDLE_CYCLES = 20;
   localparam int READ_CYCLE = RESET_EDGES + 1 + IDLE_CYCLES;
-  localparam int LAST_CYCLE = READ_CYCLE + 8;
+  localparam int READ_COUNT = 2;
+  localparam int READ_SPACING = 4;
+  localparam int LAST_CYCLE = READ_CYCLE + READ_COUNT * READ_SPACING + 4;
 
   // Every control output must be low from cycle 1 through cycle 4, the first cycle with
   // i_rst_n high, which edge 5 samples, and known in every cycle after that
   localparam int LOW_TO_CYCLE = RESET_EDGES;
 
   localparam logic [APB_DATA_W-1:0] ID_RELEASE = 32'h4154_0104;
-  localparam int N_CONTROL = 11;
+  localparam int N_CONTROL = 14;
 
   logic clk = 1'b0;
   always #(HALF_PERIOD) clk = ~clk;
@@ -34,6 +38,9 @@ module tb_gate_reset;
   logic pkt_tvalid, pkt_tready, pkt_tlast;
   logic [TDATA_W-1:0] pkt_tdata;
   logic [TUSER_W-1:0] pkt_tuser;
+  logic hit_tvalid, hit_tready, hitpkt_tvalid, hitpkt_tready, hitpkt_tlast;
+  logic [HIT_DATA_W-1:0] hit_tdata, hitpkt_tdata;
+  logic [HIT_USER_W-1:0] hit_tuser, hitpkt_tuser;
   logic psel, penable, pwrite, pready, pslverr;
   logic [APB_ADDR_W-1:0] paddr;
   logic [APB_DATA_W-1:0] pwdata, prdata;
@@ -63,6 +70,15 @@ module tb_gate_reset;
       .o_pkt_tdata  (pkt_tdata),
       .o_pkt_tuser  (pkt_tuser),
       .o_pkt_tlast  (pkt_tlast),
+      .i_hit_tvalid (hit_tvalid),
+      .o_hit_tready (hit_tready),
+      .i_hit_tdata  (hit_tdata),
+      .i_hit_tuser  (hit_tuser),
+      .o_hitpkt_tvalid(hitpkt_tvalid),
+      .i_hitpkt_tready(hitpkt_tready),
+      .o_hitpkt_tdata (hitpkt_tdata),
+      .o_hitpkt_tuser (hitpkt_tuser),
+      .o_hitpkt_tlast (hitpkt_tlast),
       .i_apb_psel   (psel),
       .i_apb_penable(penable),
       .i_apb_pwrite (pwrite),
@@ -111,8 +127,8 @@ module tb_gate_reset;
 
   // Control outputs, index 0 first
   logic [N_CONTROL-1:0] control;
-  assign control = {rready, arvalid, bready, wvalid, awvalid, irq, pslverr, pready, pkt_tlast,
-                    pkt_tvalid, ray_tready};
+  assign control = {hitpkt_tlast, hitpkt_tvalid, hit_tready, rready, arvalid, bready, wvalid,
+                    awvalid, irq, pslverr, pready, pkt_tlast, pkt_tvalid, ray_tready};
 
   function automatic string control_name(input int index);
     case (index)
@@ -127,6 +143,9 @@ module tb_gate_reset;
       8: return "o_axi_bready";
       9: return "o_axi_arvalid";
       10: return "o_axi_rready";
+      11: return "o_hit_tready";
+      12: return "o_hitpkt_tvalid";
+      13: return "o_hitpkt_tlast";
       default: return "?";
     endcase
   endfunction
@@ -150,8 +169,10 @@ module tb_gate_reset;
       else if (control[i] !== 1'b0 && control[i] !== 1'b1) fail(i, cycle, "expected 0 or 1");
     end
 
-    // o_pkt_tlast is low whenever o_pkt_tvalid is
+    // Each TLAST is low whenever its TVALID is
     if (pkt_tvalid === 1'b0 && pkt_tlast !== 1'b0) fail(2, cycle, "expected low with TVALID low");
+    if (hitpkt_tvalid === 1'b0 && hitpkt_tlast !== 1'b0)
+      fail(13, cycle, "expected low with TVALID low");
   endtask
 
   // Idle inputs
@@ -161,6 +182,10 @@ module tb_gate_reset;
     ray_tdata = '0;
     ray_tuser = '0;
     pkt_tready = 1'b0;
+    hit_tvalid = 1'b0;
+    hit_tdata = '0;
+    hit_tuser = '0;
+    hitpkt_tready = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -181,24 +206,42 @@ module tb_gate_reset;
     rlast = 1'b0;
   end
 
+  // Register reads: the ID, then CONFIG, whose bit 0 tells the build
+  function automatic string read_name(input int index);
+    return index == 0 ? "ID" : "CONFIG";
+  endfunction
+
+  function automatic logic [APB_ADDR_W-1:0] read_address(input int index);
+    return index == 0 ? REG_ID : REG_CONFIG;
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] read_expected(input int index);
+    return index == 0 ? ID_RELEASE : APB_DATA_W'(PAYLOAD_FP16);
+  endfunction
+
   // Inputs change SKEW after a rising edge, outputs are checked at the falling edge
-  logic [APB_DATA_W-1:0] id_value;
-  bit id_seen = 1'b0;
+  logic [APB_DATA_W-1:0] read_value[READ_COUNT];
+  int reads_seen = 0;
 
   initial begin
     for (int cycle = 1; cycle <= LAST_CYCLE; cycle++) begin
+      int read;
+      int phase;
+      read = (cycle - READ_CYCLE) / READ_SPACING;
+      phase = cycle >= READ_CYCLE && read < READ_COUNT ? (cycle - READ_CYCLE) % READ_SPACING : -1;
+
       @(posedge clk);
       #(SKEW);
 
       if (cycle == RESET_EDGES) rst_n = 1'b1;
 
-      // ID read: setup, then PREADY low in the first access cycle and high in the second
-      if (cycle == READ_CYCLE) begin
+      // Setup, then PREADY low in the first access cycle and high in the second
+      if (phase == 0) begin
         psel = 1'b1;
-        paddr = REG_ID;
+        paddr = read_address(read);
       end
-      if (cycle == READ_CYCLE + 1) penable = 1'b1;
-      if (cycle == READ_CYCLE + 3) begin
+      if (phase == 1) penable = 1'b1;
+      if (phase == 3) begin
         psel = 1'b0;
         penable = 1'b0;
       end
@@ -206,26 +249,27 @@ module tb_gate_reset;
       @(negedge clk);
       check_control(cycle);
 
-      if (cycle == READ_CYCLE + 1 && pready !== 1'b0) begin
+      if (phase == 1 && pready !== 1'b0) begin
         errors++;
-        $display("gate_reset: PREADY is %b in the first access cycle of the ID read", pready);
+        $display("gate_reset: PREADY is %b in the first access cycle of the %s read", pready,
+                 read_name(read));
       end
-      if (cycle == READ_CYCLE + 2) begin
-        id_seen = 1'b1;
-        id_value = prdata;
-        $display("gate_reset: ID reads %h in cycle %0d", prdata, cycle);
-        if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== ID_RELEASE) begin
+      if (phase == 2) begin
+        reads_seen++;
+        read_value[read] = prdata;
+        $display("gate_reset: %s reads %h in cycle %0d", read_name(read), prdata, cycle);
+        if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== read_expected(read)) begin
           errors++;
-          $display("gate_reset: ID read gave PREADY %b, PSLVERR %b, PRDATA %h, expected 1, 0, %h",
-                   pready, pslverr, prdata, ID_RELEASE);
+          $display("gate_reset: %s read gave PREADY %b, PSLVERR %b, PRDATA %h, expected 1, 0, %h",
+                   read_name(read), pready, pslverr, prdata, read_expected(read));
         end
       end
     end
 
-    if (!id_seen) errors++;
+    if (reads_seen != READ_COUNT) errors++;
     if (errors == 0) begin
-      $display("PASS gate_reset: control outputs low to cycle %0d and known to cycle %0d, ID %h",
-               LOW_TO_CYCLE, LAST_CYCLE, id_value);
+      $display("PASS gate_reset: control outputs low to cycle %0d and known to cycle %0d, ID %h, CONFIG %h",
+               LOW_TO_CYCLE, LAST_CYCLE, read_value[0], read_value[1]);
       $finish;
     end
     $display("FAIL gate_reset: %0d failed checks", errors);
