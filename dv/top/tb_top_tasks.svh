@@ -103,10 +103,6 @@ task automatic reg_read(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] d
   u_apb.read(addr, data);
 endtask
 
-function automatic logic [APB_ADDR_W-1:0] ctx_reg(input int c, input logic [APB_ADDR_W-1:0] offset);
-  return REG_CTX_BASE + APB_ADDR_W'(c * REG_CTX_STRIDE) + offset;
-endfunction
-
 task automatic command(input int opcode, input int c, input bit immediate = 0);
   u_apb.write(REG_CMD, 32'(opcode) | (32'(c) << 8), 0, 4'hF, immediate);
 endtask
@@ -141,11 +137,6 @@ task automatic configure_treelet_context(input int c, input int exponent, input 
   reg_write(ctx_reg(c, REG_CTX_KEY), key_word);
   u_apb.read_check(ctx_reg(c, REG_CTX_KEY), key_word);
 endtask
-
-function automatic logic [APB_ADDR_W-1:0] tree_reg(input int index,
-                                                   input logic [APB_ADDR_W-1:0] offset);
-  return REG_TREE_BASE + APB_ADDR_W'(index * REG_TREE_STRIDE) + offset;
-endfunction
 
 // Treelet entry as TREE_LO, then TREE_HI, each refused or not as the caller expects. Both
 // words are read back, against the written values when both writes are taken and against
@@ -186,22 +177,6 @@ endtask
 
 // Ray with a fresh ID; some reuse an earlier origin and direction signs to make equal keys
 payload_t recent[$];
-function automatic payload_t make_ray(input int c, input int equal_percent = 0);
-  payload_t ray;
-  ray = random_ray(next_id, c);
-  next_id++;
-  if (next_id > 65535) $fatal(1, "testbench: ray IDs exhausted, they must stay unique in a test");
-  if (recent.size() != 0 && ($urandom % 100) < equal_percent) begin
-    payload_t earlier;
-    earlier = recent[$urandom % recent.size()];
-    ray.data[95:0] = earlier.data[95:0];
-    for (int axis = 0; axis < 3; axis++)
-      ray.data[32*(LANE_DIR_X+axis)+31] = earlier.data[32*(LANE_DIR_X+axis)+31];
-  end
-  recent.push_back(ray);
-  if (recent.size() > 64) void'(recent.pop_front());
-  return ray;
-endfunction
 
 // Rays of contexts in coherent_mask all point into octant 0, as primary rays do
 task automatic send_random(input int count, input int context_mask = 4'hF,
@@ -352,3 +327,49 @@ task automatic wait_restore_end(input longint limit, output bit error);
   reg_write(REG_IRQ_STATUS, seen);
   error = seen[IRQ_RESTORE_ERROR];
 endtask
+
+// The simulator inlines a module function at every call but compiles a class method once,
+// so functions called from many places are static methods of a class, each with a
+// forwarder of the same name. Tasks stay in the module, because with waits inside class
+// methods the same seed gave other stimulus, as the processes then resume in another order
+// and draw from the shared random sequence in another order.
+class common_functions;
+  static function logic [APB_ADDR_W-1:0] ctx_reg(input int c, input logic [APB_ADDR_W-1:0] offset);
+    return REG_CTX_BASE + APB_ADDR_W'(c * REG_CTX_STRIDE) + offset;
+  endfunction
+
+  static function logic [APB_ADDR_W-1:0] tree_reg(input int index,
+                                                  input logic [APB_ADDR_W-1:0] offset);
+    return REG_TREE_BASE + APB_ADDR_W'(index * REG_TREE_STRIDE) + offset;
+  endfunction
+
+  static function payload_t make_ray(input int c, input int equal_percent = 0);
+    payload_t ray;
+    ray = random_ray(next_id, c);
+    next_id++;
+    if (next_id > 65535) $fatal(1, "testbench: ray IDs exhausted, they must stay unique in a test");
+    if (recent.size() != 0 && ($urandom % 100) < equal_percent) begin
+      payload_t earlier;
+      earlier = recent[$urandom % recent.size()];
+      ray.data[95:0] = earlier.data[95:0];
+      for (int axis = 0; axis < 3; axis++)
+        ray.data[32*(LANE_DIR_X+axis)+31] = earlier.data[32*(LANE_DIR_X+axis)+31];
+    end
+    recent.push_back(ray);
+    if (recent.size() > 64) void'(recent.pop_front());
+    return ray;
+  endfunction
+endclass
+
+function automatic logic [APB_ADDR_W-1:0] ctx_reg(input int c, input logic [APB_ADDR_W-1:0] offset);
+  return common_functions::ctx_reg(c, offset);
+endfunction
+
+function automatic logic [APB_ADDR_W-1:0] tree_reg(input int index,
+                                                   input logic [APB_ADDR_W-1:0] offset);
+  return common_functions::tree_reg(index, offset);
+endfunction
+
+function automatic payload_t make_ray(input int c, input int equal_percent = 0);
+  return common_functions::make_ray(c, equal_percent);
+endfunction

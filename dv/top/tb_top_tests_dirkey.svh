@@ -26,32 +26,6 @@ initial begin
   end
 end
 
-function automatic void clear_key_log();
-  key_takes.delete();
-  key_beats.delete();
-  key_beat_last.delete();
-  key_sent.delete();
-endfunction
-
-function automatic logic [31:0] key_register(input key_mode_e mode, input int unsigned bits);
-  return (32'(bits) << 4) | 32'(mode);
-endfunction
-
-// Exact float mantissa * 2^scale, for a mantissa of at most 24 bits and a normal result
-function automatic logic [31:0] exact_float(input longint unsigned mantissa, input int scale);
-  int msb;
-  msb = -1;
-  for (int i = 0; i < 64; i++) if (mantissa[i]) msb = i;
-  if (msb < 0 || msb > 23 || msb + scale + 127 < 1 || msb + scale + 127 > 254)
-    $fatal(1, "testbench: %0d * 2^%0d is not a normal float", mantissa, scale);
-  return {1'b0, 8'(msb + scale + 127), 23'(mantissa << (23 - msb))};
-endfunction
-
-function automatic logic [95:0] direction(input logic [31:0] x, input logic [31:0] y,
-                                          input logic [31:0] z);
-  return {z, y, x};
-endfunction
-
 localparam logic [31:0] FLOAT_ZERO = 32'h0000_0000;
 localparam logic [31:0] FLOAT_NEG_ZERO = 32'h8000_0000;
 localparam logic [31:0] FLOAT_ONE = 32'h3F80_0000;
@@ -60,92 +34,6 @@ localparam logic [31:0] FLOAT_NEG_INF = 32'hFF80_0000;
 localparam logic [31:0] FLOAT_MAX = 32'h7F7F_FFFF;
 localparam logic [31:0] FLOAT_MIN_NORMAL = 32'h0080_0000;
 localparam logic [31:0] FLOAT_SIGN = 32'h8000_0000;
-
-// Directions at the edges of the face and bin rules for DIR_BITS bits
-function automatic void corner_directions(input int unsigned bits, output logic [95:0] list[$]);
-  logic [31:0] edge_power, minor, below;
-  int unsigned top;
-  int steps[$];
-  list.delete();
-  top = (1 << bits) - 1;
-
-  // Worked examples of the specification
-  foreach (DIRECTION_EXAMPLES[i])
-    list.push_back(direction(DIRECTION_EXAMPLES[i][0], DIRECTION_EXAMPLES[i][1],
-                             DIRECTION_EXAMPLES[i][2]));
-
-  // Each face with both signs
-  list.push_back(direction(32'hC000_0000, 32'h3F00_0000, 32'h3FC0_0000));
-  list.push_back(direction(32'h3E80_0000, 32'h4080_0000, 32'hC040_0000));
-  list.push_back(direction(32'hBF80_0000, 32'h3F80_0000, 32'hBFC0_0000));
-  list.push_back(direction(32'h4040_0000, 32'hC120_0000, 32'h4110_0000));
-  list.push_back(direction(32'h3DCC_CCCD, 32'hBE4C_CCCD, 32'h3F7F_FFFF));
-
-  // Ties: x with y, y with z, x with z, all three, and a tie below the major
-  list.push_back(direction(32'h3F00_0000, 32'h4000_0000, 32'hC000_0000));
-  list.push_back(direction(32'hC000_0000, 32'h3F00_0000, 32'h4000_0000));
-  list.push_back(direction(FLOAT_ONE, FLOAT_ONE, FLOAT_ONE));
-  list.push_back(direction(FLOAT_ONE | FLOAT_SIGN, FLOAT_ONE | FLOAT_SIGN, FLOAT_ONE | FLOAT_SIGN));
-  list.push_back(direction(32'h4040_0000, 32'hC040_0000, FLOAT_ZERO));
-  list.push_back(direction(FLOAT_ZERO, 32'h4040_0000, 32'h4040_0000));
-  list.push_back(direction(32'h3F00_0000, 32'h4000_0000, 32'h3F00_0000));
-
-  // Bin edges at b and between them at b + 1: each exact, then one ulp below
-  steps = '{0, 1, 1 << (bits - 1), top};
-  foreach (steps[i]) begin
-    int k;
-    k = steps[i];
-    if (k != 0) begin
-      minor = exact_float(k, -int'(bits));
-      below = minor - 1;
-      list.push_back(direction(FLOAT_ONE, minor, below));
-      list.push_back(direction(minor | FLOAT_SIGN, FLOAT_ONE | FLOAT_SIGN, below));
-      list.push_back(direction(below, minor, FLOAT_ONE));
-      minor = exact_float(3 * k, -int'(bits));
-      list.push_back(direction(32'h4040_0000, minor, minor - 1));
-    end
-    minor = exact_float(2 * k + 1, -int'(bits) - 1);
-    below = minor - 1;
-    list.push_back(direction(FLOAT_ONE, minor, below));
-    list.push_back(direction(below | FLOAT_SIGN, minor, FLOAT_ONE | FLOAT_SIGN));
-  end
-
-  // Denormal majors and minors
-  list.push_back(direction(32'h0000_0003, 32'h0000_0001, 32'h0000_0002));
-  list.push_back(direction(32'h007F_FFFF, 32'h0000_0001, 32'h003F_FFFF));
-  list.push_back(direction(FLOAT_MIN_NORMAL, 32'h007F_FFFF, 32'h0040_0000));
-  list.push_back(direction(32'h0000_0005, 32'h8000_0005, 32'h0000_0004));
-  list.push_back(direction(32'h8000_0001, FLOAT_ZERO, 32'h0000_0001));
-  list.push_back(direction(FLOAT_ONE, 32'h0000_0001, 32'h807F_FFFF));
-  list.push_back(direction(32'h0000_0040, 32'h0000_0040 >> bits, (32'h0000_0040 >> bits) - 1));
-
-  // Zeros and infinities
-  list.push_back(direction(FLOAT_INF, FLOAT_ONE, FLOAT_ONE));
-  list.push_back(direction(FLOAT_NEG_INF, FLOAT_NEG_INF, FLOAT_NEG_INF));
-  list.push_back(direction(FLOAT_INF, FLOAT_INF, FLOAT_INF));
-  list.push_back(direction(FLOAT_ZERO, FLOAT_INF, FLOAT_NEG_ZERO));
-  list.push_back(direction(FLOAT_ONE, FLOAT_NEG_ZERO, FLOAT_ZERO));
-  list.push_back(direction(FLOAT_ZERO, FLOAT_NEG_ZERO, FLOAT_NEG_INF));
-  list.push_back(direction(FLOAT_MAX, FLOAT_INF, FLOAT_NEG_ZERO));
-  list.push_back(direction(FLOAT_NEG_ZERO, FLOAT_NEG_ZERO, FLOAT_NEG_ZERO));
-  list.push_back(direction(FLOAT_NEG_ZERO, FLOAT_ZERO, FLOAT_NEG_ZERO));
-
-  // Infinite majors with minors of 2^(128-b) and their neighbours, where 2^b times the
-  // minor is no longer a float
-  edge_power = {1'b0, 8'(255 - bits), 23'd0};
-  list.push_back(direction(FLOAT_INF, edge_power, edge_power - 1));
-  list.push_back(direction(edge_power | FLOAT_SIGN, FLOAT_NEG_INF, edge_power + 1));
-  list.push_back(direction(edge_power, FLOAT_MAX, FLOAT_INF));
-  list.push_back(direction(FLOAT_INF, FLOAT_MAX, edge_power - 32'h0080_0000));
-
-  // FLT_MAX majors. 2^b times the float below 2^(128-b) is FLT_MAX exactly, so it gives bin 1.
-  list.push_back(direction(FLOAT_MAX, FLOAT_MAX, FLOAT_ONE));
-  list.push_back(direction(FLOAT_MAX | FLOAT_SIGN, 32'h7EFF_FFFF, 32'h0000_0001));
-  list.push_back(direction(FLOAT_MAX, edge_power, edge_power - 1));
-  list.push_back(direction(edge_power - 1, FLOAT_MAX, edge_power | FLOAT_SIGN));
-  list.push_back(direction(FLOAT_MAX, {1'b0, 8'(254 - bits), 23'h7F_FFFF},
-                           {1'b0, 8'(254 - bits), 23'h7F_FFFE}));
-endfunction
 
 // Key mode, DIR_BITS and grid of a disabled, empty context, kept for the expected keys
 task automatic configure_keys(input int c, input key_mode_e mode, input int unsigned bits,
@@ -170,13 +58,6 @@ task automatic random_keys(input int c, input key_mode_e mode);
                  -int'($urandom_range(0, span)), -int'($urandom_range(0, span)),
                  -int'($urandom_range(0, span)));
 endtask
-
-function automatic void expect_key(input payload_t ray, input int c);
-  payload_t keyed;
-  keyed = ray;
-  keyed.user.ctx = CTX_W'(c);
-  expected_key[int'(ray.user.ray_id)] = key_of(keyed, key_grid[c]);
-endfunction
 
 task automatic send_keyed(input payload_t ray);
   expect_key(ray, int'(ray.user.ctx));
@@ -262,14 +143,6 @@ task automatic check_output_keys(input string name, input int context_mask);
       $fatal(1, "%s: ray ID 0x%04h of context %0d never left", name, key_sent[i].user.ray_id,
              key_sent[i].user.ctx);
 endtask
-
-// Order of rays after a stable sort by expected key
-function automatic void sorted_order(input payload_t rays[$], output int order[$]);
-  order.delete();
-  foreach (rays[i]) order.push_back(i);
-  order.sort() with (longint'(expected_key[int'(rays[item].user.ray_id)]) * 64'd65536 +
-                     longint'(item));
-endfunction
 
 // The output since the log was cleared is exactly the rays sent, as one sorted batch
 task automatic check_batch_order(input string name);
@@ -670,3 +543,162 @@ task automatic test_dirkey_save_restore();
   check_output_keys(name, 4'b0010);
   key_log_on = 0;
 endtask
+
+// Functions called from many places, compiled once
+class dirkey_functions;
+  static function void clear_key_log();
+    key_takes.delete();
+    key_beats.delete();
+    key_beat_last.delete();
+    key_sent.delete();
+  endfunction
+
+  static function logic [31:0] key_register(input key_mode_e mode, input int unsigned bits);
+    return (32'(bits) << 4) | 32'(mode);
+  endfunction
+
+  // Exact float mantissa * 2^scale, for a mantissa of at most 24 bits and a normal result
+  static function logic [31:0] exact_float(input longint unsigned mantissa, input int scale);
+    int msb;
+    msb = -1;
+    for (int i = 0; i < 64; i++) if (mantissa[i]) msb = i;
+    if (msb < 0 || msb > 23 || msb + scale + 127 < 1 || msb + scale + 127 > 254)
+      $fatal(1, "testbench: %0d * 2^%0d is not a normal float", mantissa, scale);
+    return {1'b0, 8'(msb + scale + 127), 23'(mantissa << (23 - msb))};
+  endfunction
+
+  static function logic [95:0] direction(input logic [31:0] x, input logic [31:0] y,
+                                         input logic [31:0] z);
+    return {z, y, x};
+  endfunction
+
+  // Directions at the edges of the face and bin rules for DIR_BITS bits
+  static function void corner_directions(input int unsigned bits, output logic [95:0] list[$]);
+    logic [31:0] edge_power, minor, below;
+    int unsigned top;
+    int steps[$];
+    list.delete();
+    top = (1 << bits) - 1;
+
+    // Worked examples of the specification
+    foreach (DIRECTION_EXAMPLES[i])
+      list.push_back(direction(DIRECTION_EXAMPLES[i][0], DIRECTION_EXAMPLES[i][1],
+                               DIRECTION_EXAMPLES[i][2]));
+
+    // Each face with both signs
+    list.push_back(direction(32'hC000_0000, 32'h3F00_0000, 32'h3FC0_0000));
+    list.push_back(direction(32'h3E80_0000, 32'h4080_0000, 32'hC040_0000));
+    list.push_back(direction(32'hBF80_0000, 32'h3F80_0000, 32'hBFC0_0000));
+    list.push_back(direction(32'h4040_0000, 32'hC120_0000, 32'h4110_0000));
+    list.push_back(direction(32'h3DCC_CCCD, 32'hBE4C_CCCD, 32'h3F7F_FFFF));
+
+    // Ties: x with y, y with z, x with z, all three, and a tie below the major
+    list.push_back(direction(32'h3F00_0000, 32'h4000_0000, 32'hC000_0000));
+    list.push_back(direction(32'hC000_0000, 32'h3F00_0000, 32'h4000_0000));
+    list.push_back(direction(FLOAT_ONE, FLOAT_ONE, FLOAT_ONE));
+    list.push_back(direction(FLOAT_ONE | FLOAT_SIGN, FLOAT_ONE | FLOAT_SIGN, FLOAT_ONE | FLOAT_SIGN));
+    list.push_back(direction(32'h4040_0000, 32'hC040_0000, FLOAT_ZERO));
+    list.push_back(direction(FLOAT_ZERO, 32'h4040_0000, 32'h4040_0000));
+    list.push_back(direction(32'h3F00_0000, 32'h4000_0000, 32'h3F00_0000));
+
+    // Bin edges at b and between them at b + 1: each exact, then one ulp below
+    steps = '{0, 1, 1 << (bits - 1), top};
+    foreach (steps[i]) begin
+      int k;
+      k = steps[i];
+      if (k != 0) begin
+        minor = exact_float(k, -int'(bits));
+        below = minor - 1;
+        list.push_back(direction(FLOAT_ONE, minor, below));
+        list.push_back(direction(minor | FLOAT_SIGN, FLOAT_ONE | FLOAT_SIGN, below));
+        list.push_back(direction(below, minor, FLOAT_ONE));
+        minor = exact_float(3 * k, -int'(bits));
+        list.push_back(direction(32'h4040_0000, minor, minor - 1));
+      end
+      minor = exact_float(2 * k + 1, -int'(bits) - 1);
+      below = minor - 1;
+      list.push_back(direction(FLOAT_ONE, minor, below));
+      list.push_back(direction(below | FLOAT_SIGN, minor, FLOAT_ONE | FLOAT_SIGN));
+    end
+
+    // Denormal majors and minors
+    list.push_back(direction(32'h0000_0003, 32'h0000_0001, 32'h0000_0002));
+    list.push_back(direction(32'h007F_FFFF, 32'h0000_0001, 32'h003F_FFFF));
+    list.push_back(direction(FLOAT_MIN_NORMAL, 32'h007F_FFFF, 32'h0040_0000));
+    list.push_back(direction(32'h0000_0005, 32'h8000_0005, 32'h0000_0004));
+    list.push_back(direction(32'h8000_0001, FLOAT_ZERO, 32'h0000_0001));
+    list.push_back(direction(FLOAT_ONE, 32'h0000_0001, 32'h807F_FFFF));
+    list.push_back(direction(32'h0000_0040, 32'h0000_0040 >> bits, (32'h0000_0040 >> bits) - 1));
+
+    // Zeros and infinities
+    list.push_back(direction(FLOAT_INF, FLOAT_ONE, FLOAT_ONE));
+    list.push_back(direction(FLOAT_NEG_INF, FLOAT_NEG_INF, FLOAT_NEG_INF));
+    list.push_back(direction(FLOAT_INF, FLOAT_INF, FLOAT_INF));
+    list.push_back(direction(FLOAT_ZERO, FLOAT_INF, FLOAT_NEG_ZERO));
+    list.push_back(direction(FLOAT_ONE, FLOAT_NEG_ZERO, FLOAT_ZERO));
+    list.push_back(direction(FLOAT_ZERO, FLOAT_NEG_ZERO, FLOAT_NEG_INF));
+    list.push_back(direction(FLOAT_MAX, FLOAT_INF, FLOAT_NEG_ZERO));
+    list.push_back(direction(FLOAT_NEG_ZERO, FLOAT_NEG_ZERO, FLOAT_NEG_ZERO));
+    list.push_back(direction(FLOAT_NEG_ZERO, FLOAT_ZERO, FLOAT_NEG_ZERO));
+
+    // Infinite majors with minors of 2^(128-b) and their neighbours, where 2^b times the
+    // minor is no longer a float
+    edge_power = {1'b0, 8'(255 - bits), 23'd0};
+    list.push_back(direction(FLOAT_INF, edge_power, edge_power - 1));
+    list.push_back(direction(edge_power | FLOAT_SIGN, FLOAT_NEG_INF, edge_power + 1));
+    list.push_back(direction(edge_power, FLOAT_MAX, FLOAT_INF));
+    list.push_back(direction(FLOAT_INF, FLOAT_MAX, edge_power - 32'h0080_0000));
+
+    // FLT_MAX majors. 2^b times the float below 2^(128-b) is FLT_MAX exactly, so it gives bin 1.
+    list.push_back(direction(FLOAT_MAX, FLOAT_MAX, FLOAT_ONE));
+    list.push_back(direction(FLOAT_MAX | FLOAT_SIGN, 32'h7EFF_FFFF, 32'h0000_0001));
+    list.push_back(direction(FLOAT_MAX, edge_power, edge_power - 1));
+    list.push_back(direction(edge_power - 1, FLOAT_MAX, edge_power | FLOAT_SIGN));
+    list.push_back(direction(FLOAT_MAX, {1'b0, 8'(254 - bits), 23'h7F_FFFF},
+                             {1'b0, 8'(254 - bits), 23'h7F_FFFE}));
+  endfunction
+
+  static function void expect_key(input payload_t ray, input int c);
+    payload_t keyed;
+    keyed = ray;
+    keyed.user.ctx = CTX_W'(c);
+    expected_key[int'(ray.user.ray_id)] = key_of(keyed, key_grid[c]);
+  endfunction
+
+  // Order of rays after a stable sort by expected key
+  static function void sorted_order(input payload_t rays[$], output int order[$]);
+    order.delete();
+    foreach (rays[i]) order.push_back(i);
+    order.sort() with (longint'(expected_key[int'(rays[item].user.ray_id)]) * 64'd65536 +
+                       longint'(item));
+  endfunction
+endclass
+
+function automatic void clear_key_log();
+  dirkey_functions::clear_key_log();
+endfunction
+
+function automatic logic [31:0] key_register(input key_mode_e mode, input int unsigned bits);
+  return dirkey_functions::key_register(mode, bits);
+endfunction
+
+function automatic logic [31:0] exact_float(input longint unsigned mantissa, input int scale);
+  return dirkey_functions::exact_float(mantissa, scale);
+endfunction
+
+function automatic logic [95:0] direction(input logic [31:0] x, input logic [31:0] y,
+                                          input logic [31:0] z);
+  return dirkey_functions::direction(x, y, z);
+endfunction
+
+function automatic void corner_directions(input int unsigned bits, output logic [95:0] list[$]);
+  dirkey_functions::corner_directions(bits, list);
+endfunction
+
+function automatic void expect_key(input payload_t ray, input int c);
+  dirkey_functions::expect_key(ray, c);
+endfunction
+
+function automatic void sorted_order(input payload_t rays[$], output int order[$]);
+  dirkey_functions::sorted_order(rays, order);
+endfunction

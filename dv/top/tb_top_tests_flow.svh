@@ -13,19 +13,6 @@ int unsigned tally_fill_target;
 longint tally_fill_first;
 longint tally_fill_done;
 
-function automatic void clear_tallies();
-  tally_w_beats = 0;
-  tally_first_w = -1;
-  tally_last_w = -1;
-  tally_first_aw = -1;
-  tally_last_r = -1;
-  tally_rready_low = 0;
-  for (int c = 0; c < N_CTX; c++) tally_taken[c] = 0;
-  tally_context = -1;
-  tally_fill_first = -1;
-  tally_fill_done = -1;
-endfunction
-
 initial clear_tallies();
 
 always @(negedge clk) begin
@@ -58,35 +45,6 @@ task automatic memory_random(input int unsigned ready_percent, input int unsigne
   u_memory.ar_ready_percent = ready_percent;
   u_memory.r_gap_percent = 100 - ready_percent;
 endtask
-
-// Record n of a save area as a payload; beat 2 above the TUSER is returned apart
-function automatic payload_t saved_record(input logic [31:0] area, input int index,
-                                          output logic [AXI_DATA_W-1:TUSER_W] padding);
-  longint unsigned addr;
-  logic [AXI_DATA_W-1:0] user_beat;
-  payload_t ray;
-  addr = longint'(area) + longint'(RECORD_BYTES) * index;
-  ray.data[127:0] = u_memory.read_line(addr);
-  ray.data[255:128] = u_memory.read_line(addr + 16);
-  user_beat = u_memory.read_line(addr + 32);
-  ray.user = user_beat[TUSER_W-1:0];
-  padding = user_beat[AXI_DATA_W-1:TUSER_W];
-  return ray;
-endfunction
-
-function automatic void place_record(input logic [31:0] area, input int index,
-                                     input payload_t ray);
-  longint unsigned addr;
-  addr = longint'(area) + longint'(RECORD_BYTES) * index;
-  u_memory.write_line(addr, ray.data[127:0]);
-  u_memory.write_line(addr + 16, ray.data[255:128]);
-  u_memory.write_line(addr + 32, AXI_DATA_W'(ray.user));
-endfunction
-
-// A save area at a random 16-byte offset, so bursts meet 4 KB boundaries
-function automatic logic [31:0] random_area(input logic [31:0] base);
-  return base + 32'($urandom_range(0, 255)) * 16;
-endfunction
 
 task automatic read_field(input logic [APB_ADDR_W-1:0] addr, output int value);
   logic [31:0] data;
@@ -765,3 +723,66 @@ task automatic test_restore_rate();
   if (u_sink.received.size() != 0)
     $fatal(1, "restore_rate: %0d rays left on the output, all were saved", u_sink.received.size());
 endtask
+
+// Functions called from many places, compiled once
+class flow_functions;
+  static function void clear_tallies();
+    tally_w_beats = 0;
+    tally_first_w = -1;
+    tally_last_w = -1;
+    tally_first_aw = -1;
+    tally_last_r = -1;
+    tally_rready_low = 0;
+    for (int c = 0; c < N_CTX; c++) tally_taken[c] = 0;
+    tally_context = -1;
+    tally_fill_first = -1;
+    tally_fill_done = -1;
+  endfunction
+
+  // Record n of a save area as a payload; beat 2 above the TUSER is returned apart
+  static function payload_t saved_record(input logic [31:0] area, input int index,
+                                         output logic [AXI_DATA_W-1:TUSER_W] padding);
+    longint unsigned addr;
+    logic [AXI_DATA_W-1:0] user_beat;
+    payload_t ray;
+    addr = longint'(area) + longint'(RECORD_BYTES) * index;
+    ray.data[127:0] = u_memory.read_line(addr);
+    ray.data[255:128] = u_memory.read_line(addr + 16);
+    user_beat = u_memory.read_line(addr + 32);
+    ray.user = user_beat[TUSER_W-1:0];
+    padding = user_beat[AXI_DATA_W-1:TUSER_W];
+    return ray;
+  endfunction
+
+  static function void place_record(input logic [31:0] area, input int index,
+                                    input payload_t ray);
+    longint unsigned addr;
+    addr = longint'(area) + longint'(RECORD_BYTES) * index;
+    u_memory.write_line(addr, ray.data[127:0]);
+    u_memory.write_line(addr + 16, ray.data[255:128]);
+    u_memory.write_line(addr + 32, AXI_DATA_W'(ray.user));
+  endfunction
+
+  // A save area at a random 16-byte offset, so bursts meet 4 KB boundaries
+  static function logic [31:0] random_area(input logic [31:0] base);
+    return base + 32'($urandom_range(0, 255)) * 16;
+  endfunction
+endclass
+
+function automatic void clear_tallies();
+  flow_functions::clear_tallies();
+endfunction
+
+function automatic payload_t saved_record(input logic [31:0] area, input int index,
+                                          output logic [AXI_DATA_W-1:TUSER_W] padding);
+  return flow_functions::saved_record(area, index, padding);
+endfunction
+
+function automatic void place_record(input logic [31:0] area, input int index,
+                                     input payload_t ray);
+  flow_functions::place_record(area, index, ray);
+endfunction
+
+function automatic logic [31:0] random_area(input logic [31:0] base);
+  return flow_functions::random_area(base);
+endfunction

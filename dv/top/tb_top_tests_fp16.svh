@@ -34,53 +34,6 @@ localparam logic [47:0] FP16_WIDENINGS[10] = '{
 
 // Rounding and widening
 
-// Single to binary16 by roundTiesToEven, NaNs quieted with the top 9 payload bits
-function automatic logic [15:0] fp16_half_of(input logic [31:0] f);
-  longint unsigned significand, kept, rest, half_point;
-  int exponent, shift;
-  logic [14:0] magnitude;
-  exponent = int'(f[30:23]);
-  if (exponent == 255) return f[22:0] == 0 ? {f[31], 15'h7C00} : {f[31], 5'h1F, 1'b1, f[21:13]};
-  if (exponent == 0) return {f[31], 15'h0};
-  if (exponent >= 143) return {f[31], 15'h7C00};
-
-  // Keep the bits down to the binary16 quantum: 2^(e - 137) when normal, 2^-24 below
-  significand = 64'({1'b1, f[22:0]});
-  shift = exponent >= 113 ? 13 : 126 - exponent;
-  if (shift > 40) return {f[31], 15'h0};
-  kept = significand >> shift;
-  rest = significand & ((64'd1 << shift) - 1);
-  half_point = 64'd1 << (shift - 1);
-  if (rest > half_point || (rest == half_point && kept[0])) kept++;
-
-  // A carry out of the mantissa moves into the exponent field, up to infinity
-  if (exponent >= 113) magnitude = 15'(((exponent - 112) << 10) + int'(kept) - 1024);
-  else magnitude = 15'(kept);
-  return {f[31], magnitude};
-endfunction
-
-function automatic logic [31:0] fp16_single_of(input logic [15:0] h);
-  int lead;
-  if (h[14:10] == 5'h1F) return {h[15], 8'hFF, h[9:0], 13'h0};
-  if (h[14:10] != 0) return {h[15], 8'(int'(h[14:10]) + 112), h[9:0], 13'h0};
-  if (h[9:0] == 0) return {h[15], 31'h0};
-  lead = 0;
-  for (int i = 0; i < HALF_MANT_W; i++) if (h[i]) lead = i;
-  return {h[15], 8'(lead + 103), 23'(32'(h[9:0]) << (23 - lead))};
-endfunction
-
-// A float as the build keeps it
-function automatic logic [31:0] fp16_rounded(input logic [31:0] f);
-  return PAYLOAD_FP16 ? fp16_single_of(fp16_half_of(f)) : f;
-endfunction
-
-function automatic payload_t fp16_ray(input payload_t ray);
-  payload_t rounded;
-  rounded = ray;
-  for (int i = 0; i < N_LANES; i++) rounded.data[32*i+:32] = fp16_rounded(ray.data[32*i+:32]);
-  return rounded;
-endfunction
-
 function automatic void fp16_selftest();
   foreach (FP16_PAIRS[i])
     if (fp16_half_of(FP16_PAIRS[i][47:16]) !== FP16_PAIRS[i][15:0])
@@ -117,10 +70,6 @@ int fp16_slot_id[int];
 longint fp16_slot_entry[int];
 key_t fp16_key_seen[int];
 longint fp16_bypass_gaps[$];
-
-function automatic key_t fp16_key(input payload_t rounded);
-  return key_with_table(rounded, fp16_grid[int'(rounded.user.ctx)], fp16_table);
-endfunction
 
 function automatic void fp16_key_entry(input kg_in_t item);
   payload_t ray;
@@ -237,32 +186,6 @@ localparam logic [31:0] FP16_SPECIAL_FLOATS[38] = '{
     32'h42C8_0F5C, 32'h42C8_0FDF
 };
 
-// Rounding corners, both signs: ties to even in both directions with their single-ulp
-// neighbours and sticky bits, in normal and subnormal binades, then the specials
-function automatic void fp16_corner_floats(output logic [31:0] list[$]);
-  int exponents[11] = '{104, 105, 110, 112, 113, 114, 120, 127, 134, 141, 142};
-  logic [31:0] magnitudes[$];
-  list.delete();
-  foreach (exponents[i]) begin
-    int shift;
-    logic [22:0] upper, tie, even, odd;
-    logic [22:0] mantissas[8];
-    shift = exponents[i] >= 113 ? 13 : 126 - exponents[i];
-    upper = 23'($urandom) & ~((23'd1 << (shift + 1)) - 23'd1);
-    tie = 23'd1 << (shift - 1);
-    even = upper | tie;
-    odd = upper | (23'd1 << shift) | tie;
-    mantissas = '{even, odd, even - 23'd1, even + 23'd1, odd - 23'd1, odd + 23'd1, 23'd1,
-                  23'h7F_FFFF};
-    foreach (mantissas[k]) magnitudes.push_back({1'b0, 8'(exponents[i]), mantissas[k]});
-  end
-  foreach (FP16_SPECIAL_FLOATS[k]) magnitudes.push_back(FP16_SPECIAL_FLOATS[k]);
-  foreach (magnitudes[i]) begin
-    list.push_back(magnitudes[i]);
-    list.push_back(magnitudes[i] | 32'h8000_0000);
-  end
-endfunction
-
 // Output checks
 
 // Every ray of rays (as it entered, with its output context) leaves once from beat
@@ -317,16 +240,6 @@ task automatic fp16_check_output(input string name, input payload_t rays[$], inp
   if (position != rays.size())
     $fatal(1, "%s: %0d of %0d rays left", name, position, rays.size());
 endtask
-
-// Lanes that rounding changes, for the MEASURE lines
-function automatic int fp16_changed_lanes(input payload_t rays[$]);
-  int changed;
-  changed = 0;
-  foreach (rays[i])
-    for (int k = 0; k < N_LANES; k++)
-      if (fp16_rounded(rays[i].data[32*k+:32]) !== rays[i].data[32*k+:32]) changed++;
-  return changed;
-endfunction
 
 task automatic fp16_send_all(input payload_t rays[$]);
   if (rays.size() > 1000)
@@ -1184,3 +1097,121 @@ task automatic run_fp16_test(input string name);
     default: $fatal(1, "no test %s", name);
   endcase
 endtask
+
+// Functions called from many places, compiled once
+class fp16_functions;
+  // Single to binary16 by roundTiesToEven, NaNs quieted with the top 9 payload bits
+  static function logic [15:0] fp16_half_of(input logic [31:0] f);
+    longint unsigned significand, kept, rest, half_point;
+    int exponent, shift;
+    logic [14:0] magnitude;
+    exponent = int'(f[30:23]);
+    if (exponent == 255) return f[22:0] == 0 ? {f[31], 15'h7C00} : {f[31], 5'h1F, 1'b1, f[21:13]};
+    if (exponent == 0) return {f[31], 15'h0};
+    if (exponent >= 143) return {f[31], 15'h7C00};
+
+    // Keep the bits down to the binary16 quantum: 2^(e - 137) when normal, 2^-24 below
+    significand = 64'({1'b1, f[22:0]});
+    shift = exponent >= 113 ? 13 : 126 - exponent;
+    if (shift > 40) return {f[31], 15'h0};
+    kept = significand >> shift;
+    rest = significand & ((64'd1 << shift) - 1);
+    half_point = 64'd1 << (shift - 1);
+    if (rest > half_point || (rest == half_point && kept[0])) kept++;
+
+    // A carry out of the mantissa moves into the exponent field, up to infinity
+    if (exponent >= 113) magnitude = 15'(((exponent - 112) << 10) + int'(kept) - 1024);
+    else magnitude = 15'(kept);
+    return {f[31], magnitude};
+  endfunction
+
+  static function logic [31:0] fp16_single_of(input logic [15:0] h);
+    int lead;
+    if (h[14:10] == 5'h1F) return {h[15], 8'hFF, h[9:0], 13'h0};
+    if (h[14:10] != 0) return {h[15], 8'(int'(h[14:10]) + 112), h[9:0], 13'h0};
+    if (h[9:0] == 0) return {h[15], 31'h0};
+    lead = 0;
+    for (int i = 0; i < HALF_MANT_W; i++) if (h[i]) lead = i;
+    return {h[15], 8'(lead + 103), 23'(32'(h[9:0]) << (23 - lead))};
+  endfunction
+
+  // A float as the build keeps it
+  static function logic [31:0] fp16_rounded(input logic [31:0] f);
+    return PAYLOAD_FP16 ? fp16_single_of(fp16_half_of(f)) : f;
+  endfunction
+
+  static function payload_t fp16_ray(input payload_t ray);
+    payload_t rounded;
+    rounded = ray;
+    for (int i = 0; i < N_LANES; i++) rounded.data[32*i+:32] = fp16_rounded(ray.data[32*i+:32]);
+    return rounded;
+  endfunction
+
+  static function key_t fp16_key(input payload_t rounded);
+    return key_with_table(rounded, fp16_grid[int'(rounded.user.ctx)], fp16_table);
+  endfunction
+
+  // Rounding corners, both signs: ties to even in both directions with their single-ulp
+  // neighbours and sticky bits, in normal and subnormal binades, then the specials
+  static function void fp16_corner_floats(output logic [31:0] list[$]);
+    int exponents[11] = '{104, 105, 110, 112, 113, 114, 120, 127, 134, 141, 142};
+    logic [31:0] magnitudes[$];
+    list.delete();
+    foreach (exponents[i]) begin
+      int shift;
+      logic [22:0] upper, tie, even, odd;
+      logic [22:0] mantissas[8];
+      shift = exponents[i] >= 113 ? 13 : 126 - exponents[i];
+      upper = 23'($urandom) & ~((23'd1 << (shift + 1)) - 23'd1);
+      tie = 23'd1 << (shift - 1);
+      even = upper | tie;
+      odd = upper | (23'd1 << shift) | tie;
+      mantissas = '{even, odd, even - 23'd1, even + 23'd1, odd - 23'd1, odd + 23'd1, 23'd1,
+                    23'h7F_FFFF};
+      foreach (mantissas[k]) magnitudes.push_back({1'b0, 8'(exponents[i]), mantissas[k]});
+    end
+    foreach (FP16_SPECIAL_FLOATS[k]) magnitudes.push_back(FP16_SPECIAL_FLOATS[k]);
+    foreach (magnitudes[i]) begin
+      list.push_back(magnitudes[i]);
+      list.push_back(magnitudes[i] | 32'h8000_0000);
+    end
+  endfunction
+
+  // Lanes that rounding changes, for the MEASURE lines
+  static function int fp16_changed_lanes(input payload_t rays[$]);
+    int changed;
+    changed = 0;
+    foreach (rays[i])
+      for (int k = 0; k < N_LANES; k++)
+        if (fp16_rounded(rays[i].data[32*k+:32]) !== rays[i].data[32*k+:32]) changed++;
+    return changed;
+  endfunction
+endclass
+
+function automatic logic [15:0] fp16_half_of(input logic [31:0] f);
+  return fp16_functions::fp16_half_of(f);
+endfunction
+
+function automatic logic [31:0] fp16_single_of(input logic [15:0] h);
+  return fp16_functions::fp16_single_of(h);
+endfunction
+
+function automatic logic [31:0] fp16_rounded(input logic [31:0] f);
+  return fp16_functions::fp16_rounded(f);
+endfunction
+
+function automatic payload_t fp16_ray(input payload_t ray);
+  return fp16_functions::fp16_ray(ray);
+endfunction
+
+function automatic key_t fp16_key(input payload_t rounded);
+  return fp16_functions::fp16_key(rounded);
+endfunction
+
+function automatic void fp16_corner_floats(output logic [31:0] list[$]);
+  fp16_functions::fp16_corner_floats(list);
+endfunction
+
+function automatic int fp16_changed_lanes(input payload_t rays[$]);
+  return fp16_functions::fp16_changed_lanes(rays);
+endfunction

@@ -1,26 +1,5 @@
 // Save and restore tests against the memory model
 
-// Record n of a save or restore area
-function automatic void write_record(input logic [31:0] base, input int n, input payload_t ray,
-                                     input logic [101:0] filler = '0);
-  longint unsigned addr;
-  addr = longint'(base) + RECORD_BYTES * n;
-  u_memory.write_line(addr, ray.data[127:0]);
-  u_memory.write_line(addr + 16, ray.data[255:128]);
-  u_memory.write_line(addr + 32, {filler, ray.user});
-endfunction
-
-function automatic payload_t read_record(input logic [31:0] base, input int n);
-  payload_t ray;
-  logic [127:0] user_beat;
-  longint unsigned addr;
-  addr = longint'(base) + RECORD_BYTES * n;
-  ray.data = {u_memory.read_line(addr + 16), u_memory.read_line(addr)};
-  user_beat = u_memory.read_line(addr + 32);
-  ray.user = user_beat[TUSER_W-1:0];
-  return ray;
-endfunction
-
 task automatic check_state(input int c, input ctx_state_e expected);
   u_apb.read_check(ctx_reg(c, REG_CTX_CFG), 32'(expected) << 4, 32'h30);
 endtask
@@ -191,3 +170,36 @@ task automatic test_restore_decerr();
   if (u_sink.beats != error_beat / RECORD_BEATS)
     $fatal(1, "restore_decerr: %0d rays out, expected %0d", u_sink.beats, error_beat / RECORD_BEATS);
 endtask
+
+// Functions called from many places, compiled once
+class model_functions;
+  // Record n of a save or restore area
+  static function void write_record(input logic [31:0] base, input int n, input payload_t ray,
+                                    input logic [101:0] filler = '0);
+    longint unsigned addr;
+    addr = longint'(base) + RECORD_BYTES * n;
+    u_memory.write_line(addr, ray.data[127:0]);
+    u_memory.write_line(addr + 16, ray.data[255:128]);
+    u_memory.write_line(addr + 32, {filler, ray.user});
+  endfunction
+
+  static function payload_t read_record(input logic [31:0] base, input int n);
+    payload_t ray;
+    logic [127:0] user_beat;
+    longint unsigned addr;
+    addr = longint'(base) + RECORD_BYTES * n;
+    ray.data = {u_memory.read_line(addr + 16), u_memory.read_line(addr)};
+    user_beat = u_memory.read_line(addr + 32);
+    ray.user = user_beat[TUSER_W-1:0];
+    return ray;
+  endfunction
+endclass
+
+function automatic void write_record(input logic [31:0] base, input int n, input payload_t ray,
+                                     input logic [101:0] filler = '0);
+  model_functions::write_record(base, n, ray, filler);
+endfunction
+
+function automatic payload_t read_record(input logic [31:0] base, input int n);
+  return model_functions::read_record(base, n);
+endfunction

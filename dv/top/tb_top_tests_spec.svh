@@ -36,40 +36,6 @@ initial begin
   end
 end
 
-// First cycle at or after from in which context c shows state, or -1
-function automatic longint state_seen_from(input int c, input ctx_state_e state,
-                                           input longint from);
-  foreach (spec_states[i])
-    if (spec_states[i].ctx == c && spec_states[i].state == state && spec_states[i].cycle >= from)
-      return spec_states[i].cycle;
-  return -1;
-endfunction
-
-// Octant that flags [7:5] must carry: the sign bits, or 3'b111 for a NaN ray
-function automatic logic [2:0] octant_of(input payload_t ray);
-  if (ray_has_nan(ray.data)) return 3'b111;
-  return {ray.data[32*LANE_DIR_X+31], ray.data[32*LANE_DIR_Y+31], ray.data[32*LANE_DIR_Z+31]};
-endfunction
-
-function automatic payload_t octant_ray(input int c, input logic [2:0] octant);
-  payload_t ray;
-  ray = make_ray(c);
-  ray.data[32*LANE_DIR_X+31] = octant[2];
-  ray.data[32*LANE_DIR_Y+31] = octant[1];
-  ray.data[32*LANE_DIR_Z+31] = octant[0];
-  return ray;
-endfunction
-
-// A quiet NaN or a signalling one in one lane, with either sign
-function automatic payload_t nan_ray(input int c, input logic [2:0] signs, input int lane_index);
-  payload_t ray;
-  logic [22:0] mantissa;
-  ray = octant_ray(c, signs);
-  do mantissa = 23'($urandom); while (mantissa == 0);
-  ray.data[32*lane_index+:31] = {8'hFF, mantissa};
-  return ray;
-endfunction
-
 // Bypass packets: NaN rays and the 16-ray rule
 
 // Packet ends that the bypass rules give for rays that all wait in the bypass FIFO
@@ -813,3 +779,57 @@ task automatic test_restore_done_waiting();
   restore_with_waiting(name, 1, 1, 32'h000A_0000, 0);
   restore_with_waiting(name, 2, 0, 32'h000A_1000, 32'h000B_0000);
 endtask
+
+// Functions called from many places, compiled once
+class spec_functions;
+  // First cycle at or after from in which context c shows state, or -1
+  static function longint state_seen_from(input int c, input ctx_state_e state,
+                                          input longint from);
+    foreach (spec_states[i])
+      if (spec_states[i].ctx == c && spec_states[i].state == state && spec_states[i].cycle >= from)
+        return spec_states[i].cycle;
+    return -1;
+  endfunction
+
+  // Octant that flags [7:5] must carry: the sign bits, or 3'b111 for a NaN ray
+  static function logic [2:0] octant_of(input payload_t ray);
+    if (ray_has_nan(ray.data)) return 3'b111;
+    return {ray.data[32*LANE_DIR_X+31], ray.data[32*LANE_DIR_Y+31], ray.data[32*LANE_DIR_Z+31]};
+  endfunction
+
+  static function payload_t octant_ray(input int c, input logic [2:0] octant);
+    payload_t ray;
+    ray = make_ray(c);
+    ray.data[32*LANE_DIR_X+31] = octant[2];
+    ray.data[32*LANE_DIR_Y+31] = octant[1];
+    ray.data[32*LANE_DIR_Z+31] = octant[0];
+    return ray;
+  endfunction
+
+  // A quiet NaN or a signalling one in one lane, with either sign
+  static function payload_t nan_ray(input int c, input logic [2:0] signs, input int lane_index);
+    payload_t ray;
+    logic [22:0] mantissa;
+    ray = octant_ray(c, signs);
+    do mantissa = 23'($urandom); while (mantissa == 0);
+    ray.data[32*lane_index+:31] = {8'hFF, mantissa};
+    return ray;
+  endfunction
+endclass
+
+function automatic longint state_seen_from(input int c, input ctx_state_e state,
+                                           input longint from);
+  return spec_functions::state_seen_from(c, state, from);
+endfunction
+
+function automatic logic [2:0] octant_of(input payload_t ray);
+  return spec_functions::octant_of(ray);
+endfunction
+
+function automatic payload_t octant_ray(input int c, input logic [2:0] octant);
+  return spec_functions::octant_ray(c, octant);
+endfunction
+
+function automatic payload_t nan_ray(input int c, input logic [2:0] signs, input int lane_index);
+  return spec_functions::nan_ray(c, signs, lane_index);
+endfunction

@@ -9,17 +9,6 @@ localparam logic [31:0] TREE_HIGH_UNUSED = 32'h4000_0000;
 localparam logic [31:0] ID_TREELET_RELEASE = 32'h4154_0104;
 localparam int NO_MATCH = 31;
 
-function automatic logic [APB_ADDR_W-1:0] tree_address(input int entry, input bit high);
-  return APB_ADDR_W'(32'h300 + 8 * entry + (high ? 4 : 0));
-endfunction
-
-function automatic void reset_tree_mirror();
-  for (int i = 0; i < N_TREELETS; i++) begin
-    tree_low_mirror[i] = TREE_LOW_AT_RESET;
-    tree_high_mirror[i] = 32'h0;
-  end
-endfunction
-
 // Reset, with the key log on
 task automatic treelet_start(input longint limit);
   start_test(limit);
@@ -50,127 +39,45 @@ task automatic tree_word_write(input int entry, input bit high, input logic [31:
                    high ? tree_high_mirror[entry] : tree_low_mirror[entry]);
 endtask
 
-function automatic logic [31:0] tree_low_word(input int owner, input int x, input int y,
-                                              input int z);
-  return {2'(owner), 10'(z), 10'(y), 10'(x)};
+// Table writes are queued and then made from one call site, which keeps the tests' code small
+typedef struct {
+  int entry;
+  bit high;
+  logic [31:0] data;
+  bit refused;
+  logic [3:0] strb;
+} tree_write_t;
+
+tree_write_t queued_words[$];
+
+function automatic void queue_word_write(input int entry, input bit high, input logic [31:0] data,
+                                         input bit refused = 0, input logic [3:0] strb = 4'hF);
+  queued_words.push_back('{entry: entry, high: high, data: data, refused: refused, strb: strb});
 endfunction
 
-function automatic logic [31:0] tree_high_word(input bit enabled, input int x, input int y,
-                                               input int z);
-  return {enabled, 1'b0, 10'(z), 10'(y), 10'(x)};
+function automatic void queue_entry_write(input int entry, input int owner, input bit enabled,
+                                          input int low_x, input int low_y, input int low_z,
+                                          input int high_x, input int high_y, input int high_z);
+  queue_word_write(entry, 0, tree_low_word(owner, low_x, low_y, low_z));
+  queue_word_write(entry, 1, tree_high_word(enabled, high_x, high_y, high_z));
 endfunction
+
+task automatic write_queued_words();
+  while (queued_words.size() != 0) begin
+    tree_write_t word;
+    word = queued_words.pop_front();
+    tree_word_write(word.entry, word.high, word.data, word.refused, word.strb);
+  end
+endtask
 
 task automatic tree_entry_write(input int entry, input int owner, input bit enabled,
                                 input int low_x, input int low_y, input int low_z,
                                 input int high_x, input int high_y, input int high_z);
-  tree_word_write(entry, 0, tree_low_word(owner, low_x, low_y, low_z));
-  tree_word_write(entry, 1, tree_high_word(enabled, high_x, high_y, high_z));
+  queue_entry_write(entry, owner, enabled, low_x, low_y, low_z, high_x, high_y, high_z);
+  write_queued_words();
 endtask
 
-function automatic int tree_low(input int entry, input int axis);
-  return int'(tree_low_mirror[entry][10*axis+:10]);
-endfunction
-
-function automatic int tree_high(input int entry, input int axis);
-  return int'(tree_high_mirror[entry][10*axis+:10]);
-endfunction
-
-function automatic int tree_owner(input int entry);
-  return int'(tree_low_mirror[entry][31:30]);
-endfunction
-
-function automatic bit tree_enabled(input int entry);
-  return tree_high_mirror[entry][31];
-endfunction
-
 // Expected keys, apart from the reference model
-
-// floor(o × 2^-e), held at ±2^40 beyond that
-function automatic longint treelet_floor(input logic [31:0] f, input int exponent);
-  longint unsigned mantissa, magnitude;
-  int scale;
-  bit inexact;
-  if (f[30:23] == 8'hFF) return f[31] ? -(64'sd1 <<< 40) : (64'sd1 <<< 40);
-  mantissa = f[30:23] == 0 ? 64'(f[22:0]) : 64'({1'b1, f[22:0]});
-  scale = (f[30:23] == 0 ? -149 : int'(f[30:23]) - 150) - exponent;
-  if (mantissa == 0) return 0;
-  inexact = 0;
-  if (scale > 16) begin
-    magnitude = 64'd1 << 40;
-  end else if (scale >= 0) begin
-    magnitude = mantissa << scale;
-  end else if (scale < -40) begin
-    magnitude = 0;
-    inexact = 1;
-  end else begin
-    magnitude = mantissa >> (-scale);
-    inexact = (mantissa & ((64'd1 << (-scale)) - 1)) != 0;
-  end
-  return f[31] ? -longint'(magnitude + 64'(inexact)) : longint'(magnitude);
-endfunction
-
-// Origin cells of context c, and whether a clamp acted
-function automatic bit treelet_cells(input logic [TDATA_W-1:0] data, input int c,
-                                     output int cells[3]);
-  bit clamped;
-  clamped = 0;
-  for (int axis = 0; axis < 3; axis++) begin
-    longint value;
-    value = treelet_floor(data[32*(LANE_ORIGIN_X+axis)+:32], int'(key_grid[c].exponent)) -
-        longint'(key_grid[c].base[axis]);
-    if (value < 0 || value > 1023) clamped = 1;
-    cells[axis] = value < 0 ? 0 : value > 1023 ? 1023 : int'(value);
-  end
-  return clamped;
-endfunction
-
-function automatic bit box_holds(input int entry, input int cells[3]);
-  for (int axis = 0; axis < 3; axis++)
-    if (cells[axis] < tree_low(entry, axis) || cells[axis] > tree_high(entry, axis)) return 0;
-  return 1;
-endfunction
-
-function automatic int treelet_index_of(input payload_t ray, input int c);
-  int cells[3];
-  if (treelet_cells(ray.data, c, cells)) return NO_MATCH;
-  for (int i = 0; i < N_TREELETS; i++)
-    if (tree_enabled(i) && tree_owner(i) == c && box_holds(i, cells)) return i;
-  return NO_MATCH;
-endfunction
-
-function automatic key_t treelet_key_of(input payload_t ray, input int c);
-  key_t key;
-  int cells[3];
-  logic [MORTON_W-1:0] morton;
-  key.ctx = CTX_W'(c);
-  if (ray_has_nan(ray.data)) begin
-    key.octant = '1;
-    key.morton = '1;
-    return key;
-  end
-  key.octant = {
-    ray.data[32*LANE_DIR_X+31], ray.data[32*LANE_DIR_Y+31], ray.data[32*LANE_DIR_Z+31]
-  };
-  void'(treelet_cells(ray.data, c, cells));
-  morton = '0;
-  for (int i = 0; i < CELL_W; i++) begin
-    morton[3*i+2] = cells[0][i];
-    morton[3*i+1] = cells[1][i];
-    morton[3*i] = cells[2][i];
-  end
-  key.morton = {5'(treelet_index_of(ray, c)), morton[29:5]};
-  return key;
-endfunction
-
-// Expected key in the context's own mode
-function automatic void treelet_expect(input payload_t ray, input int c);
-  payload_t keyed;
-  keyed = ray;
-  keyed.user.ctx = CTX_W'(c);
-  if (key_grid[c].mode == KEY_TREELET)
-    expected_key[int'(ray.user.ray_id)] = treelet_key_of(keyed, c);
-  else expected_key[int'(ray.user.ray_id)] = key_of(keyed, key_grid[c]);
-endfunction
 
 task automatic treelet_send(input payload_t ray);
   treelet_expect(ray, int'(ray.user.ctx));
@@ -179,45 +86,6 @@ task automatic treelet_send(input payload_t ray);
 endtask
 
 // Stimulus
-
-function automatic real power_of_two(input int exponent);
-  real value;
-  value = 1.0;
-  for (int i = 0; i < exponent; i++) value *= 2.0;
-  for (int i = 0; i > exponent; i--) value /= 2.0;
-  return value;
-endfunction
-
-// Float at a grid position, cell k spanning k to k + 1
-function automatic logic [31:0] grid_float(input int c, input int axis, input real position);
-  return float_bits((position + real'(int'(key_grid[c].base[axis]))) *
-                    power_of_two(int'(key_grid[c].exponent)));
-endfunction
-
-function automatic logic [31:0] float_below(input logic [31:0] f);
-  if (f[30:0] == 0) return 32'h8000_0001;
-  return f[31] ? f + 1 : f - 1;
-endfunction
-
-function automatic logic [95:0] octant_direction(input int octant);
-  logic [31:0] axes[3];
-  for (int axis = 0; axis < 3; axis++) begin
-    axes[axis] = random_float();
-    axes[axis][31] = octant[2-axis];
-  end
-  return {axes[2], axes[1], axes[0]};
-endfunction
-
-function automatic payload_t treelet_ray(input int c, input logic [31:0] x, input logic [31:0] y,
-                                         input logic [31:0] z, input logic [95:0] dir);
-  payload_t ray;
-  ray = make_ray(c);
-  ray.data[32*LANE_ORIGIN_X+:32] = x;
-  ray.data[32*LANE_ORIGIN_Y+:32] = y;
-  ray.data[32*LANE_ORIGIN_Z+:32] = z;
-  ray.data[32*LANE_DIR_X+:96] = dir;
-  return ray;
-endfunction
 
 // The caller gives the treelet from the specification, and our arithmetic must agree
 task automatic send_treelet_origin(input string name, input int c, input logic [31:0] x,
@@ -238,72 +106,6 @@ task automatic send_treelet_cell(input string name, input int c, input real x, i
   send_treelet_origin(name, c, grid_float(c, 0, x), grid_float(c, 1, y), grid_float(c, 2, z),
                       expected_t);
 endtask
-
-function automatic int random_between(input int low, input int high);
-  return low + int'($urandom_range(0, high - low));
-endfunction
-
-// Random ray near a box of context c
-function automatic payload_t ray_near_box(input int c, input int margin);
-  int owned[$];
-  int entry;
-  logic [31:0] origin[3];
-  owned.delete();
-  for (int i = 0; i < N_TREELETS; i++)
-    if (tree_enabled(i) && tree_owner(i) == c) owned.push_back(i);
-  entry = owned.size() == 0 ? -1 : owned[$urandom%owned.size()];
-  for (int axis = 0; axis < 3; axis++) begin
-    int low, high;
-    low = entry < 0 ? 0 : tree_low(entry, axis);
-    high = entry < 0 ? 1023 : tree_high(entry, axis);
-    if (low > high) begin
-      int swap;
-      swap = low;
-      low = high;
-      high = swap;
-    end
-    origin[axis] = grid_float(c, axis, real'(random_between(low - margin, high + margin)) +
-                              random_unit());
-  end
-  return treelet_ray(c, origin[0], origin[1], origin[2], octant_direction($urandom % 8));
-endfunction
-
-function automatic logic [31:0] special_float();
-  case ($urandom % 8)
-    0: return FLOAT_ZERO;
-    1: return FLOAT_NEG_ZERO;
-    2: return FLOAT_INF;
-    3: return FLOAT_NEG_INF;
-    4: return 32'h0000_0001;
-    5: return 32'h8000_0001;
-    6: return FLOAT_MAX;
-    default: return FLOAT_MAX | FLOAT_SIGN;
-  endcase
-endfunction
-
-// Ray on an exact box face or one cell out
-function automatic payload_t ray_on_face(input int c);
-  payload_t ray;
-  int axis, boundary;
-  ray = ray_near_box(c, 0);
-  axis = $urandom % 3;
-  case ($urandom % 4)
-    0: boundary = 0;
-    1: boundary = -1;
-    2: boundary = 1023;
-    default: boundary = 1024;
-  endcase
-  for (int i = 0; i < N_TREELETS; i++)
-    if (tree_enabled(i) && tree_owner(i) == c && ($urandom % 3) == 0) begin
-      boundary = ($urandom % 2) != 0 ? tree_low(i, axis) - int'($urandom % 2) :
-          tree_high(i, axis) + 1;
-      break;
-    end
-  ray.data[32*(LANE_ORIGIN_X+axis)+:32] = grid_float(c, axis, real'(boundary));
-  if ($urandom % 2 != 0)
-    ray.data[32*(LANE_ORIGIN_X+axis)+:32] = float_below(ray.data[32*(LANE_ORIGIN_X+axis)+:32]);
-  return ray;
-endfunction
 
 // Random table, with every owner idle
 task automatic random_tree_table(input int owners);
@@ -373,13 +175,12 @@ task automatic expect_register(input string name, input logic [APB_ADDR_W-1:0] a
 endtask
 
 task automatic expect_grid(input string name, input int c);
-  expect_register(name, ctx_reg(c, REG_CTX_EXP), 32'(unsigned'(key_grid[c].exponent)) & 32'hFF);
-  expect_register(name, ctx_reg(c, REG_CTX_BASE_X),
-                  32'(unsigned'(key_grid[c].base[0])) & 32'hFF_FFFF);
-  expect_register(name, ctx_reg(c, REG_CTX_BASE_Y),
-                  32'(unsigned'(key_grid[c].base[1])) & 32'hFF_FFFF);
-  expect_register(name, ctx_reg(c, REG_CTX_BASE_Z),
-                  32'(unsigned'(key_grid[c].base[2])) & 32'hFF_FFFF);
+  logic [APB_ADDR_W-1:0] offsets[4] = '{REG_CTX_EXP, REG_CTX_BASE_X, REG_CTX_BASE_Y, REG_CTX_BASE_Z};
+  logic [31:0] values[4];
+  values[0] = 32'(unsigned'(key_grid[c].exponent)) & 32'hFF;
+  for (int axis = 0; axis < 3; axis++)
+    values[axis+1] = 32'(unsigned'(key_grid[c].base[axis])) & 32'hFF_FFFF;
+  foreach (offsets[i]) expect_register(name, ctx_reg(c, offsets[i]), values[i]);
 endtask
 
 // Register map of release 1.3
@@ -427,8 +228,9 @@ task automatic test_treelet_registers();
 
     // Every entry with its own pattern, then all read back, so no two words alias
     for (int i = 0; i < N_TREELETS; i++) begin
-      tree_word_write(i, 0, 32'h9C5A_3E71 ^ (32'(i) * 32'h0301_0407));
-      tree_word_write(i, 1, ~(32'h9C5A_3E71 ^ (32'(i) * 32'h0301_0407)));
+      queue_word_write(i, 0, 32'h9C5A_3E71 ^ (32'(i) * 32'h0301_0407));
+      queue_word_write(i, 1, ~(32'h9C5A_3E71 ^ (32'(i) * 32'h0301_0407)));
+      write_queued_words();
     end
     for (int i = 0; i < N_TREELETS; i++) begin
       expect_register(name, tree_address(i, 0), tree_low_mirror[i]);
@@ -436,13 +238,14 @@ task automatic test_treelet_registers();
     end
 
     // Byte strobes
-    tree_word_write(3, 0, 32'hFFFF_FFFF, 0, 4'b0101);
-    tree_word_write(3, 0, 32'h0000_0000, 0, 4'b1000);
-    tree_word_write(3, 1, 32'hC000_0000, 0, 4'b1000);
-    tree_word_write(3, 1, 32'h4000_0000, 0, 4'b1000);
-    tree_word_write(3, 1, 32'h1234_5678, 0, 4'b0000);
-    tree_word_write(15, 1, 32'hFFFF_FFFF, 0, 4'b0010);
-    tree_word_write(15, 0, 32'h5555_AAAA, 0, 4'b1100);
+    queue_word_write(3, 0, 32'hFFFF_FFFF, 0, 4'b0101);
+    queue_word_write(3, 0, 32'h0000_0000, 0, 4'b1000);
+    queue_word_write(3, 1, 32'hC000_0000, 0, 4'b1000);
+    queue_word_write(3, 1, 32'h4000_0000, 0, 4'b1000);
+    queue_word_write(3, 1, 32'h1234_5678, 0, 4'b0000);
+    queue_word_write(15, 1, 32'hFFFF_FFFF, 0, 4'b0010);
+    queue_word_write(15, 0, 32'h5555_AAAA, 0, 4'b1100);
+    write_queued_words();
 
     // Unaligned and unmapped neighbours change nothing
     for (int offset = 1; offset < 4; offset++) begin
@@ -493,8 +296,9 @@ task automatic test_treelet_examples();
   directions[1] = direction(FLOAT_ONE | FLOAT_SIGN, 32'h4000_0000, FLOAT_NEG_ZERO);
   treelet_start(60_000);
   configure_keys(1, KEY_TREELET, 3, 0, 0, 0, 0);
-  tree_entry_write(0, 1, 1, 10, 20, 30, 19, 29, 39);
-  tree_entry_write(3, 1, 1, 15, 0, 0, 100, 100, 100);
+  queue_entry_write(0, 1, 1, 10, 20, 30, 19, 29, 39);
+  queue_entry_write(3, 1, 1, 15, 0, 0, 100, 100, 100);
+  write_queued_words();
   for (int round = 0; round < 3; round++) begin
     if (round == 1) tree_word_write(0, 0, tree_low_word(2, 10, 20, 30));
     if (round == 2) tree_entry_write(0, 1, 0, 10, 20, 30, 19, 29, 39);
@@ -536,16 +340,6 @@ typedef struct {
 } corner_point_t;
 
 corner_point_t corner_points[$];
-
-function automatic void add_corner_origin(input int c, input logic [31:0] x, input logic [31:0] y,
-                                          input logic [31:0] z, input int expected);
-  corner_points.push_back('{c: c, x: x, y: y, z: z, expected: expected});
-endfunction
-
-function automatic void add_corner_cell(input int c, input real x, input real y, input real z,
-                                        input int expected);
-  add_corner_origin(c, grid_float(c, 0, x), grid_float(c, 1, y), grid_float(c, 2, z), expected);
-endfunction
 
 task automatic send_corner_points(input string name);
   foreach (corner_points[i])
@@ -683,21 +477,22 @@ task automatic test_treelet_corners();
       configure_keys(1, KEY_TREELET, 3, 1, -100, -200, -300);
       configure_keys(2, KEY_TREELET, 3, 0, 0, 0, 0);
       configure_keys(3, KEY_DIRECTION, 2, 0, -200, -200, -200);
-      tree_entry_write(0, 2, 1, 90, 190, 290, 200, 300, 400);
-      tree_entry_write(1, 1, 1, 170, 290, 390, 175, 295, 395);
-      tree_entry_write(2, 1, 1, 100, 200, 300, 140, 260, 330);
-      tree_entry_write(3, 0, 1, 0, 0, 0, 1023, 1023, 1023);
-      tree_entry_write(4, 1, 1, 10, 10, 10, 50, 5, 50);
-      tree_entry_write(5, 1, 1, 130, 240, 320, 180, 300, 400);
-      tree_entry_write(6, 1, 0, 600, 600, 600, 700, 700, 700);
-      tree_entry_write(7, 1, 1, 0, 400, 400, 20, 450, 450);
-      tree_entry_write(8, 1, 1, 1000, 500, 500, 1023, 520, 520);
-      tree_entry_write(9, 1, 1, 650, 650, 650, 800, 800, 800);
-      tree_entry_write(10, 2, 1, 0, 0, 0, 1023, 1023, 1023);
-      tree_entry_write(11, 3, 1, 0, 0, 0, 1023, 1023, 1023);
-      tree_entry_write(12, 1, 1, 0, 0, 0, 0, 0, 0);
-      tree_entry_write(13, 1, 1, 300, 300, 300, 300, 300, 300);
-      tree_entry_write(15, 1, 1, 900, 100, 100, 950, 150, 150);
+      queue_entry_write(0, 2, 1, 90, 190, 290, 200, 300, 400);
+      queue_entry_write(1, 1, 1, 170, 290, 390, 175, 295, 395);
+      queue_entry_write(2, 1, 1, 100, 200, 300, 140, 260, 330);
+      queue_entry_write(3, 0, 1, 0, 0, 0, 1023, 1023, 1023);
+      queue_entry_write(4, 1, 1, 10, 10, 10, 50, 5, 50);
+      queue_entry_write(5, 1, 1, 130, 240, 320, 180, 300, 400);
+      queue_entry_write(6, 1, 0, 600, 600, 600, 700, 700, 700);
+      queue_entry_write(7, 1, 1, 0, 400, 400, 20, 450, 450);
+      queue_entry_write(8, 1, 1, 1000, 500, 500, 1023, 520, 520);
+      queue_entry_write(9, 1, 1, 650, 650, 650, 800, 800, 800);
+      queue_entry_write(10, 2, 1, 0, 0, 0, 1023, 1023, 1023);
+      queue_entry_write(11, 3, 1, 0, 0, 0, 1023, 1023, 1023);
+      queue_entry_write(12, 1, 1, 0, 0, 0, 0, 0, 0);
+      queue_entry_write(13, 1, 1, 300, 300, 300, 300, 300, 300);
+      queue_entry_write(15, 1, 1, 900, 100, 100, 950, 150, 150);
+      write_queued_words();
       reg_write(REG_PREFIX, 5);
     end else begin
       disable_all();
@@ -776,8 +571,9 @@ task automatic test_treelet_mixed_batch();
   configure_keys(2, KEY_TREELET, 3, 0, -50, -60, -70);
   configure_keys(3, KEY_TREELET, 5, 2, 0, -10, -20);
   random_tree_table(4'b1100);
-  tree_entry_write(14, 0, 1, 0, 0, 0, 1023, 1023, 1023);
-  tree_entry_write(15, 1, 1, 0, 0, 0, 1023, 1023, 1023);
+  queue_entry_write(14, 0, 1, 0, 0, 0, 1023, 1023, 1023);
+  queue_entry_write(15, 1, 1, 0, 0, 0, 1023, 1023, 1023);
+  write_queued_words();
   for (int c = 0; c < N_CTX; c++) enable(c);
   reg_write(REG_PREFIX, 5);
 
@@ -855,18 +651,6 @@ task automatic send_box_probes(input string name, input int c, input int entries
   end
 endtask
 
-// Treelet of a box's centre in context c
-function automatic int centre_treelet(input int i, input int c);
-  payload_t ray;
-  real centre[3];
-  for (int axis = 0; axis < 3; axis++)
-    centre[axis] = real'(tree_low(i, axis) + tree_high(i, axis)) / 2.0 + 0.25;
-  ray.data = '0;
-  for (int axis = 0; axis < 3; axis++)
-    ray.data[32*(LANE_ORIGIN_X+axis)+:32] = grid_float(c, axis, centre[axis]);
-  return treelet_index_of(ray, c);
-endfunction
-
 task automatic expect_centre(input string name, input int i, input int c, input int t);
   if (centre_treelet(i, c) != t)
     $fatal(1, "%s: testbench puts the centre of entry %0d in treelet %0d of context %0d, expected %0d",
@@ -903,24 +687,25 @@ task automatic test_treelet_write_rules();
   clear_key_log();
   u_source.gap_percent = 50;
   send_treelet_mix(300, 4'b1011);
-  tree_word_write(0, 0, tree_low_word(1, 20, 20, 20), 1);
-  tree_word_write(1, 0, tree_low_word(1, 60, 60, 60));
-  tree_word_write(1, 1, tree_high_word(1, 69, 69, 69), 1);
-  tree_word_write(2, 1, tree_high_word(1, 105, 105, 105));
-  tree_word_write(3, 0, tree_low_word(0, 140, 140, 140));
-  tree_word_write(3, 1, tree_high_word(1, 149, 149, 149));
-  tree_word_write(4, 1, tree_high_word(0, 189, 189, 189), 1);
-  tree_word_write(5, 0, tree_low_word(2, 220, 220, 220), 1);
-  tree_word_write(6, 0, tree_low_word(1, 260, 260, 260), 1);
-  tree_word_write(6, 0, tree_low_word(0, 260, 260, 260));
-  tree_word_write(7, 1, tree_high_word(1, 290, 290, 290), 1, 4'b0111);
-  tree_word_write(7, 0, tree_low_word(1, 290, 290, 290), 1, 4'b0111);
-  tree_word_write(7, 0, 32'h0000_0000, 1, 4'b1000);
-  tree_word_write(7, 1, 32'h0000_0000, 1, 4'b0000);
-  tree_word_write(8, 0, tree_low_word(0, 340, 340, 340));
-  tree_word_write(2, 0, tree_low_word(2, 100, 100, 100));
-  tree_word_write(1, 1, tree_high_word(0, 64, 64, 64));
-  tree_word_write(1, 0, tree_low_word(1, 61, 61, 61));
+  queue_word_write(0, 0, tree_low_word(1, 20, 20, 20), 1);
+  queue_word_write(1, 0, tree_low_word(1, 60, 60, 60));
+  queue_word_write(1, 1, tree_high_word(1, 69, 69, 69), 1);
+  queue_word_write(2, 1, tree_high_word(1, 105, 105, 105));
+  queue_word_write(3, 0, tree_low_word(0, 140, 140, 140));
+  queue_word_write(3, 1, tree_high_word(1, 149, 149, 149));
+  queue_word_write(4, 1, tree_high_word(0, 189, 189, 189), 1);
+  queue_word_write(5, 0, tree_low_word(2, 220, 220, 220), 1);
+  queue_word_write(6, 0, tree_low_word(1, 260, 260, 260), 1);
+  queue_word_write(6, 0, tree_low_word(0, 260, 260, 260));
+  queue_word_write(7, 1, tree_high_word(1, 290, 290, 290), 1, 4'b0111);
+  queue_word_write(7, 0, tree_low_word(1, 290, 290, 290), 1, 4'b0111);
+  queue_word_write(7, 0, 32'h0000_0000, 1, 4'b1000);
+  queue_word_write(7, 1, 32'h0000_0000, 1, 4'b0000);
+  queue_word_write(8, 0, tree_low_word(0, 340, 340, 340));
+  queue_word_write(2, 0, tree_low_word(2, 100, 100, 100));
+  queue_word_write(1, 1, tree_high_word(0, 64, 64, 64));
+  queue_word_write(1, 0, tree_low_word(1, 61, 61, 61));
+  write_queued_words();
   check_state(1, CTX_ACTIVE);
   u_source.wait_idle();
   u_source.gap_percent = 0;
@@ -958,10 +743,11 @@ task automatic test_treelet_write_rules();
   command(OP_DISABLE, 1);
   check_state(1, CTX_DISABLED);
   expect_occupied(name, 1, "after the DISABLE");
-  tree_word_write(4, 1, tree_high_word(0, 189, 189, 189), 1);
-  tree_word_write(5, 0, tree_low_word(2, 220, 220, 220), 1);
-  tree_word_write(6, 0, tree_low_word(1, 260, 260, 260), 1);
-  tree_word_write(1, 1, tree_high_word(1, 69, 69, 69), 1);
+  queue_word_write(4, 1, tree_high_word(0, 189, 189, 189), 1);
+  queue_word_write(5, 0, tree_low_word(2, 220, 220, 220), 1);
+  queue_word_write(6, 0, tree_low_word(1, 260, 260, 260), 1);
+  queue_word_write(1, 1, tree_high_word(1, 69, 69, 69), 1);
+  write_queued_words();
   expect_occupied(name, 1, "after the refused writes");
   u_sink.set_always();
   drain(40_000);
@@ -969,9 +755,10 @@ task automatic test_treelet_write_rules();
 
   // Idle again: the same writes are taken, and the next rays see them
   u_apb.read_check(ctx_reg(1, REG_CTX_OCC), 0, 32'hFFF);
-  tree_word_write(4, 1, tree_high_word(0, 189, 189, 189));
-  tree_word_write(4, 1, tree_high_word(1, 189, 189, 189));
-  tree_word_write(1, 1, tree_high_word(1, 69, 69, 69));
+  queue_word_write(4, 1, tree_high_word(0, 189, 189, 189));
+  queue_word_write(4, 1, tree_high_word(1, 189, 189, 189));
+  queue_word_write(1, 1, tree_high_word(1, 69, 69, 69));
+  write_queued_words();
   enable(1);
   clear_key_log();
   expect_centre(name, 1, 1, 1);
@@ -990,9 +777,10 @@ task automatic test_treelet_write_rules();
   start_save(1, area);
   repeat (200) @(posedge clk);
   check_state(1, CTX_SAVING);
-  tree_word_write(4, 1, tree_high_word(0, 189, 189, 189), 1);
-  tree_word_write(5, 0, tree_low_word(2, 220, 220, 220), 1);
-  tree_word_write(0, 0, tree_low_word(1, 20, 20, 20), 1);
+  queue_word_write(4, 1, tree_high_word(0, 189, 189, 189), 1);
+  queue_word_write(5, 0, tree_low_word(2, 220, 220, 220), 1);
+  queue_word_write(0, 0, tree_low_word(1, 20, 20, 20), 1);
+  write_queued_words();
   check_state(1, CTX_SAVING);
   u_memory.aw_ready_percent = 100;
   wait_save_end(1, 20_000, error);
@@ -1005,10 +793,11 @@ task automatic test_treelet_write_rules();
   // In origin mode context 1 locks nothing: its entries are handed over while it runs
   configure_keys(1, KEY_ORIGIN, 3, 0, 0, 0, 0);
   enable(1);
-  tree_word_write(4, 1, tree_high_word(0, 189, 189, 189));
-  tree_word_write(7, 0, tree_low_word(2, 290, 290, 290));
-  tree_word_write(0, 0, tree_low_word(1, 20, 20, 20));
-  tree_word_write(0, 1, tree_high_word(1, 29, 29, 29));
+  queue_word_write(4, 1, tree_high_word(0, 189, 189, 189));
+  queue_word_write(7, 0, tree_low_word(2, 290, 290, 290));
+  queue_word_write(0, 0, tree_low_word(1, 20, 20, 20));
+  queue_word_write(0, 1, tree_high_word(1, 29, 29, 29));
+  write_queued_words();
   clear_key_log();
   send_box_probes(name, 1, probes);
   flush_and_drain(20_000);
@@ -1030,14 +819,40 @@ task automatic set_grid_word(input int c, input logic [APB_ADDR_W-1:0] offset,
   expect_grid("treelet_grid_rules", c);
 endtask
 
+// Grid writes, queued and then made in order
+typedef struct {
+  int c;
+  logic [APB_ADDR_W-1:0] offset;
+  logic [31:0] value;
+  bit refused;
+  logic [3:0] strb;
+} grid_write_t;
+
+grid_write_t queued_grid[$];
+
+function automatic void queue_grid_write(input int c, input logic [APB_ADDR_W-1:0] offset,
+                                         input logic [31:0] value, input bit refused = 0,
+                                         input logic [3:0] strb = 4'hF);
+  queued_grid.push_back('{c: c, offset: offset, value: value, refused: refused, strb: strb});
+endfunction
+
+task automatic write_queued_grid();
+  while (queued_grid.size() != 0) begin
+    grid_write_t word;
+    word = queued_grid.pop_front();
+    set_grid_word(word.c, word.offset, word.value, word.refused, word.strb);
+  end
+endtask
+
 // Refused grid writes of context 1
 task automatic refuse_grid_writes(input string name);
-  set_grid_word(1, REG_CTX_EXP, 32'h03, 1);
-  set_grid_word(1, REG_CTX_EXP, 32'(unsigned'(key_grid[1].exponent)) & 32'hFF, 1);
-  set_grid_word(1, REG_CTX_EXP, 32'h00, 1, 4'b0000);
-  set_grid_word(1, REG_CTX_BASE_X, 32'hFF_FFD8, 1);
-  set_grid_word(1, REG_CTX_BASE_Y, 32'h00_0010, 1, 4'b0001);
-  set_grid_word(1, REG_CTX_BASE_Z, 32'(unsigned'(key_grid[1].base[2])) & 32'hFF_FFFF, 1);
+  queue_grid_write(1, REG_CTX_EXP, 32'h03, 1);
+  queue_grid_write(1, REG_CTX_EXP, 32'(unsigned'(key_grid[1].exponent)) & 32'hFF, 1);
+  queue_grid_write(1, REG_CTX_EXP, 32'h00, 1, 4'b0000);
+  queue_grid_write(1, REG_CTX_BASE_X, 32'hFF_FFD8, 1);
+  queue_grid_write(1, REG_CTX_BASE_Y, 32'h00_0010, 1, 4'b0001);
+  queue_grid_write(1, REG_CTX_BASE_Z, 32'(unsigned'(key_grid[1].base[2])) & 32'hFF_FFFF, 1);
+  write_queued_grid();
 endtask
 
 // Grid rule in treelet mode
@@ -1050,10 +865,11 @@ task automatic test_treelet_grid_rules();
   configure_keys(1, KEY_TREELET, 3, 2, -50, -60, -70);
   configure_keys(2, KEY_TREELET, 3, 0, 0, 0, 0);
   configure_keys(3, KEY_DIRECTION, 2, 0, -200, -200, -200);
-  tree_entry_write(0, 1, 1, 40, 40, 40, 80, 80, 80);
-  tree_entry_write(1, 1, 1, 100, 100, 100, 150, 150, 150);
-  tree_entry_write(2, 1, 1, 200, 10, 300, 260, 30, 310);
-  tree_entry_write(3, 2, 1, 0, 0, 0, 1023, 1023, 1023);
+  queue_entry_write(0, 1, 1, 40, 40, 40, 80, 80, 80);
+  queue_entry_write(1, 1, 1, 100, 100, 100, 150, 150, 150);
+  queue_entry_write(2, 1, 1, 200, 10, 300, 260, 30, 310);
+  queue_entry_write(3, 2, 1, 0, 0, 0, 1023, 1023, 1023);
+  write_queued_words();
   probes = '{0, 1, 2};
   enable(0);
   enable(1);
@@ -1064,8 +880,9 @@ task automatic test_treelet_grid_rules();
   send_box_probes(name, 1, probes);
   send_treelet_mix(100, 4'b1001);
   refuse_grid_writes(name);
-  set_grid_word(2, REG_CTX_EXP, 32'h01);
-  set_grid_word(2, REG_CTX_BASE_Y, 32'hFF_FFF0);
+  queue_grid_write(2, REG_CTX_EXP, 32'h01);
+  queue_grid_write(2, REG_CTX_BASE_Y, 32'hFF_FFF0);
+  write_queued_grid();
   for (int i = 0; i < 3; i++) expect_centre(name, i, 1, i);
   send_box_probes(name, 1, probes);
   flush_and_drain(20_000);
@@ -1077,10 +894,11 @@ task automatic test_treelet_grid_rules();
     send_treelet_mix(400, 4'b1001);
     begin
       repeat (100) @(posedge clk);
-      set_grid_word(0, REG_CTX_EXP, 32'h02);
-      set_grid_word(0, REG_CTX_BASE_X, 32'hFF_FF9C);
-      set_grid_word(3, REG_CTX_EXP, 32'h01);
-      set_grid_word(3, REG_CTX_BASE_Z, 32'hFF_FFCE);
+      queue_grid_write(0, REG_CTX_EXP, 32'h02);
+      queue_grid_write(0, REG_CTX_BASE_X, 32'hFF_FF9C);
+      queue_grid_write(3, REG_CTX_EXP, 32'h01);
+      queue_grid_write(3, REG_CTX_BASE_Z, 32'hFF_FFCE);
+      write_queued_grid();
     end
   join
   flush_and_drain(20_000);
@@ -1125,15 +943,17 @@ task automatic test_treelet_grid_rules();
 
   // Idle: the grid moves to e = 3 with the boxes, and MODE 3 is still refused
   u_apb.read_check(ctx_reg(1, REG_CTX_OCC), 0, 32'hFFF);
-  set_grid_word(1, REG_CTX_EXP, 32'h03);
-  set_grid_word(1, REG_CTX_BASE_X, 32'hFF_FFE7);
-  set_grid_word(1, REG_CTX_BASE_Y, 32'hFF_FFE2);
-  set_grid_word(1, REG_CTX_BASE_Z, 32'h00_0005);
+  queue_grid_write(1, REG_CTX_EXP, 32'h03);
+  queue_grid_write(1, REG_CTX_BASE_X, 32'hFF_FFE7);
+  queue_grid_write(1, REG_CTX_BASE_Y, 32'hFF_FFE2);
+  queue_grid_write(1, REG_CTX_BASE_Z, 32'h00_0005);
+  write_queued_grid();
   reg_write(ctx_reg(1, REG_CTX_KEY), 32'h33, 1);
   expect_key_register(name, 1, 32'h32);
-  tree_entry_write(0, 1, 1, 20, 20, 20, 40, 40, 40);
-  tree_entry_write(1, 1, 1, 50, 50, 50, 75, 75, 75);
-  tree_entry_write(2, 1, 1, 100, 5, 150, 130, 15, 155);
+  queue_entry_write(0, 1, 1, 20, 20, 20, 40, 40, 40);
+  queue_entry_write(1, 1, 1, 50, 50, 50, 75, 75, 75);
+  queue_entry_write(2, 1, 1, 100, 5, 150, 130, 15, 155);
+  write_queued_words();
   enable(1);
   clear_key_log();
   for (int i = 0; i < 3; i++) expect_centre(name, i, 1, i);
@@ -1197,13 +1017,14 @@ task automatic test_treelet_save_restore();
   configure_keys(1, KEY_TREELET, 3, 0, -100, -100, -100);
   configure_keys(2, KEY_ORIGIN, 3, 1, -50, -50, -50);
   configure_keys(3, KEY_DIRECTION, 2, 0, -200, -200, -200);
-  tree_entry_write(0, 1, 1, 100, 100, 100, 120, 130, 140);
-  tree_entry_write(1, 1, 1, 110, 90, 95, 160, 125, 118);
-  tree_entry_write(2, 1, 1, 50, 50, 50, 99, 99, 99);
-  tree_entry_write(3, 1, 0, 0, 0, 0, 1023, 1023, 1023);
-  tree_entry_write(4, 0, 1, 120, 120, 100, 180, 150, 130);
-  tree_entry_write(5, 0, 1, 0, 0, 0, 126, 126, 126);
-  tree_entry_write(6, 2, 1, 0, 0, 0, 1023, 1023, 1023);
+  queue_entry_write(0, 1, 1, 100, 100, 100, 120, 130, 140);
+  queue_entry_write(1, 1, 1, 110, 90, 95, 160, 125, 118);
+  queue_entry_write(2, 1, 1, 50, 50, 50, 99, 99, 99);
+  queue_entry_write(3, 1, 0, 0, 0, 0, 1023, 1023, 1023);
+  queue_entry_write(4, 0, 1, 120, 120, 100, 180, 150, 130);
+  queue_entry_write(5, 0, 1, 0, 0, 0, 126, 126, 126);
+  queue_entry_write(6, 2, 1, 0, 0, 0, 1023, 1023, 1023);
+  write_queued_words();
   for (int c = 0; c < N_CTX; c++) enable(c);
 
   treelet_save_leg(name, 1, 2, 32'h0004_0000, 70);
@@ -1417,3 +1238,367 @@ task automatic test_treelet_workload();
   reg_write(REG_PREFIX, 0);
   key_log_on = 0;
 endtask
+
+// Functions called from many places, compiled once
+class treelet_functions;
+  static function logic [APB_ADDR_W-1:0] tree_address(input int entry, input bit high);
+    return APB_ADDR_W'(32'h300 + 8 * entry + (high ? 4 : 0));
+  endfunction
+
+  static function void reset_tree_mirror();
+    for (int i = 0; i < N_TREELETS; i++) begin
+      tree_low_mirror[i] = TREE_LOW_AT_RESET;
+      tree_high_mirror[i] = 32'h0;
+    end
+  endfunction
+
+  static function logic [31:0] tree_low_word(input int owner, input int x, input int y,
+                                             input int z);
+    return {2'(owner), 10'(z), 10'(y), 10'(x)};
+  endfunction
+
+  static function logic [31:0] tree_high_word(input bit enabled, input int x, input int y,
+                                              input int z);
+    return {enabled, 1'b0, 10'(z), 10'(y), 10'(x)};
+  endfunction
+
+  static function int tree_low(input int entry, input int axis);
+    return int'(tree_low_mirror[entry][10*axis+:10]);
+  endfunction
+
+  static function int tree_high(input int entry, input int axis);
+    return int'(tree_high_mirror[entry][10*axis+:10]);
+  endfunction
+
+  static function int tree_owner(input int entry);
+    return int'(tree_low_mirror[entry][31:30]);
+  endfunction
+
+  static function bit tree_enabled(input int entry);
+    return tree_high_mirror[entry][31];
+  endfunction
+
+  // floor(o × 2^-e), held at ±2^40 beyond that
+  static function longint treelet_floor(input logic [31:0] f, input int exponent);
+    longint unsigned mantissa, magnitude;
+    int scale;
+    bit inexact;
+    if (f[30:23] == 8'hFF) return f[31] ? -(64'sd1 <<< 40) : (64'sd1 <<< 40);
+    mantissa = f[30:23] == 0 ? 64'(f[22:0]) : 64'({1'b1, f[22:0]});
+    scale = (f[30:23] == 0 ? -149 : int'(f[30:23]) - 150) - exponent;
+    if (mantissa == 0) return 0;
+    inexact = 0;
+    if (scale > 16) begin
+      magnitude = 64'd1 << 40;
+    end else if (scale >= 0) begin
+      magnitude = mantissa << scale;
+    end else if (scale < -40) begin
+      magnitude = 0;
+      inexact = 1;
+    end else begin
+      magnitude = mantissa >> (-scale);
+      inexact = (mantissa & ((64'd1 << (-scale)) - 1)) != 0;
+    end
+    return f[31] ? -longint'(magnitude + 64'(inexact)) : longint'(magnitude);
+  endfunction
+
+  // Origin cells of context c, and whether a clamp acted
+  static function bit treelet_cells(input logic [TDATA_W-1:0] data, input int c,
+                                    output int cells[3]);
+    bit clamped;
+    clamped = 0;
+    for (int axis = 0; axis < 3; axis++) begin
+      longint value;
+      value = treelet_floor(data[32*(LANE_ORIGIN_X+axis)+:32], int'(key_grid[c].exponent)) -
+          longint'(key_grid[c].base[axis]);
+      if (value < 0 || value > 1023) clamped = 1;
+      cells[axis] = value < 0 ? 0 : value > 1023 ? 1023 : int'(value);
+    end
+    return clamped;
+  endfunction
+
+  static function bit box_holds(input int entry, input int cells[3]);
+    for (int axis = 0; axis < 3; axis++)
+      if (cells[axis] < tree_low(entry, axis) || cells[axis] > tree_high(entry, axis)) return 0;
+    return 1;
+  endfunction
+
+  static function int treelet_index_of(input payload_t ray, input int c);
+    int cells[3];
+    if (treelet_cells(ray.data, c, cells)) return NO_MATCH;
+    for (int i = 0; i < N_TREELETS; i++)
+      if (tree_enabled(i) && tree_owner(i) == c && box_holds(i, cells)) return i;
+    return NO_MATCH;
+  endfunction
+
+  static function key_t treelet_key_of(input payload_t ray, input int c);
+    key_t key;
+    int cells[3];
+    logic [MORTON_W-1:0] morton;
+    key.ctx = CTX_W'(c);
+    if (ray_has_nan(ray.data)) begin
+      key.octant = '1;
+      key.morton = '1;
+      return key;
+    end
+    key.octant = {
+      ray.data[32*LANE_DIR_X+31], ray.data[32*LANE_DIR_Y+31], ray.data[32*LANE_DIR_Z+31]
+    };
+    void'(treelet_cells(ray.data, c, cells));
+    morton = '0;
+    for (int i = 0; i < CELL_W; i++) begin
+      morton[3*i+2] = cells[0][i];
+      morton[3*i+1] = cells[1][i];
+      morton[3*i] = cells[2][i];
+    end
+    key.morton = {5'(treelet_index_of(ray, c)), morton[29:5]};
+    return key;
+  endfunction
+
+  // Expected key in the context's own mode
+  static function void treelet_expect(input payload_t ray, input int c);
+    payload_t keyed;
+    keyed = ray;
+    keyed.user.ctx = CTX_W'(c);
+    if (key_grid[c].mode == KEY_TREELET)
+      expected_key[int'(ray.user.ray_id)] = treelet_key_of(keyed, c);
+    else expected_key[int'(ray.user.ray_id)] = key_of(keyed, key_grid[c]);
+  endfunction
+
+  static function real power_of_two(input int exponent);
+    real value;
+    value = 1.0;
+    for (int i = 0; i < exponent; i++) value *= 2.0;
+    for (int i = 0; i > exponent; i--) value /= 2.0;
+    return value;
+  endfunction
+
+  // Float at a grid position, cell k spanning k to k + 1
+  static function logic [31:0] grid_float(input int c, input int axis, input real position);
+    return float_bits((position + real'(int'(key_grid[c].base[axis]))) *
+                      power_of_two(int'(key_grid[c].exponent)));
+  endfunction
+
+  static function logic [31:0] float_below(input logic [31:0] f);
+    if (f[30:0] == 0) return 32'h8000_0001;
+    return f[31] ? f + 1 : f - 1;
+  endfunction
+
+  static function logic [95:0] octant_direction(input int octant);
+    logic [31:0] axes[3];
+    for (int axis = 0; axis < 3; axis++) begin
+      axes[axis] = random_float();
+      axes[axis][31] = octant[2-axis];
+    end
+    return {axes[2], axes[1], axes[0]};
+  endfunction
+
+  static function payload_t treelet_ray(input int c, input logic [31:0] x, input logic [31:0] y,
+                                        input logic [31:0] z, input logic [95:0] dir);
+    payload_t ray;
+    ray = make_ray(c);
+    ray.data[32*LANE_ORIGIN_X+:32] = x;
+    ray.data[32*LANE_ORIGIN_Y+:32] = y;
+    ray.data[32*LANE_ORIGIN_Z+:32] = z;
+    ray.data[32*LANE_DIR_X+:96] = dir;
+    return ray;
+  endfunction
+
+  static function int random_between(input int low, input int high);
+    return low + int'($urandom_range(0, high - low));
+  endfunction
+
+  // Random ray near a box of context c
+  static function payload_t ray_near_box(input int c, input int margin);
+    int owned[$];
+    int entry;
+    logic [31:0] origin[3];
+    owned.delete();
+    for (int i = 0; i < N_TREELETS; i++)
+      if (tree_enabled(i) && tree_owner(i) == c) owned.push_back(i);
+    entry = owned.size() == 0 ? -1 : owned[$urandom%owned.size()];
+    for (int axis = 0; axis < 3; axis++) begin
+      int low, high;
+      low = entry < 0 ? 0 : tree_low(entry, axis);
+      high = entry < 0 ? 1023 : tree_high(entry, axis);
+      if (low > high) begin
+        int swap;
+        swap = low;
+        low = high;
+        high = swap;
+      end
+      origin[axis] = grid_float(c, axis, real'(random_between(low - margin, high + margin)) +
+                                random_unit());
+    end
+    return treelet_ray(c, origin[0], origin[1], origin[2], octant_direction($urandom % 8));
+  endfunction
+
+  static function logic [31:0] special_float();
+    case ($urandom % 8)
+      0: return FLOAT_ZERO;
+      1: return FLOAT_NEG_ZERO;
+      2: return FLOAT_INF;
+      3: return FLOAT_NEG_INF;
+      4: return 32'h0000_0001;
+      5: return 32'h8000_0001;
+      6: return FLOAT_MAX;
+      default: return FLOAT_MAX | FLOAT_SIGN;
+    endcase
+  endfunction
+
+  // Ray on an exact box face or one cell out
+  static function payload_t ray_on_face(input int c);
+    payload_t ray;
+    int axis, boundary;
+    ray = ray_near_box(c, 0);
+    axis = $urandom % 3;
+    case ($urandom % 4)
+      0: boundary = 0;
+      1: boundary = -1;
+      2: boundary = 1023;
+      default: boundary = 1024;
+    endcase
+    for (int i = 0; i < N_TREELETS; i++)
+      if (tree_enabled(i) && tree_owner(i) == c && ($urandom % 3) == 0) begin
+        boundary = ($urandom % 2) != 0 ? tree_low(i, axis) - int'($urandom % 2) :
+            tree_high(i, axis) + 1;
+        break;
+      end
+    ray.data[32*(LANE_ORIGIN_X+axis)+:32] = grid_float(c, axis, real'(boundary));
+    if ($urandom % 2 != 0)
+      ray.data[32*(LANE_ORIGIN_X+axis)+:32] = float_below(ray.data[32*(LANE_ORIGIN_X+axis)+:32]);
+    return ray;
+  endfunction
+
+  static function void add_corner_origin(input int c, input logic [31:0] x, input logic [31:0] y,
+                                         input logic [31:0] z, input int expected);
+    corner_points.push_back('{c: c, x: x, y: y, z: z, expected: expected});
+  endfunction
+
+  static function void add_corner_cell(input int c, input real x, input real y, input real z,
+                                       input int expected);
+    add_corner_origin(c, grid_float(c, 0, x), grid_float(c, 1, y), grid_float(c, 2, z), expected);
+  endfunction
+
+  // Treelet of a box's centre in context c
+  static function int centre_treelet(input int i, input int c);
+    payload_t ray;
+    real centre[3];
+    for (int axis = 0; axis < 3; axis++)
+      centre[axis] = real'(tree_low(i, axis) + tree_high(i, axis)) / 2.0 + 0.25;
+    ray.data = '0;
+    for (int axis = 0; axis < 3; axis++)
+      ray.data[32*(LANE_ORIGIN_X+axis)+:32] = grid_float(c, axis, centre[axis]);
+    return treelet_index_of(ray, c);
+  endfunction
+endclass
+
+function automatic logic [APB_ADDR_W-1:0] tree_address(input int entry, input bit high);
+  return treelet_functions::tree_address(entry, high);
+endfunction
+
+function automatic void reset_tree_mirror();
+  treelet_functions::reset_tree_mirror();
+endfunction
+
+function automatic logic [31:0] tree_low_word(input int owner, input int x, input int y,
+                                              input int z);
+  return treelet_functions::tree_low_word(owner, x, y, z);
+endfunction
+
+function automatic logic [31:0] tree_high_word(input bit enabled, input int x, input int y,
+                                               input int z);
+  return treelet_functions::tree_high_word(enabled, x, y, z);
+endfunction
+
+function automatic int tree_low(input int entry, input int axis);
+  return treelet_functions::tree_low(entry, axis);
+endfunction
+
+function automatic int tree_high(input int entry, input int axis);
+  return treelet_functions::tree_high(entry, axis);
+endfunction
+
+function automatic int tree_owner(input int entry);
+  return treelet_functions::tree_owner(entry);
+endfunction
+
+function automatic bit tree_enabled(input int entry);
+  return treelet_functions::tree_enabled(entry);
+endfunction
+
+function automatic longint treelet_floor(input logic [31:0] f, input int exponent);
+  return treelet_functions::treelet_floor(f, exponent);
+endfunction
+
+function automatic bit treelet_cells(input logic [TDATA_W-1:0] data, input int c,
+                                     output int cells[3]);
+  return treelet_functions::treelet_cells(data, c, cells);
+endfunction
+
+function automatic bit box_holds(input int entry, input int cells[3]);
+  return treelet_functions::box_holds(entry, cells);
+endfunction
+
+function automatic int treelet_index_of(input payload_t ray, input int c);
+  return treelet_functions::treelet_index_of(ray, c);
+endfunction
+
+function automatic key_t treelet_key_of(input payload_t ray, input int c);
+  return treelet_functions::treelet_key_of(ray, c);
+endfunction
+
+function automatic void treelet_expect(input payload_t ray, input int c);
+  treelet_functions::treelet_expect(ray, c);
+endfunction
+
+function automatic real power_of_two(input int exponent);
+  return treelet_functions::power_of_two(exponent);
+endfunction
+
+function automatic logic [31:0] grid_float(input int c, input int axis, input real position);
+  return treelet_functions::grid_float(c, axis, position);
+endfunction
+
+function automatic logic [31:0] float_below(input logic [31:0] f);
+  return treelet_functions::float_below(f);
+endfunction
+
+function automatic logic [95:0] octant_direction(input int octant);
+  return treelet_functions::octant_direction(octant);
+endfunction
+
+function automatic payload_t treelet_ray(input int c, input logic [31:0] x, input logic [31:0] y,
+                                         input logic [31:0] z, input logic [95:0] dir);
+  return treelet_functions::treelet_ray(c, x, y, z, dir);
+endfunction
+
+function automatic int random_between(input int low, input int high);
+  return treelet_functions::random_between(low, high);
+endfunction
+
+function automatic payload_t ray_near_box(input int c, input int margin);
+  return treelet_functions::ray_near_box(c, margin);
+endfunction
+
+function automatic logic [31:0] special_float();
+  return treelet_functions::special_float();
+endfunction
+
+function automatic payload_t ray_on_face(input int c);
+  return treelet_functions::ray_on_face(c);
+endfunction
+
+function automatic void add_corner_origin(input int c, input logic [31:0] x, input logic [31:0] y,
+                                          input logic [31:0] z, input int expected);
+  treelet_functions::add_corner_origin(c, x, y, z, expected);
+endfunction
+
+function automatic void add_corner_cell(input int c, input real x, input real y, input real z,
+                                        input int expected);
+  treelet_functions::add_corner_cell(c, x, y, z, expected);
+endfunction
+
+function automatic int centre_treelet(input int i, input int c);
+  return treelet_functions::centre_treelet(i, c);
+endfunction

@@ -1,90 +1,11 @@
 // Direction-key workloads: throughput over the sphere and a glossy patch
 
-// Float of a real, truncated toward zero. Stimulus only, so the normal range is enough.
-function automatic logic [31:0] float_bits(input real value);
-  logic [63:0] bits;
-  int unbiased;
-  bits = $realtobits(value);
-  if (bits[62:0] == 0) return {bits[63], 31'h0};
-  unbiased = int'(bits[62:52]) - 1023;
-  if (unbiased < -126 || unbiased > 127)
-    $fatal(1, "testbench: %g is outside the normal float range", value);
-  return {bits[63], 8'(unbiased + 127), bits[51:29]};
-endfunction
-
-function automatic real random_unit();
-  return real'($urandom) / 4294967296.0;
-endfunction
-
 task automatic set_direction_keys(input int c, input int dir_bits);
   logic [31:0] value;
   value = (32'(dir_bits) << 4) | 32'(KEY_DIRECTION);
   reg_write(ctx_reg(c, REG_CTX_KEY), value);
   u_apb.read_check(ctx_reg(c, REG_CTX_KEY), value);
 endtask
-
-// Face and minor-axis bins of a direction, computed here from the float bits apart from the
-// reference model, so that the glossy figures mean the same in every key mode
-function automatic int minor_bin(input logic [31:0] minor, input logic [31:0] major,
-                                 input int dir_bits);
-  longint unsigned minor_mantissa, major_mantissa, quotient;
-  int minor_scale, major_scale, shift;
-  if (major[30:23] == 8'hFF) return minor[30:23] == 8'hFF ? (1 << dir_bits) - 1 : 0;
-  if (major[30:0] == 0) return 0;
-  minor_mantissa = minor[30:23] == 0 ? minor[22:0] : {1'b1, minor[22:0]};
-  major_mantissa = major[30:23] == 0 ? major[22:0] : {1'b1, major[22:0]};
-  minor_scale = minor[30:23] == 0 ? -149 : int'(minor[30:23]) - 150;
-  major_scale = major[30:23] == 0 ? -149 : int'(major[30:23]) - 150;
-
-  // The minor is never larger than the major, so a positive shift stays below 2^30
-  shift = minor_scale - major_scale + dir_bits;
-  if (shift >= 0) quotient = (minor_mantissa << shift) / major_mantissa;
-  else if (shift < -40) quotient = 0;
-  else quotient = minor_mantissa / (major_mantissa << (-shift));
-  if (quotient > longint'((1 << dir_bits) - 1)) quotient = (1 << dir_bits) - 1;
-  return int'(quotient);
-endfunction
-
-function automatic void direction_cell(input logic [95:0] direction, input int dir_bits,
-                                       output int face, output int u, output int v);
-  logic [30:0] magnitude[3];
-  for (int axis = 0; axis < 3; axis++) magnitude[axis] = direction[32*axis+:31];
-  if (magnitude[0] >= magnitude[1] && magnitude[0] >= magnitude[2]) face = 0;
-  else if (magnitude[1] >= magnitude[2]) face = 1;
-  else face = 2;
-  case (face)
-    0: begin
-      u = minor_bin(direction[63:32], direction[31:0], dir_bits);
-      v = minor_bin(direction[95:64], direction[31:0], dir_bits);
-    end
-    1: begin
-      u = minor_bin(direction[31:0], direction[63:32], dir_bits);
-      v = minor_bin(direction[95:64], direction[63:32], dir_bits);
-    end
-    default: begin
-      u = minor_bin(direction[31:0], direction[95:64], dir_bits);
-      v = minor_bin(direction[63:32], direction[95:64], dir_bits);
-    end
-  endcase
-endfunction
-
-// Direction bin of a ray as {face, u, v}, and its sort order as {octant, face, dir}
-function automatic int ray_bin(input payload_t ray, input int dir_bits);
-  int face, u, v;
-  direction_cell(ray.data[32*LANE_DIR_X+:96], dir_bits, face, u, v);
-  return (face << (2 * dir_bits)) | (u << dir_bits) | v;
-endfunction
-
-function automatic int ray_direction_order(input payload_t ray, input int dir_bits);
-  int face, u, v, dir;
-  direction_cell(ray.data[32*LANE_DIR_X+:96], dir_bits, face, u, v);
-  dir = 0;
-  for (int i = 0; i < dir_bits; i++)
-    dir |= (((u >> i) & 1) << (2 * i + 1)) | (((v >> i) & 1) << (2 * i));
-  return (int'(ray.data[32*LANE_DIR_X+31]) << (2 * dir_bits + 4)) |
-      (int'(ray.data[32*LANE_DIR_Y+31]) << (2 * dir_bits + 3)) |
-      (int'(ray.data[32*LANE_DIR_Z+31]) << (2 * dir_bits + 2)) | (face << (2 * dir_bits)) | dir;
-endfunction
 
 // The direction examples of the key definition
 function automatic void direction_cell_selftest();
@@ -121,15 +42,6 @@ function automatic void direction_cell_selftest();
   end
 endfunction
 
-// Uniform over the sphere, so every face and the whole bin range are reached
-function automatic logic [95:0] sphere_direction();
-  real z, phi, radius;
-  z = 2.0 * random_unit() - 1.0;
-  phi = 6.283185307179586 * random_unit();
-  radius = $sqrt(1.0 - z * z);
-  return {float_bits(z), float_bits(radius * $sin(phi)), float_bits(radius * $cos(phi))};
-endfunction
-
 // Random contexts with sphere directions. Some rays repeat an earlier origin and direction,
 // which gives equal keys.
 task automatic send_sphere(input int count, input int equal_percent);
@@ -163,12 +75,6 @@ typedef struct {
   logic [191:0] geometry;
   int point;
 } glossy_ray_t;
-
-function automatic void normalize(inout real vector[3]);
-  real length;
-  length = $sqrt(vector[0] * vector[0] + vector[1] * vector[1] + vector[2] * vector[2]);
-  for (int axis = 0; axis < 3; axis++) vector[axis] /= length;
-endfunction
 
 function automatic void glossy_workload(output glossy_ray_t workload[GLOSSY_RAYS]);
   real incoming[3];
@@ -299,3 +205,134 @@ task automatic test_glossy();
   glossy_run(workload, 1, 0);
   glossy_run(workload, 1, 2 + 2 * GLOSSY_DIR_BITS);
 endtask
+
+// Functions called from many places, compiled once
+class workload_functions;
+  // Float of a real, truncated toward zero. Stimulus only, so the normal range is enough.
+  static function logic [31:0] float_bits(input real value);
+    logic [63:0] bits;
+    int unbiased;
+    bits = $realtobits(value);
+    if (bits[62:0] == 0) return {bits[63], 31'h0};
+    unbiased = int'(bits[62:52]) - 1023;
+    if (unbiased < -126 || unbiased > 127)
+      $fatal(1, "testbench: %g is outside the normal float range", value);
+    return {bits[63], 8'(unbiased + 127), bits[51:29]};
+  endfunction
+
+  static function real random_unit();
+    return real'($urandom) / 4294967296.0;
+  endfunction
+
+  // Face and minor-axis bins of a direction, computed here from the float bits apart from the
+  // reference model, so that the glossy figures mean the same in every key mode
+  static function int minor_bin(input logic [31:0] minor, input logic [31:0] major,
+                                input int dir_bits);
+    longint unsigned minor_mantissa, major_mantissa, quotient;
+    int minor_scale, major_scale, shift;
+    if (major[30:23] == 8'hFF) return minor[30:23] == 8'hFF ? (1 << dir_bits) - 1 : 0;
+    if (major[30:0] == 0) return 0;
+    minor_mantissa = minor[30:23] == 0 ? minor[22:0] : {1'b1, minor[22:0]};
+    major_mantissa = major[30:23] == 0 ? major[22:0] : {1'b1, major[22:0]};
+    minor_scale = minor[30:23] == 0 ? -149 : int'(minor[30:23]) - 150;
+    major_scale = major[30:23] == 0 ? -149 : int'(major[30:23]) - 150;
+
+    // The minor is never larger than the major, so a positive shift stays below 2^30
+    shift = minor_scale - major_scale + dir_bits;
+    if (shift >= 0) quotient = (minor_mantissa << shift) / major_mantissa;
+    else if (shift < -40) quotient = 0;
+    else quotient = minor_mantissa / (major_mantissa << (-shift));
+    if (quotient > longint'((1 << dir_bits) - 1)) quotient = (1 << dir_bits) - 1;
+    return int'(quotient);
+  endfunction
+
+  static function void direction_cell(input logic [95:0] direction, input int dir_bits,
+                                      output int face, output int u, output int v);
+    logic [30:0] magnitude[3];
+    for (int axis = 0; axis < 3; axis++) magnitude[axis] = direction[32*axis+:31];
+    if (magnitude[0] >= magnitude[1] && magnitude[0] >= magnitude[2]) face = 0;
+    else if (magnitude[1] >= magnitude[2]) face = 1;
+    else face = 2;
+    case (face)
+      0: begin
+        u = minor_bin(direction[63:32], direction[31:0], dir_bits);
+        v = minor_bin(direction[95:64], direction[31:0], dir_bits);
+      end
+      1: begin
+        u = minor_bin(direction[31:0], direction[63:32], dir_bits);
+        v = minor_bin(direction[95:64], direction[63:32], dir_bits);
+      end
+      default: begin
+        u = minor_bin(direction[31:0], direction[95:64], dir_bits);
+        v = minor_bin(direction[63:32], direction[95:64], dir_bits);
+      end
+    endcase
+  endfunction
+
+  // Direction bin of a ray as {face, u, v}, and its sort order as {octant, face, dir}
+  static function int ray_bin(input payload_t ray, input int dir_bits);
+    int face, u, v;
+    direction_cell(ray.data[32*LANE_DIR_X+:96], dir_bits, face, u, v);
+    return (face << (2 * dir_bits)) | (u << dir_bits) | v;
+  endfunction
+
+  static function int ray_direction_order(input payload_t ray, input int dir_bits);
+    int face, u, v, dir;
+    direction_cell(ray.data[32*LANE_DIR_X+:96], dir_bits, face, u, v);
+    dir = 0;
+    for (int i = 0; i < dir_bits; i++)
+      dir |= (((u >> i) & 1) << (2 * i + 1)) | (((v >> i) & 1) << (2 * i));
+    return (int'(ray.data[32*LANE_DIR_X+31]) << (2 * dir_bits + 4)) |
+        (int'(ray.data[32*LANE_DIR_Y+31]) << (2 * dir_bits + 3)) |
+        (int'(ray.data[32*LANE_DIR_Z+31]) << (2 * dir_bits + 2)) | (face << (2 * dir_bits)) | dir;
+  endfunction
+
+  // Uniform over the sphere, so every face and the whole bin range are reached
+  static function logic [95:0] sphere_direction();
+    real z, phi, radius;
+    z = 2.0 * random_unit() - 1.0;
+    phi = 6.283185307179586 * random_unit();
+    radius = $sqrt(1.0 - z * z);
+    return {float_bits(z), float_bits(radius * $sin(phi)), float_bits(radius * $cos(phi))};
+  endfunction
+
+  static function void normalize(inout real vector[3]);
+    real length;
+    length = $sqrt(vector[0] * vector[0] + vector[1] * vector[1] + vector[2] * vector[2]);
+    for (int axis = 0; axis < 3; axis++) vector[axis] /= length;
+  endfunction
+endclass
+
+function automatic logic [31:0] float_bits(input real value);
+  return workload_functions::float_bits(value);
+endfunction
+
+function automatic real random_unit();
+  return workload_functions::random_unit();
+endfunction
+
+function automatic int minor_bin(input logic [31:0] minor, input logic [31:0] major,
+                                 input int dir_bits);
+  return workload_functions::minor_bin(minor, major, dir_bits);
+endfunction
+
+function automatic void direction_cell(input logic [95:0] direction, input int dir_bits,
+                                       output int face, output int u, output int v);
+  workload_functions::direction_cell(direction, dir_bits, face, u, v);
+endfunction
+
+function automatic int ray_bin(input payload_t ray, input int dir_bits);
+  return workload_functions::ray_bin(ray, dir_bits);
+endfunction
+
+function automatic int ray_direction_order(input payload_t ray, input int dir_bits);
+  return workload_functions::ray_direction_order(ray, dir_bits);
+endfunction
+
+function automatic logic [95:0] sphere_direction();
+  return workload_functions::sphere_direction();
+endfunction
+
+function automatic void normalize(inout real vector[3]);
+  workload_functions::normalize(vector);
+endfunction
