@@ -6,7 +6,9 @@ endif
 
 COV_DIR := $(BUILD)/coverage
 COV_RUN_DIR := $(COV_DIR)/runs
-COV_PARALLEL ?= 4
+# Parallel runs and the jobs of each top-level build follow the cores, up to four
+COV_CORES := $(shell n=$$(nproc); echo $$((n < 4 ? n : 4)))
+COV_PARALLEL ?= $(COV_CORES)
 COV_TIMEOUT ?= 900
 COV_MIN ?= 90
 COV_MAKEFILE := $(firstword $(MAKEFILE_LIST))
@@ -70,9 +72,9 @@ endef
 $(foreach unit,$(UNITS),$(eval $(call cov_unit,$(unit),,)))
 $(foreach unit,$(FP16_UNITS),$(eval $(call cov_unit,$(unit),_fp16,-GPAYLOAD_FP16=1)))
 
-# The top-level builds take four jobs, because the runs' two jobs would compile the testbench
-# in two very large files
-COV_TOP_JOBS ?= 4
+# The top-level builds take a job per core rather than the runs' two. More jobs than cores
+# only add compiler processes of about a gigabyte each.
+COV_TOP_JOBS ?= $(COV_CORES)
 cov_top_build = mkdir -p $(@D); \
 	$(VERILATOR) $(subst -j $(JOBS),-j $(COV_TOP_JOBS),$(SIM_FLAGS)) $(TOP_SIM_FLAGS) $(COV_TOP_FLAGS) $(1) --timescale 1ps/1ps -Wno-TIMESCALEMOD \
 		--Mdir $(@D) --top-module tb_top -f $(RTL_F) -f dv/top/tb.f $(2) \
