@@ -68,10 +68,11 @@ export HOLD_SLACK_MARGIN = 20
 else
 export CORE_UTILIZATION = 40
 endif
-# make pnr-sta found paths inside these two units, into the address pins of their macros,
-# 2 to 6 ps short of hold at BC, where the units' own reports had a few ps to spare
+# make pnr-sta found paths inside these two units, into the pins of their macros, up to
+# 6 ps short of hold at BC, where the units' own reports had a few ps to spare. The run
+# memory still had one write data path at -0.4 ps with a 20 ps margin, so it repairs with 40.
 ifeq ($(DESIGN_NAME),ath_runmem)
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 40
 endif
 # The flow repairs hold on global-route parasitics. On ath_ingest's store write port the
 # detailed route then took about 27 ps back at BC: with a 20 ps margin the port ended 6.8 to
