@@ -20,8 +20,8 @@ eight floats of every ray as binary16 in a store of about half the size, and beh
 exactly as the default build would on the ray rounded to binary16, with the same ports and
 the same cycle timing. The ID register reads 0x4154_0104 in both builds, the block code
 "AT" followed by major version 1 and minor version 4, and CONFIG.PAYLOAD_FP16 tells
-software which build it talks to. The FP16 build is synthesized but not yet laid out, and
-the layout of the default build is not closed (see Known issues).
+software which build it talks to. The default build's layout is closed, and the FP16 build
+is synthesized but not yet laid out (see Known issues).
 
 ```
  rays (AXI4-Stream) ──► ath_ingest ──payload──► ath_store (4 banks) ◄──read── ath_dispatch ──► packets (AXI4-Stream)
@@ -100,7 +100,7 @@ table in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the p
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis views of both builds |
 | `make test` | Every unit test and top-level test, the unit tests of the FP16 build and its top-level subset (`top16-test-NAME`, under random output backpressure except where a target is measured), ending in one `N passed, N failed` line |
-| `make regress SEEDS="1 2 3"` | Every unit test and top-level test on each seed, one summary line per seed and a total, failing if a test fails that is not a listed known failure (outside CI) |
+| `make regress SEEDS="1 2 3"` | Every unit and top-level test of both builds on each seed, one summary line per seed and a total, failing if a test fails that is not a listed known failure (outside CI) |
 | `make elab` | Yosys elaboration of both builds: no latch, combinational loop, undriven or multiply driven net, and no combinational path from an input port to an output port |
 | `make mutants` | Deliberate one-line faults in copies of the RTL, each run against its test |
 | `make coverage` | Line and branch coverage of the RTL over every test of both builds, merged, with the cover points |
@@ -109,20 +109,19 @@ table in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the p
 | `make pnr` | Layout of each unit with the OpenROAD flow on ASAP7, then `make pnr-sta` and `make pnr-report` (needs `FLOW_HOME`, outside CI) |
 | `make pnr-sta` | OpenSTA timing of the assembled block: the top-level glue and every unit's routed netlist with its parasitics, at WC and BC |
 | `make pnr-report` | The layout table below from the flow's reports; `README=1` writes it into this file |
-| `make gate-sim` | The top-level smoke test in Verilator on the synthesized netlist, flattened by Yosys into the Liberty functions of its cells, scoreboard on (`GATE_TEST` picks another test; needs `FLOW_HOME`, outside CI) |
+| `make gate-sim` | The top-level smoke test in Verilator on the synthesized netlist, flattened by Yosys into the Liberty functions of its cells, scoreboard on (`GATE_TEST` picks other tests, `PAYLOAD_FP16=1` takes the FP16 build's netlist and testbench with the FP16 subset's output backpressure; needs `FLOW_HOME`, outside CI) |
 | `make gate-order` | Yosys `sat` proofs, on the flattened netlist that `make gate-sim` simulates, of the net order that its wrapper assumes for every rebuilt observation point. `make gate-sim` runs it first and stops when a proof fails or cannot run (needs `FLOW_HOME`, outside CI) |
-| `make gate-reset` | Icarus simulation of the netlist on the ASAP7 cell models from X through reset: every control output low from the first edge with `i_rst_n` low through the first cycle after reset and known after that, `o_pkt_tlast` low whenever `o_pkt_tvalid` is, and the ID register read (needs `FLOW_HOME`, outside CI) |
+| `make gate-reset` | Icarus simulation of the netlist on the ASAP7 cell models from X through reset: every control output low from the first edge with `i_rst_n` low through the first cycle after reset and known after that, the hit ports among them, each TLAST low whenever its TVALID is, and the ID and CONFIG reads, CONFIG bit 0 matching the build (`PAYLOAD_FP16=1` for the FP16 build; needs `FLOW_HOME`, outside CI) |
 
 The test command is `make test`. `.ci/run` installs what is missing and runs lint,
-elab, formal, mutants, coverage and test. On this release no complete `.ci/run` ran on the final tree. On a
-clean clone with an empty HOME, on 8 cores shared with layout flows, synthesis and a
-coverage run, it ran lint, elab, formal and mutants in 61 minutes, all passing, and was
-then stopped. `make coverage` ran on another clean clone of the same tree with an empty
-HOME and passed in 37 minutes on the same shared machine. `make test` on a clean clone of
-the final tree with an empty HOME gave 173 passed and 0 failed in 19.4 minutes on an idle
-machine, 17 of them for the two top-level builds. The last change to the coverage
-top-level builds (four jobs each) was not run in a whole `make coverage`. A whole
-`.ci/run` is estimated at about 90 minutes on 8 cores, well above the half hour aimed at.
+elab, formal, mutants, coverage and test. On this release's tree, before the last changes
+to the layout settings and this file, it ran on a clean clone with an empty HOME in 58 minutes, on 8 cores shared with layout flows and
+gate-level runs, and passed: lint, elab and formal in about 7 minutes, mutants in about 10,
+coverage in 28 and test in about 13 (173 passed, 0 failed). `make mutants` builds each test once
+without a fault, then rebuilds each row's copy incrementally, keeping every generated C++
+file that the fault leaves unchanged, and runs the rows one per core with their proofs in
+the same slots. Coverage runs and top-level build jobs follow the number of cores, up to
+four. No run on a 2-core machine was made.
 `make test` builds both top-level testbenches first with every job, then runs the tests
 four at a time with two jobs each. Every top-level test runs in a fork of its own, which
 Verilator compiles into a C++ function of its own, and the testbench is built without
@@ -165,17 +164,18 @@ named test.
 | Storage per slot, FP16 build | at most 360 bits | 256.0 bits: 501,248 macro bits (eight 256 x 128 and sixteen 256 x 32 macros in the store among them) and 23,137 flip-flops, of which the ray path holds 229.9 bits per slot and the hit path 26.1 | `make synth PAYLOAD_FP16=1` |
 | Hit path storage | at most 56,000 bits | 53,459 bits: six 128 x 64 register-file tiles (49,152 bits), 3,962 flip-flops in the three hit units and 345 in the register file (HIT_THRESHOLD, HIT_TIMEOUT, the hit-flush flag and the ten hit counters) | `make synth` |
 | Input-to-output port paths | none | none | `make elab`, `make synth` |
-| Clock at the ASAP7 slow corner, FP16 build | 384 MHz | 461.9 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +438.8 ps, on the path from `i_apb_paddr` through the context register decode to CTX_QUOTA, so the rounding and widening stages have at least that | `make synth PAYLOAD_FP16=1` |
+| Clock at the ASAP7 slow corner, FP16 build | 384 MHz | 461.9 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +438.8 ps, on the path from `i_apb_paddr` through the context register decode to CTX_QUOTA | `make synth PAYLOAD_FP16=1` |
+| Rounding and widening stages of the FP16 build at 384 MHz, WC | | rounding +1,887.8 ps (from the input buffer's head to the output stage), widening into the key pipeline +1,942.0 ps (from the output stage to keygen's first stage), widening into the beat buffer +1,846.7 ps (from the store's read register), all after floorplan | `make synth PAYLOAD_FP16=1` |
 | Clock at the ASAP7 slow corner | 384 MHz | 470.6 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +478.9 ps, on the path from `i_apb_pstrb` through the context register merge to CTX_BASE | `make synth` |
 | Treelet match stage and an APB write into the treelet table at 384 MHz, WC | | match +1,699.2 ps (from the stage-3 sums to the treelet register), APB write through the table's refusal check +1,214.1 ps, both after floorplan, the same in both builds | `make synth` |
 | Flip-flops added by treelet keys | at most 1,200 | 1,021: 1,008 for the table and 4 for the wider CTX_KEY.MODE in the register file, and 9 in ath_keygen (973 against 964). The removed CNT_HIT_CLOSE_ENTRIES took 32 away, so the block has 989 more than release 1.2 | `make synth` |
 | Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file, measured on release 1.2 | `make synth` |
-| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | six routed on this release's RTL with no DRC violation, and all six pass, ath_ingest now among them. ath_store was stopped by the out-of-memory killer in detailed routing, and ath_ctx, ath_runmem, ath_merge, ath_rungen, ath_keygen and ath_hit_gather were not laid out on this release (see Known issues) | `make pnr` |
-| Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | not run on this release, because the store has no layout of it. On release 1.2: setup +173.9 ps at WC and +1,003.1 ps at BC, hold +14.6 ps at WC, 11 endpoints at BC (worst -47.9 ps, see Known issues) | `make pnr-sta` |
-| Netlist passes a top-level test | the smoke test | not run on this release. On release 1.3's netlist the smoke test passed, and so did `random_traffic`, `dirkey_corners`, `treelet_corners`, `treelet_examples` and nine hit-path tests (`GATE_TEST="..."`, seed 1), after `make gate-order` proved the probe order on the same netlist | `make gate-sim` |
+| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | all thirteen on this release's RTL, FP32 build (see "Layout"). The FP16 build's four units have no layout (see Known issues) | `make pnr` |
+| Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | none, FP32 build: setup +221.0 ps at WC and +1,048.8 ps at BC, hold +57.9 ps at WC and +7.0 ps at BC, worst hold between units +33.2 ps at BC. Not run on the FP16 build | `make pnr-sta` |
+| Netlist passes a top-level test | the smoke test | FP32 netlist: `smoke`, `random_traffic`, `treelet_corners` and `hit_stream`; FP16 netlist: `smoke`, `fp16_rounding_ports` and `fp16_round_trip` (seed 1), each after `make gate-order` proved the probe order on the same netlist | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on this release's netlists of both builds (ID 0x4154_0104) | `make gate-reset` |
 | RTL line and branch coverage | 90% | 99.7% of lines (2,448 of 2,456), 99.0% of branches (979 of 989), over every test of both builds merged, with two exclusions (the empty X arm of each converter's check block, which Verilator cannot reach), every cover point hit (86, the seven rounding classes among them) | `make coverage` |
-| Mutants | every row killed or proved equivalent | 83 rows, 13 of them drawn on this release's new and changed lines of the converters, ath_ingest, ath_dispatch, ath_store and the register file, and rows 70, 72, 73, 76 and 78 gone with their lines: 77 killed, 4 proved equivalent by eqy (sat strategy at depth 10, and abc pdr on the direction key of row 64), 2 waived with their reasons (rows 66 and 82, see Known issues) | `make mutants` |
+| Mutants | every row killed or proved equivalent | 83 rows, 13 of them drawn on this release's new and changed lines of the converters, ath_ingest, ath_dispatch, ath_store and the register file, and rows 70, 72, 73, 76 and 78 gone with their lines: 77 killed, 6 proved equivalent, 4 by eqy (sat strategy at depth 10, and abc pdr on the direction key of row 64) and rows 66 and 82 by sby after `equiv_make` (see Known issues), none waived | `make mutants` |
 | Merge cell proofs at 4-bit keys | | sortedness, counted permutation and progress unbounded | `make formal` |
 | Merge tree proofs at 4-bit keys | | sortedness unbounded; counts, tokens and ties bounded at depth 10; progress within 6 cycles, bounded at depth 20 | `make formal` |
 | Free-list conservation | | unbounded from reset at 16 slots; 2,048 slots bounded at depth 16 from a reachable state | `make formal` |
@@ -193,7 +193,7 @@ FP32 build.
 
 ## Layout
 
-The block is about 140,000 cells after synthesis, well past what the flow takes whole, so
+The block is about 154,000 cells after synthesis, well past what the flow takes whole, so
 `make pnr` lays out each of the thirteen units on its own with the stock OpenROAD flow
 on ASAP7, from one configuration (`syn/config.mk`) and the block's SDC
 (`syn/constraint.sdc`). Every unit port gets the block's port budgets, which the
@@ -217,84 +217,90 @@ Each unit laid out on its own by `make pnr` (OpenROAD flow, ASAP7, 2,604 ps cloc
 
 | Unit | Cells | Macros | Area (um^2) | Utilization | DRC | GR overflow | Setup WNS WC | Setup WNS BC | Setup TNS | Hold WNS WC | Hold WNS BC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ath_ctx | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_store | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_runmem | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_merge | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
-| ath_rungen | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_ctx | 26,526 | 0 | 3,694 | 42.0% | 0 | 0 | 360.5 | 630.2 | 0.0 | 86.2 | 46.1 | pass |
+| ath_store | 24,475 | 16 | 27,361 | 59.9% | 0 | 0 | 90.9 | 515.7 | 0.0 | 86.8 | 7.0 | pass |
+| ath_runmem | 20,025 | 16 | 6,435 | 33.7% | 0 | 0 | 59.1 | 514.2 | 0.0 | 102.0 | 27.7 | pass |
+| ath_merge | 13,224 | 0 | 1,741 | 41.0% | 0 | 0 | 347.2 | 637.2 | 0.0 | 92.2 | 23.2 | pass |
+| ath_rungen | 12,296 | 0 | 1,736 | 41.3% | 0 | 0 | 508.6 | 698.6 | 0.0 | 95.4 | 30.4 | pass |
 | ath_dispatch | 10,048 | 0 | 1,411 | 41.8% | 0 | 0 | 426.4 | 680.6 | 0.0 | 57.9 | 27.8 | pass |
 | ath_ingest | 11,405 | 3 | 2,548 | 43.9% | 0 | 0 | 212.3 | 571.2 | 0.0 | 81.4 | 10.0 | pass |
 | ath_regs | 18,409 | 0 | 2,484 | 43.0% | 0 | 0 | 235.2 | 686.5 | 0.0 | 109.8 | 34.3 | pass |
-| ath_keygen | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_keygen | 13,455 | 0 | 1,585 | 43.3% | 0 | 0 | 538.0 | 723.3 | 0.0 | 86.9 | 25.8 | pass |
 | ath_batch | 4,430 | 0 | 583 | 41.9% | 0 | 0 | 518.8 | 721.2 | 0.0 | 47.6 | 18.1 | pass |
-| ath_hit_gather | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | n/a | ERROR |
+| ath_hit_gather | 16,166 | 0 | 2,209 | 42.8% | 0 | 0 | 520.3 | 715.4 | 0.0 | 88.6 | 24.5 | pass |
 | ath_hit_store | 3,300 | 6 | 1,936 | 36.0% | 0 | 0 | 1039.5 | 1351.8 | 0.0 | 102.2 | 18.4 | pass |
 | ath_hit_drain | 9,773 | 0 | 1,273 | 43.1% | 0 | 0 | 504.7 | 746.6 | 0.0 | 100.9 | 32.2 | pass |
 <!-- pnr table end -->
 
-The table comes from the layouts of release 1.4's FP32 build, and a unit marked ERROR has
-no layout of this release. On release 1.3, ath_store, ath_runmem, ath_merge, ath_keygen and
-ath_hit_gather passed at both corners on RTL that this release leaves unchanged (for the
-store, an identical FP32 netlist), and ath_ctx and ath_rungen passed on release 1.2.
-ath_regs, whose RTL changed, passes with +34.3 ps of hold at BC. The flow is deterministic, and ath_hit_store,
-ath_batch, ath_hit_drain and ath_dispatch came out with exactly the figures of release 1.3.
-The FP32 netlists of ath_ingest, ath_store and ath_dispatch were synthesized again after the
-FP16 option went in and are identical to those laid out (the store's byte for byte, and
-ingest's and dispatch's apart from the source line numbers in their attributes).
+The table comes from the layouts of release 1.4's FP32 build, every unit on this release's
+RTL. The flow is deterministic, and ath_store, ath_merge, ath_keygen, ath_hit_gather,
+ath_hit_store, ath_batch, ath_hit_drain and ath_dispatch, whose netlists and settings this
+release leaves as they were (the store's netlist identical byte for byte), came out with
+exactly the figures of release 1.3. ath_store took 2 hours and 15.9 GB in detailed routing
+on a machine shared with other layouts. ath_runmem was stopped twice by the
+out-of-memory killer in detailed routing, at 8.3 and 10.6 GB, while other layouts ran
+beside it, and was laid out twice more, with the hold margins below.
 
-ath_store was stopped by the out-of-memory killer after 85 minutes, in the second
-iteration of detailed routing at 15.0 GB, while top-level test builds ran beside it, and
-there was no time left for another run of about 95 minutes. Without it, `make pnr-sta`
-cannot time the block, so it was not run on this release. On release 1.3 the store passed
-with +7.0 ps of hold at BC on the same netlist and budgets.
+ath_ingest passes its own budgets at both corners, with +10.0 ps of hold at BC against the
+200 ps that its store write port holds for. The flow repairs hold on global-route
+parasitics, and detailed routing took about 27 ps back on that port in three earlier
+layouts, so the unit repairs with a 40 ps margin (`syn/config.mk`). The budget comes from
+the store's need, which `make pnr-sta` measures. The store's macros take their clock late
+through its own tree (236 ps at BC, against 92 ps at ingest's flip-flops), so the worst
+write path needs its data held for 175 ps at the store's port, and the assembled block has
++33.2 ps on it (`syn/constraint.sdc`). Registering the write port inside the store was not
+tried.
 
-ath_ingest now passes its own budgets at both corners, with +10.0 ps of hold at BC against
-the 200 ps that its store write port holds for. The flow repairs hold on global-route
-parasitics, and in three earlier layouts detailed routing took about 27 ps back on that
-port, so with a 20 ps repair margin the port ended 6.8 to 10.7 ps short. The unit now
-repairs with a 40 ps margin (`syn/config.mk`). The 200 ps budget stands for the store's
-own need of 182.2 ps at BC, measured on its routed netlist of release 1.3 with an input
-delay of 0, because its macros take their clock late through its own tree. Registering
-the write port inside the store was not tried. Only `make pnr-sta` can show the real
-margin between the two units.
+`make pnr-sta` times the assembled block from the thirteen routed netlists with their
+parasitics, and it is clean: setup +221.0 ps at WC and +1,048.8 ps at BC, hold +57.9 ps at
+WC and +7.0 ps at BC, no violating endpoint. On the first run one path inside ath_runmem,
+from a write data register of bank 0 into a key macro's write data pin, came out at
+-0.4 ps at BC, as on release 1.2, although the unit's own report gave it at least +8.5 ps.
+The unit now repairs hold with a 40 ps margin in place of 20 (`syn/config.mk`) and has
++27.7 ps of its own. The worst hold path between units is the store write port above
+(+33.2 ps at BC), and the path through which a slot grant holds a save (review row H7),
+from the key pipeline through the batch unit's ready and the input's slot grant into the
+context unit, has +765.6 ps of setup at WC. Top-level wires between units carry no
+parasitics in this timing, and the top's reset flip-flop has an ideal clock, because the
+glue is not laid out.
 
-The last `make pnr-sta`, on the layouts of release 1.2 with the store laid out before the
-reset budget, gave setup +173.9 ps at WC and +1,003.1 ps at BC, hold +14.6 ps at WC and 11
-violating endpoints at BC (worst -47.9 ps, from the top's reset flip-flop into ath_store's
-bank 3 chip enables). The path through which a slot grant holds a save (review row H7)
-had +721.2 ps at WC. Top-level wires between units carry no parasitics in that timing,
-and the top's reset flip-flop has an ideal clock.
+The FP16 build's units go to a work folder of their own with `make pnr PAYLOAD_FP16=1`,
+which lays out only ath_store, ath_ingest, ath_dispatch and ath_regs, whose RTL depends on
+the build. `make pnr-sta PAYLOAD_FP16=1` links the other nine units' FP32 layouts into that
+folder and times the FP16 block from them. None of the four has a layout yet. ath_ingest
+and ath_dispatch were started beside the last FP32 layouts and stopped to leave them the
+memory, and the FP16 store, which needs a run of about two hours like the FP32 store's,
+did not fit in the same session.
 
-On this release `make gate-reset` (Icarus, ASAP7 cell models, every flip-flop starting
-at X) ran on the synthesized netlists of both builds (for the FP16 build with
-`GATE_NETLIST` set to its netlist) and passes: every control output is low from the first
-edge with `i_rst_n` low through the first cycle after reset and known from then on, and
-the ID register reads 0x4154_0104. No other gate-level check ran on release 1.4. The rest of this paragraph is
-about the netlist of release 1.3, whose register file differs from this release's by
-CONFIG, the ID and the shared treelet lock.
-`make gate-order` proves with Yosys `sat` on the flattened netlist that every observation
-point the gate-level wrapper rebuilds reads the right nets in the right order (21
-relations, 523 s). While the check was written, on a netlist of release 1.2's RTL, a copy
-of the wrapper with the context order of `hits_held` reversed failed it, and so did 16
-other copies with one probe reversed or shifted. The check's close-cause relation then
-had to change for this release's counters, and the reversed copies were not run again.
-`make gate-sim` then builds the top-level testbench around the flattened netlist, with
-every observation point rebuilt from netlist nets, and runs the tests named in
-`GATE_TEST` on that one build. On seed 1, `smoke`, `random_traffic`, `dirkey_corners`,
-`treelet_corners`, `treelet_examples` and the hit-path tests `hit_one_key`, `hit_stream`,
-`hit_disable`, `hit_abort_save`, `hit_state_edge`, `hit_ray_mixed`, `hit_drain_edge`,
-`hit_held_drop` and `hit_threshold_raise` pass with the scoreboard on. No other
-top-level test was run on the netlist.
+<!-- pnr fp16 table start -->
+<!-- pnr fp16 table end -->
+
+On this release the gate-level checks ran on the synthesized netlists of both builds
+(`GATE_NETLIST` set to the netlist of `make synth` on this RTL). `make gate-reset` (Icarus,
+ASAP7 cell models, every flip-flop starting at X) passes on both: every control output,
+the hit ports' among them, is low from the first edge with `i_rst_n` low through the first
+cycle after reset and known from then on, each TLAST is low whenever its TVALID is, the ID
+register reads 0x4154_0104 and CONFIG bit 0 matches the build. `make gate-order` proves
+with Yosys `sat` on the flattened FP32 netlist that every observation point the gate-level
+wrapper rebuilds reads the right nets in the right order (22 relations, 823 s on a loaded
+machine; a first run under a heavier load hit the step's 30-minute limit and failed). A
+copy of the wrapper with the bits of `free_count` reversed fails it on that relation, as
+it must. `make gate-sim`, which runs that proof first, then passes on seed 1 with `smoke`, `random_traffic`, `treelet_corners` and
+`hit_stream` on the FP32 netlist, and with `smoke`, `fp16_rounding_ports` and
+`fp16_round_trip` on the FP16 netlist (`PAYLOAD_FP16=1`), whose proof checks the ray input
+with values that binary16 holds exactly (22 relations, 833 s). No other top-level test was run on a netlist
+of this release.
 
 ## Known issues
 
-- Layout is not closed (see "Layout"). On this release six units are routed and pass, and seven have no layout of this release. The store was stopped
-  by the out-of-memory killer in detailed routing, so `make pnr-sta` did not run and the
-  block's timing between units is known only from release 1.2 (11 hold violations at BC,
-  worst -47.9 ps, from the top's reset flip-flop into ath_store, which was laid out again
-  on release 1.3 with the reset budget and passed on its own). The top's glue is not laid
-  out, so its reset flip-flop is timed with an ideal clock, and top-level wires carry no
-  parasitics.
+- The block's timing from routed units (`make pnr-sta`) has no top-level parasitics. The
+  top's glue is not laid out, so its reset flip-flop is timed with an ideal clock, and the
+  wires between units carry only pin loads. The worst hold path between units is +33.2 ps
+  at BC, from ath_ingest into the store's macros. A reset flip-flop per unit, which would
+  put every reset path on a unit's own clock tree, was not tried.
+- `make pnr-sta` and a unit's own timing disagree by up to about 9 ps of hold on paths into
+  macro pins inside ath_runmem. The cause was not found, and the unit repairs hold with a
+  40 ps margin to cover it.
 - The scoreboards follow rays and hits through the observation points of the
   specification (input head, key pipeline, bypass FIFO, slot frees, context states and
   the hit store's read port), so admissions, keys, fates and counters are predicted in
@@ -325,19 +331,17 @@ top-level test was run on the netlist.
   held at 1, the slot fields are checked only against each other (the key pipeline's input
   against its output, the sorted and bypass elements against the freed slot), and the
   marker and NaN bits of the key pipeline are only held constant. `dv/gate/gate_order.tcl`
-  is about 600 lines, long for a script.
-- Mutant row 66, drawn on the key generator, survives and is waived with its reason in
-  `dv/mutants/mutants.tsv`, so not every row is killed or proved equivalent. It sets
-  padding bits that the mask removes for every DIR_BITS from 1 to 5. It differs only for
-  DIR_BITS 6 and 7, which the register file refuses, so eqy on the unit alone finds the
-  difference.
-- Mutant row 82, drawn on the register file's counter bank, survives and is waived with
-  its reason. It changes `>` to `>=` in `slot_of`, which differs only for the reserved
-  word 0x260, whose read data is forced to 0. It is the fault of the earlier row 70, which
-  left the table when the read mux's copy of that choice became a call of `slot_of`. eqy
-  with `rd_slot` unmatched split the register file into 4,562 partitions and had not
-  finished after 22 minutes on a loaded machine, so it was stopped, and rows 66 and 82
-  are the two waived rows.
+  is about 600 lines, long for a script. In the FP16 build the ray input relation cannot tell exponent bits 5
+  and 6 of a lane apart, which are equal in every widened binary16 value, and no copy of the
+  wrapper with a probe reversed was run against it. The proof takes about 14 minutes and
+  3.3 GB, and `make gate-sim` runs it again every time.
+- Mutant rows 66 and 82 are proved equivalent with sby after Yosys `equiv_make`
+  (`dv/mutants/sby.txt`), not with eqy like the other four. Row 66 is proved through a
+  harness that holds DIR_BITS of every context in 1 to 5, as the register file does. That
+  is more than the key generator's own assertion, which holds only for rays in direction
+  mode, and without it the internal direction key of an origin-mode ray differs for
+  DIR_BITS 6 or 7. Row 82 is proved at `ath_regs_counters` with `rd_slot` unmatched. Both
+  proofs start every flip-flop at zero, as eqy does.
 - The key generator always runs five division steps and keeps the top b bits of the
   quotient, which gives the same bin as b steps. The two-step stage was timed on its own
   at 1,097 ps at WC after synthesis (`doc/design/keygen.rst`).
@@ -360,16 +364,11 @@ top-level test was run on the netlist.
   packet output nor the write channel backpressured (review row F2). A 48-byte record
   takes three W beats of the 128-bit master, so this follows from the bus width, and the
   specification states the bound only for batches that no save delays.
-- The FP16 build is synthesized (`make synth PAYLOAD_FP16=1`) but not laid out. `make pnr`
-  and `make pnr-sta` do not yet pass the build to the flow, so its store, ingest and
-  dispatch have no layout and the FP16 block has no timing from routed units. That run
-  synthesized the FP16 build under the FP32 build's flow variant, because it was made from
-  a tree whose Makefile did not yet name the FP16 variant, and its storage report then
-  stopped on the build check (a 256 x 128 macro in what it took for the FP32 build). The
-  figures in "Measured results" are from `syn/report.py --payload-fp16` on that same
-  netlist. `make synth` prints the treelet paths as watched paths, but not yet the rounding
-  and widening stages, whose slack is known only as part of the block's worst slack of
-  +438.8 ps. `make gate-sim` was not run on the FP16 netlist.
+- The FP16 build has no layout. `make pnr PAYLOAD_FP16=1` and `make pnr-sta
+  PAYLOAD_FP16=1` take the build to the flow, in a work folder of their own, but the four
+  units whose RTL depends on the build (ath_store, ath_ingest, ath_dispatch and ath_regs)
+  have not been laid out, so the FP16 block has no timing from routed units. Its rounding
+  and widening stages are timed after floorplan only (`make synth PAYLOAD_FP16=1`).
 - The top-level FP16 test `fp16_bypass_skid` sends bypass rays at full rate beside sorted
   traffic, so reads meet writes that wait in the store's skid, but it cannot see from the
   ports whether a given read was served from a skid entry. The store's own testbench
@@ -377,10 +376,13 @@ top-level test was run on the netlist.
 - In the FP16 build, dispatch keeps singles in its five-entry beat buffer. Keeping the
   binary16 words there would save about 640 flip-flops, but it would put the widening on
   the output path.
-- Verilator groups the top-level testbench's C++ into as many files as build jobs, so a
-  build with `JOBS=2` compiles two very large files. The forks of `treelet_write_rules`
-  and `treelet_grid_rules` are about 110,000 lines each. The fork of `treelet_corners`
-  was 310,000 lines until its origins were sent from one call site.
+- Verilator inlines a module's function or task at every call site, so the top-level
+  testbench keeps its shared functions as static class methods, compiled once, and sends
+  its repeated table writes from one call site. That brought its C++ from 1.11 to 0.66
+  million lines. The largest test functions are now `treelet_write_rules`,
+  `treelet_grid_rules` and `dirkey_write_rules` at about 16,000 lines each. Tasks that
+  wait stay in the module, because as class methods they changed the order in which the
+  tests draw random numbers and with it their figures on the same seed.
 - Flip-flops above their unit budgets in the plan: ath_ctx 4,694 (budget 2,500, the two
   engines' record buffers), ath_dispatch 1,771 (budget 1,200). The ray path's total of
   18,547 is within its budget of 23,040.
@@ -392,7 +394,11 @@ top-level test was run on the netlist.
   grant in that cycle and the next, until its headroom flags have caught up, also when
   the change frees reserved slots. Contexts below their own minimum still get slots.
   This costs at most two slot grants per state change and was not measured.
-- CI runs every test on seed 1 only. `make regress` was not run on this release. On
-  release 1.2 it ran every unit and top-level test on seeds 1 to 20 with 2,280 passed and
-  0 failed. While they were written, the randomised treelet tests ran on seeds 1 to 3,
-  the key generator's unit test on seeds 1 to 5 and the register file's on seeds 1 to 6.
+- CI runs every test on seed 1 only. On this release `make regress` ran every top-level
+  test of both builds (120 FP32, 33 FP16) on seeds 2 to 5 with 632 passed and 0 failed,
+  together with the unit tests of ath_merge, ath_rungen, ath_runmem, ath_keygen and
+  ath_ingest, and the top-level tests alone passed on seeds 2 to 14 (FP32, 1,560 runs) and
+  2 to 8 (FP16, 231 runs). The other eleven unit tests and the four FP16 unit tests did not
+  run on other seeds, for lack of memory beside the layouts, and the top-level testbenches
+  of those runs were built before their last change, which was then checked to give
+  identical output on seed 1 in both builds.
