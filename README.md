@@ -239,7 +239,9 @@ release leaves as they were (the store's netlist identical byte for byte), came 
 exactly the figures of release 1.3. ath_store took 2 hours and 15.9 GB in detailed routing
 on a machine shared with other layouts. ath_runmem was stopped twice by the
 out-of-memory killer in detailed routing, at 8.3 and 10.6 GB, while other layouts ran
-beside it, and was laid out twice more, with the hold margins below.
+beside it, and was laid out twice more, with the hold margins below. The units ran one at a time
+with `make pnr-unit-NAME`, and ath_store, ath_rungen and ath_runmem, stopped in detailed
+routing, were resumed from their own global routing results on the same RTL and settings.
 
 ath_ingest passes its own budgets at both corners, with +10.0 ps of hold at BC against the
 200 ps that its store write port holds for. The flow repairs hold on global-route
