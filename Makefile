@@ -66,6 +66,12 @@ test-$(1)_fp16: $(BUILD)/$(1)_fp16/Vtb_$(1)
 endef
 $(foreach unit,$(FP16_UNITS),$(eval $(call unit_fp16_rules,$(unit))))
 
+# The build that synthesis, layout and the gate-level runs take: PAYLOAD_FP16=1 gives the
+# FP16 build, in a flow variant and folders of its own
+PAYLOAD_FP16 ?= 0
+BUILD_FP16 := $(filter 1,$(PAYLOAD_FP16))
+SYNTH_VARIANT := $(if $(BUILD_FP16),full_fp16,full)
+
 -include dv/top/top.mk
 -include dv/coverage/coverage.mk
 -include dv/formal/formal.mk
@@ -102,10 +108,7 @@ clean:
 	rm -rf $(BUILD)
 
 # Synthesis of the full block with the OpenROAD flow, timed after floorplan (outside CI)
-# FLOW_HOME comes from the environment of the flow installation. PAYLOAD_FP16=1 gives the FP16
-# build, in a flow variant of its own so that both builds' results can sit side by side.
-PAYLOAD_FP16 ?= 0
-SYNTH_VARIANT = $(if $(filter 1,$(PAYLOAD_FP16)),full_fp16,full)
+# FLOW_HOME comes from the environment of the flow installation
 SYNTH_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(CURDIR)/$(BUILD)/syn FLOW_VARIANT=$(SYNTH_VARIANT) PAYLOAD_FP16=$(PAYLOAD_FP16)
 
@@ -117,7 +120,7 @@ synth:
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/port_paths.tcl RUN_LOG_NAME_STEM=port_paths || status=1; \
 	python3 syn/report.py $(BUILD)/syn/reports/asap7/ath_rsu/$(SYNTH_VARIANT) \
 		--netlist $(BUILD)/syn/results/asap7/ath_rsu/$(SYNTH_VARIANT)/1_2_yosys.v \
-		$(if $(filter 1,$(PAYLOAD_FP16)),--payload-fp16) || status=1; \
+		$(if $(BUILD_FP16),--payload-fp16) || status=1; \
 	exit $$status
 
 # Layout of each unit on its own with the stock OpenROAD flow (outside CI). The block is too
@@ -129,9 +132,8 @@ PNR_ALL_UNITS := ath_ctx ath_store ath_runmem ath_merge ath_rungen ath_dispatch 
 # work folder of its own; make pnr-sta of that build times the other units from their FP32
 # layouts, which it links into the FP16 folder.
 PNR_FP16_UNITS := ath_store ath_ingest ath_dispatch ath_regs
-PNR_FP16 := $(filter 1,$(PAYLOAD_FP16))
-PNR_WORK = $(BUILD)/$(if $(PNR_FP16),pnr_fp16,pnr)
-PNR_UNITS ?= $(if $(PNR_FP16),$(PNR_FP16_UNITS),$(PNR_ALL_UNITS))
+PNR_WORK = $(BUILD)/$(if $(BUILD_FP16),pnr_fp16,pnr)
+PNR_UNITS ?= $(if $(BUILD_FP16),$(PNR_FP16_UNITS),$(PNR_ALL_UNITS))
 PNR_JOBS ?= 3
 # The flow runs in a make of its own, without this one's -j and -k, which it does not support
 PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
@@ -160,7 +162,7 @@ PNR_GLUE_FLOW = $(PNR_FLOW) DESIGN_NAME=ath_rsu FLOW_VARIANT=glue SYNTH_HIERARCH
 pnr-sta:
 	@test -n "$(FLOW_HOME)" && test -d "$(FLOW_HOME)" || { echo "pnr-sta: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_WORK)/results/asap7/ath_rsu
-	@$(if $(PNR_FP16),for unit in $(filter-out $(PNR_FP16_UNITS),$(PNR_ALL_UNITS)); do \
+	@$(if $(BUILD_FP16),for unit in $(filter-out $(PNR_FP16_UNITS),$(PNR_ALL_UNITS)); do \
 		ln -sfn $(CURDIR)/$(BUILD)/pnr/results/asap7/ath_rsu/$$unit $(PNR_WORK)/results/asap7/ath_rsu/$$unit; done)
 	@$(PNR_GLUE_FLOW) $(CURDIR)/$(PNR_WORK)/results/asap7/ath_rsu/glue/1_2_yosys.v > $(PNR_WORK)/glue.log 2>&1 \
 		|| { echo "pnr-sta: glue synthesis failed, see $(PNR_WORK)/glue.log"; tail -20 $(PNR_WORK)/glue.log; exit 1; }
@@ -168,5 +170,5 @@ pnr-sta:
 		RUN_LOG_NAME_STEM=block_sta
 
 pnr-report:
-	python3 syn/pnr_report.py $(if $(README),--readme README.md) $(if $(PNR_FP16),--payload-fp16) \
+	python3 syn/pnr_report.py $(if $(README),--readme README.md) $(if $(BUILD_FP16),--payload-fp16) \
 		$(PNR_WORK) $(PNR_UNITS)

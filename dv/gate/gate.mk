@@ -1,10 +1,8 @@
 # Gate-level simulation of the synthesized block (outside CI, needs FLOW_HOME)
 
-# PAYLOAD_FP16=1 takes the FP16 build, in folders of its own. The Makefile sets its synthesis
-# variant only after this file is read, so the variant name is repeated here.
-GATE_FP16 := $(filter 1,$(PAYLOAD_FP16))
-GATE_DIR := $(BUILD)/$(if $(GATE_FP16),gate_fp16,gate)
-GATE_SYN_NETLIST := $(BUILD)/syn/results/asap7/ath_rsu/$(if $(GATE_FP16),full_fp16,full)/1_2_yosys.v
+# PAYLOAD_FP16=1 takes the FP16 build, in folders of its own
+GATE_DIR := $(BUILD)/$(if $(BUILD_FP16),gate_fp16,gate)
+GATE_SYN_NETLIST := $(BUILD)/syn/results/asap7/ath_rsu/$(SYNTH_VARIANT)/1_2_yosys.v
 GATE_NETLIST ?= $(GATE_SYN_NETLIST)
 GATE_WRAPPER ?= dv/gate/tb_gate_rsu.sv
 GATE_TEST ?= smoke
@@ -22,7 +20,7 @@ GATE_LIBS = $(addprefix $(GATE_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.g
 	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
 	SIMPLE_RVT_SS_nldm_211120.lib.gz)
 GATE_RAM_LIBS = $(addprefix $(GATE_LIB_DIR)/,fakeram7_256x256.lib fakeram7_256x32.lib \
-	fakeram7_256x34.lib fakeram_512x8.lib fakeregfile_128x64.lib $(if $(GATE_FP16),fakeram_256x128.lib))
+	fakeram7_256x34.lib fakeram_512x8.lib fakeregfile_128x64.lib $(if $(BUILD_FP16),fakeram_256x128.lib))
 
 # Top-level nets that tb_gate_rsu reads
 GATE_PROBES = rst_n_r free_count* occupancy* ev_close* sorted_valid sorted_ready sorted_data* \
@@ -43,7 +41,7 @@ GATE_ORDER_LOG := $(GATE_DIR)/order.log
 # flip-flops race in Verilator, so some flip-flops take the value that their D input gets at
 # the same edge, and they took an hour to build. The tests are short, so the C++ is compiled
 # without optimization.
-GATE_SIM_FLAGS = $(SIM_FLAGS) -CFLAGS -O0 $(if $(GATE_FP16),-GPAYLOAD_FP16=1)
+GATE_SIM_FLAGS = $(SIM_FLAGS) -CFLAGS -O0 $(if $(BUILD_FP16),-GPAYLOAD_FP16=1)
 
 .PHONY: gate-flow-home gate-order gate-sim gate-reset
 
@@ -74,7 +72,7 @@ $(GATE_FLAT): $(GATE_NETLIST) | gate-flow-home
 # proof stops the run.
 gate-order: $(GATE_FLAT)
 	@start=$$(date +%s); \
-	GATE_NETLIST=$(GATE_FLAT) GATE_WRAPPER=$(GATE_WRAPPER) GATE_PAYLOAD_FP16=$(if $(GATE_FP16),1,0) \
+	GATE_NETLIST=$(GATE_FLAT) GATE_WRAPPER=$(GATE_WRAPPER) GATE_PAYLOAD_FP16=$(if $(BUILD_FP16),1,0) \
 		timeout 1800 \
 		yosys -q -l $(GATE_ORDER_LOG) -c dv/gate/gate_order.tcl || { \
 		grep -s -E "^gate-order: |ERROR" $(GATE_ORDER_LOG) | tail -3; \
@@ -102,7 +100,7 @@ gate-sim: gate-order $(GATE_SIM_BIN)
 	for test in $(GATE_TEST); do \
 		start=$$(date +%s); \
 		ready=; \
-		if [ -n "$(GATE_FP16)" ] && [[ " $(TOP_FP16_TARGETS) " != *" $$test "* ]]; then \
+		if [ -n "$(BUILD_FP16)" ] && [[ " $(TOP_FP16_TARGETS) " != *" $$test "* ]]; then \
 			ready=+pkt_ready_percent=$(TOP_FP16_READY); \
 		fi; \
 		$(GATE_SIM_BIN) $(RUN_FLAGS) $$ready +test=$$test 2>&1 | tee $(GATE_SIM_DIR)/$$test.log; \
@@ -112,7 +110,7 @@ gate-sim: gate-order $(GATE_SIM_BIN)
 			echo "FAIL $$test (netlist)"; failed=$$((failed + 1)); \
 		fi; \
 	done; \
-	echo "gate-sim: $$failed of $(words $(GATE_TEST)) failed on seed $(SEED)$(if $(GATE_FP16), (FP16 build))"; \
+	echo "gate-sim: $$failed of $(words $(GATE_TEST)) failed on seed $(SEED)$(if $(BUILD_FP16), (FP16 build))"; \
 	test $$failed -eq 0
 
 # Icarus: four-state reset from X with no initial values, on the PDK's cell models. Specify
@@ -121,7 +119,7 @@ gate-sim: gate-order $(GATE_SIM_BIN)
 gate-reset: $(GATE_NETLIST) dv/gate/tb_gate_reset.sv | gate-flow-home
 	@mkdir -p $(GATE_RESET_DIR)
 	@start=$$(date +%s); \
-	iverilog -g2012 -gno-specify -s tb_gate_reset -Ptb_gate_reset.PAYLOAD_FP16=$(if $(GATE_FP16),1,0) \
+	iverilog -g2012 -gno-specify -s tb_gate_reset -Ptb_gate_reset.PAYLOAD_FP16=$(if $(BUILD_FP16),1,0) \
 		-o $(GATE_RESET_DIR)/tb_gate_reset.vvp \
 		rtl/ath_pkg.sv $(GATE_NETLIST) $(GATE_MODELS) dv/gate/tb_gate_reset.sv \
 		> $(GATE_RESET_DIR)/build.log 2>&1 || { tail -40 $(GATE_RESET_DIR)/build.log; exit 1; }; \
