@@ -29,8 +29,21 @@ locate() {
   [[ -d dv/unit/$target ]] || binary="build/$target/Vtb_${target%_fp16}"
 }
 
-run_test() {
-  (cd "$1" && timeout "$limit" "$binary" +verilator+rand+reset+2 +verilator+seed+1 >"$2" 2>&1)
+# Build the test in a tree with the reusing Verilator and run it there. status is "build" when
+# the build failed, else the run's exit status (124 for a time-out). The run log is relative to
+# the tree.
+build_and_run() {
+  local tree=$1 build_log=$2 run_log=$3 seconds=$4 start built
+  start=$SECONDS
+  if ! make -s -C "$tree" "$binary" JOBS="$jobs" VERILATOR=dv/mutants/verilate.sh \
+    >"$build_log" 2>&1; then
+    status=build
+    return
+  fi
+  built=$SECONDS
+  (cd "$tree" && timeout "$limit" "$binary" +verilator+rand+reset+2 +verilator+seed+1 >"$run_log" 2>&1)
+  status=$?
+  echo "build $((built - start)) s, run $((SECONDS - built)) s" >"$seconds"
 }
 
 # Unmutated build of one test, run once
@@ -42,23 +55,13 @@ if [[ ${1:-} == --base ]]; then
   rm -rf "$dir"
   mkdir -p "$dir/tree"
   cp -r rtl dv syn Makefile "$dir/tree"/
-  start=$SECONDS
-  if ! make -s -C "$dir/tree" "$binary" JOBS="$jobs" VERILATOR=dv/mutants/verilate.sh \
-    >"$dir/build.log" 2>&1; then
-    echo "BASE-BUILD-ERROR" >"$dir/result"
-    exit 0
-  fi
-  built=$SECONDS
-  run_test "$dir/tree" ../run.log
-  status=$?
-  echo "build $((built - start)) s, run $((SECONDS - built)) s" >"$dir/seconds"
-  if [[ $status -eq 0 ]]; then
-    echo "PASSED" >"$dir/result"
-  elif [[ $status -eq 124 ]]; then
-    echo "BASE-TIMEOUT" >"$dir/result"
-  else
-    echo "BASE-FAILS" >"$dir/result"
-  fi
+  build_and_run "$dir/tree" "$dir/build.log" ../run.log "$dir/seconds"
+  case $status in
+    build) echo "BASE-BUILD-ERROR" >"$dir/result" ;;
+    0) echo "PASSED" >"$dir/result" ;;
+    124) echo "BASE-TIMEOUT" >"$dir/result" ;;
+    *) echo "BASE-FAILS" >"$dir/result" ;;
+  esac
   exit 0
 fi
 
@@ -85,23 +88,17 @@ if [[ ${1:-} == --row ]]; then
     rm -rf "$dir/build"
     exit 0
   fi
-  start=$SECONDS
-  if ! make -s -C "$dir" "$binary" JOBS="$jobs" VERILATOR=dv/mutants/verilate.sh >"$dir/build.log" 2>&1; then
-    echo "BUILD-ERROR" >"$dir/result"
-    rm -rf "$dir/build"
-    exit 0
-  fi
-  built=$SECONDS
-  run_test "$dir" run.log
-  status=$?
-  echo "build $((built - start)) s, run $((SECONDS - built)) s" >"$dir/seconds"
-  if [[ $status -eq 124 ]]; then
-    echo "TIMEOUT" >"$dir/result"
-  elif [[ $status -ne 0 ]]; then
-    echo "KILLED" >"$dir/result"
-  else
-    echo "SURVIVED" >"$dir/result"
-  fi
+  build_and_run "$dir" "$dir/build.log" run.log "$dir/seconds"
+  case $status in
+    build)
+      echo "BUILD-ERROR" >"$dir/result"
+      rm -rf "$dir/build"
+      exit 0
+      ;;
+    0) echo "SURVIVED" >"$dir/result" ;;
+    124) echo "TIMEOUT" >"$dir/result" ;;
+    *) echo "KILLED" >"$dir/result" ;;
+  esac
   rm -rf "$dir/build"
 
   # The proof runs in the row's slot, beside the other rows' builds. eqy's own make reads
