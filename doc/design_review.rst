@@ -462,8 +462,8 @@ are the top-level tests run on that build (``make top16-test-NAME``) and the uni
        could overtake the ray.
      - Medium
      - The rounding sits between the input buffer's head and the input unit's output
-       stage, and the widening between the store's read register and the output beat
-       register. Neither adds a cycle, so the FP16 build keeps every cycle rule of the
+       stage, and the widening between the store's read register and dispatch's beat
+       buffer. Neither adds a cycle, so the FP16 build keeps every cycle rule of the
        FP32 build.
      - ``config_timing`` and ``marker_cycle`` in the FP16 build, and the scoreboard's
        check of the key pipeline's input observation point (``kg_in_valid``,

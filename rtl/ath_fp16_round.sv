@@ -115,6 +115,15 @@ module ath_fp16_round
       a_nan_quiet : assert final (!is_nan || (output_nan && o_value.mantissa[HALF_MANT_W-1]));
 
       a_no_new_nan : assert final (is_nan || !output_nan);
+
+      // 65,520 and above to infinity, 2^-25 and below to zero
+      a_overflow_limit :
+      assert final (is_nan || {i_value.exponent, i_value.mantissa} < 31'h477F_F000
+          || {o_value.exponent, o_value.mantissa} == 15'h7C00);
+
+      a_underflow_limit :
+      assert final ({i_value.exponent, i_value.mantissa} > 31'h3300_0000
+          || {o_value.exponent, o_value.mantissa} == '0);
     end
   end
 

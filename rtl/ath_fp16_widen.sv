@@ -21,6 +21,7 @@ module ath_fp16_widen
   logic is_zero;
   logic is_subnormal;
   logic [FLOAT_EXP_W-1:0] rebiased_exponent;
+  // Split for Verilator, which otherwise takes the shift chain for a loop (UNOPTFLAT)
   logic [HALF_MANT_W-1:0] normalize_steps[ZEROS_W+1] /* verilator split_var */;
   logic [ZEROS_W-1:0] leading_zeros /* verilator split_var */;
   logic [FRACTION_W-1:0] fraction;

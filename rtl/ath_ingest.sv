@@ -130,9 +130,9 @@ module ath_ingest
   mark_cause_e s1_cause_r;
   logic s1_nan_r;
   slot_t s1_slot_r;
-  // The FP16 build keeps its payload in g_half and leaves this register unread, and synthesis
-  // removes it. It stays outside the generate block so that the FP32 build elaborates exactly
-  // as it did before the FP16 option, which keeps its netlist identical.
+  // Declared outside g_single so that the FP32 netlist keeps the name s1_payload_r. The FP16
+  // build keeps its payload in g_half and leaves this register unread, so synthesis removes it
+  // and lint is told so here.
   /* verilator lint_off UNUSEDSIGNAL */
   payload_t s1_payload_r;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -301,8 +301,8 @@ module ath_ingest
 
   // Payload and key fields
   // The FP16 stage keeps the halves and widens the six key floats behind it, so the rounding
-  // (about 1.5 ns) is the only logic between the head and the stage. The widening then shares
-  // a cycle with keygen's first stage, which leaves over 800 ps of its own budget unused.
+  // is the only logic between the head and the stage. The widening then shares a cycle with
+  // keygen's first stage.
   if (PAYLOAD_FP16) begin : g_half
     half_payload_t head_half;
     half_payload_t s1_half_r;
@@ -454,11 +454,11 @@ module ath_ingest
   ) |-> !o_ray_ready && !o_restore_ready && !o_mark_ready && !o_store_wr_valid && !o_kg_valid);
 
   // Store word of the build
-  if ($bits(o_store_wr_data) != store_width(PAYLOAD_FP16)
+  if ($bits(o_store_wr_data) != (PAYLOAD_FP16 ? 154 : 282)
       || $bits(o_store_wr_data) != (PAYLOAD_FP16 ? $bits(half_payload_t) : $bits(payload_t)))
   begin : g_width_error
     $error("store write port of %0d bits in a build of %0d", $bits(o_store_wr_data),
-           store_width(PAYLOAD_FP16));
+           PAYLOAD_FP16 ? 154 : 282);
   end
 
   if (PAYLOAD_FP16) begin : g_half_checks
