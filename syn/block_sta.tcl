@@ -170,15 +170,114 @@ if { $link_error || ![sta::network_is_linked] || [regexp {Warning|Error} $link_l
 read_sdc $::env(SDC_FILE)
 set_propagated_clock [all_clocks]
 
-foreach unit [dict keys $unit_spefs] {
-  foreach instance [dict get $unit_instances $unit] {
-    read_spef -path $instance [dict get $unit_spefs $unit]
+# Top-level wires. OpenSTA files a unit's parasitics under the top-level net above the
+# unit's port and times a load with its wire only when the net's driver reaches it through
+# them, so each top-level net that reaches a unit is read first, with its pins joined at the
+# driver through 1 mOhm and no capacitance. Without it every load outside the driver's unit
+# lost its wire, and on i_clk every unit lost the wire to the roots of its clock trees.
+proc spef_name { name } {
+  set result ""
+  set escaped 0
+  foreach char [split $name ""] {
+    if { $escaped || $char eq "\\" || [regexp {^[][A-Za-z0-9_]$} $char] } {
+      set escaped [expr { !$escaped && $char eq "\\" }]
+      append result $char
+    } else {
+      append result "\\$char"
+    }
   }
+  return $result
+}
+
+proc spef_direction { object } {
+  switch -- [get_property $object direction] {
+    input { return I }
+    output { return O }
+    default { return B }
+  }
+}
+
+set top_spef $work_dir/top_wires.spef
+set channel [open $top_spef w]
+puts $channel "*SPEF \"ieee 1481-1999\"\n*DESIGN \"$top\"\n*DATE \"\"\n*VENDOR \"\"\n*PROGRAM \"block_sta.tcl\""
+puts $channel "*VERSION \"\"\n*DESIGN_FLOW \"NAME_SCOPE LOCAL\" \"PIN_CAP NONE\"\n*DIVIDER /\n*DELIMITER :"
+puts $channel "*BUS_DELIMITER \[\]\n*T_UNIT 1 NS\n*C_UNIT 1 PF\n*R_UNIT 1 OHM\n*L_UNIT 1 HENRY\n"
+set unit_instance_names [concat {*}[dict values $unit_instances]]
+set top_wires 0
+foreach net [get_nets *] {
+  set connections {}
+  set nodes {}
+  set drivers {}
+  set reaches_unit 0
+  foreach port [get_ports -quiet -of_objects $net] {
+    set node [spef_name [get_name $port]]
+    set direction [spef_direction $port]
+    lappend connections "*P $node $direction"
+    lappend nodes $node
+    if { $direction eq "I" } {
+      lappend drivers $node
+    }
+  }
+  foreach pin [get_pins -quiet -of_objects $net] {
+    set instance [get_name [$pin instance]]
+    if { [lsearch -exact $unit_instance_names $instance] >= 0 } {
+      set reaches_unit 1
+    }
+    set node "[spef_name $instance]:[spef_name [$pin port_name]]"
+    set direction [spef_direction $pin]
+    lappend connections "*I $node $direction"
+    lappend nodes $node
+    if { $direction eq "O" } {
+      lappend drivers $node
+    }
+  }
+  if { !$reaches_unit || [llength $nodes] < 2 } {
+    continue
+  }
+  set root [lindex [concat $drivers $nodes] 0]
+  puts $channel "*D_NET [spef_name [get_name $net]] 0\n*CONN\n[join $connections \n]\n*RES"
+  set index 0
+  foreach node $nodes {
+    if { $node ne $root } {
+      puts $channel "[incr index] $root $node 0.001"
+    }
+  }
+  puts $channel "*END\n"
+  incr top_wires
+}
+close $channel
+
+sta::redirect_string_begin
+set spef_error [catch {
+  read_spef $top_spef
+  foreach unit [dict keys $unit_spefs] {
+    foreach instance [dict get $unit_instances $unit] {
+      read_spef -path $instance [dict get $unit_spefs $unit]
+    }
+  }
+} message]
+set spef_log [string trim [sta::redirect_string_end]]
+if { $spef_log ne "" } {
+  puts $spef_log
+}
+if { $spef_error || [regexp {Warning|Error} $spef_log] } {
+  fail "parasitics do not read cleanly $message"
+}
+
+# A driver that reaches only some of its loads has lost a wire. Glue cells have no layout,
+# so wholly unannotated drivers are expected.
+sta::redirect_string_begin
+report_parasitic_annotation
+set annotation [sta::redirect_string_end]
+if { ![regexp {Found (\d+) partially unannotated drivers} $annotation match partial] } {
+  fail "no parasitic annotation report"
+} elseif { $partial > 0 } {
+  fail "$partial drivers reach only some of their loads through parasitics"
 }
 
 puts ""
 puts "block sta: constraints [file tail $::env(SDC_FILE)], propagated clocks"
-puts "block sta: top-level wires between units carry no parasitics, only pin loads"
+puts "block sta: $top_wires top-level wires join the units' parasitics and carry only pin loads"
 foreach unit [lsort [dict keys $unit_instances]] {
   set instances [join [dict get $unit_instances $unit] " "]
   if { [dict exists $unit_spefs $unit] } {
