@@ -1063,21 +1063,27 @@ observation point (``kg_in_valid``, ``kg_in_data``) in every cycle.
    * - AXI error responses on save and restore, an abort and a save in pass 2 with the
        output stalled and the store full
      - ``save_slverr``, ``restore_decerr``, ``abort_pass2_stalled``,
-       ``save_pass2_stalled``
+       ``save_pass2_stalled``, and ``fp16_abort_pass2_held`` and ``fp16_save_pass2_held``,
+       which check that the held output beat is the rounded ray before the command and
+       400 cycles after it, and drain under random backpressure
    * - The restore reader's rate and burst rules
-     - ``restore_rate``, ``restore_burst_limit``
+     - ``restore_rate``, ``restore_burst_limit``, ``fp16_restore_aligned_full`` (16
+       records from a 4 KB-aligned address while the store is full, so the reader must
+       wait with its smallest buffer, review row F1)
    * - A bypass ray read back from the store while its write still waits in a skid entry
        leaves with its payload exact
      - ``fp16_bypass_skid`` (bypass traffic at full rate beside a dispatching sorted batch,
-       so reads meet writes on one bank)
+       so reads meet writes on one bank). The skid entry cannot be seen at the ports, so the
+       test fails unless some bypass rays are taken at the shortest delay after their
+       write while a sorted batch dispatches
    * - Every cycle rule of the FP32 build holds, because rounding and widening add no
        cycle
      - ``config_timing``, ``marker_cycle``, and the scoreboard at the key pipeline's input
        in every test
    * - Reset in mid-traffic and at the first edge, and the first accesses after reset
      - ``reset_mid``, ``reset_edge``, ``fp16_reset_first_access`` (a ray, an APB access
-       and a packet transfer in the first cycle after reset ends)
-   * - The dispatch delay while a save runs (FP32 build)
+       and a hit offered in the first cycle after reset ends)
+   * - The dispatch delay while a save runs (both builds)
      - ``save_delay_bound``: a SAVE of a context holding 1,000 rays of one batch, a full
        batch of another context behind it, the write channel always ready and no output
        backpressure. It checks the delay of the second batch against the specification's

@@ -70,6 +70,7 @@ int fp16_slot_id[int];
 longint fp16_slot_entry[int];
 key_t fp16_key_seen[int];
 longint fp16_bypass_gaps[$];
+bit fp16_bypass_sorted[$];
 
 function automatic void fp16_key_entry(input kg_in_t item);
   payload_t ray;
@@ -115,8 +116,10 @@ initial begin
     if (u_dut.kg_out_valid === 1'b1 && u_dut.kg_out_ready === 1'b1 && !u_dut.kg_out_data.marker)
       fp16_key_exit(u_dut.kg_out_data);
     if (u_dut.byp_valid === 1'b1 && u_dut.byp_ready === 1'b1 &&
-        fp16_slot_entry.exists(int'(u_dut.byp_data.slot)))
+        fp16_slot_entry.exists(int'(u_dut.byp_data.slot))) begin
       fp16_bypass_gaps.push_back(cycle - fp16_slot_entry[int'(u_dut.byp_data.slot)]);
+      fp16_bypass_sorted.push_back(u_dut.sorted_valid === 1'b1);
+    end
   end
 end
 
@@ -128,6 +131,7 @@ task automatic fp16_watch_start();
   fp16_slot_entry.delete();
   fp16_key_seen.delete();
   fp16_bypass_gaps.delete();
+  fp16_bypass_sorted.delete();
   fp16_watch_on = 1;
 endtask
 
@@ -836,6 +840,16 @@ task automatic fp16_test_bypass_skid();
            bypass_rays.size());
   $display("MEASURE %s rays=%0d bypass=%0d shortest_keygen_to_take=%0d takes_within_10=%0d",
            name, rays.size(), bypass_rays.size(), shortest, close_gaps);
+
+  // The skid entry itself is not visible at the ports, so we ask for its precondition: bypass
+  // rays taken at the shortest delay after their write while a sorted batch is dispatching
+  close_gaps = 0;
+  foreach (fp16_bypass_gaps[i])
+    if (fp16_bypass_gaps[i] <= shortest + 2 && fp16_bypass_sorted[i]) close_gaps++;
+  $display("MEASURE %s shortest_takes_beside_sorted=%0d", name, close_gaps);
+  if (close_gaps == 0)
+    $fatal(1, "%s: no bypass ray was read right after its write while a sorted batch dispatched",
+           name);
 endtask
 
 logic [31:0] fp16_first_read;
@@ -1081,6 +1095,207 @@ task automatic test_save_delay_bound();
            first_delay, 2 * DELAY_RAYS);
 endtask
 
+// Output stalled with the store full
+
+// Store full behind a stalled output: rays of contexts 0, 1 and 3, a third of their floats
+// rounding corners. Context 2 stays free for a restore.
+task automatic fp16_fill_store(input string name, input logic [31:0] corners[$]);
+  u_sink.set_never();
+  for (int n = 0; n < 2600; n++) begin
+    payload_t ray;
+    int c;
+    c = $urandom % 3;
+    ray = make_ray(c == 2 ? 3 : c, 10);
+    for (int k = 0; k < N_LANES; k++)
+      if (($urandom % 3) == 0) ray.data[32*k+:32] = corners[$urandom%corners.size()];
+    u_source.push(ray);
+  end
+  wait_store_full(name, 30_000);
+endtask
+
+// The beat held at the output is a rounded ray the input took
+task automatic fp16_check_held_beat(input string name);
+  payload_t beat;
+  bit found;
+  if (pkt_tvalid !== 1'b1 || pkt_tready !== 1'b0)
+    $fatal(1, "%s: no beat held at the output (TVALID %b, TREADY %b)", name, pkt_tvalid,
+           pkt_tready);
+  beat = {pkt_tuser, pkt_tdata};
+  found = 0;
+  foreach (u_source.accepted[i])
+    if (u_source.accepted[i].user.ray_id == beat.user.ray_id) begin
+      found = 1;
+      if (beat.data !== fp16_ray(u_source.accepted[i]).data)
+        $fatal(1, "%s: held beat of ray ID 0x%04h has TDATA 0x%h, the rounded ray is 0x%h", name,
+               beat.user.ray_id, beat.data, fp16_ray(u_source.accepted[i]).data);
+    end
+  if (!found) $fatal(1, "%s: held beat carries ray ID 0x%04h, which the input never took", name,
+                     beat.user.ray_id);
+endtask
+
+// ABORT of the context whose batch is in pass 2, with the output stalled and the store full.
+// The output stays under random backpressure afterwards.
+task automatic fp16_test_abort_pass2_held();
+  string name;
+  logic [31:0] corners[$];
+  logic [31:0] status;
+  payload_t others[$];
+  int first, aborted, beat_first;
+  name = "fp16_abort_pass2_held";
+  fp16_start(300_000);
+  fp16_corner_grids();
+  reg_write(REG_WATERMARK, 0);
+  u_scoreboard.bound_check = 0;
+  fp16_corner_floats(corners);
+  first = u_source.accepted.size();
+  beat_first = u_sink.received.size();
+  fp16_fill_store(name, corners);
+
+  reg_read(REG_STATUS, status);
+  if (!status[12]) $fatal(1, "%s: pass 2 not busy with a full store (STATUS 0x%08h)", name, status);
+  fp16_check_held_beat(name);
+  aborted = int'(pkt_tuser[17:16]);
+  $display("MEASURE %s free_count=%0d held_id=0x%04h aborted_context=%0d status=0x%08h", name,
+           u_dut.free_count, pkt_tuser[15:0], aborted, status);
+
+  command(OP_ABORT, aborted);
+  repeat (400) @(posedge clk);
+  fp16_check_held_beat(name);
+  u_sink.set_random(60);
+  wait_irq_bit(IRQ_ABORT_DONE_LSB + aborted, 50_000);
+  u_scoreboard.note_abort_done(aborted);
+  flush_and_drain(100_000);
+
+  // The other contexts lose nothing and leave rounded
+  for (int i = first; i < u_source.accepted.size(); i++)
+    if (u_source.accepted[i].user.ctx != CTX_W'(aborted)) others.push_back(u_source.accepted[i]);
+  fp16_check_output(name, others, beat_first, 0);
+  check_state(aborted, CTX_DISABLED);
+endtask
+
+// SAVE of the context whose batch is in pass 2, with the output stalled and the store full.
+// The output stays under random backpressure afterwards.
+task automatic fp16_test_save_pass2_held();
+  string name;
+  logic [31:0] corners[$];
+  logic [31:0] area, status;
+  payload_t others[$], saved[$];
+  int first, beat_first, saving, taken_before, records, outputs;
+  bit error;
+  name = "fp16_save_pass2_held";
+  fp16_start(300_000);
+  clear_tallies();
+  area = random_area(32'h0068_0000);
+  memory_random(70, 20);
+  fp16_corner_grids();
+  reg_write(REG_WATERMARK, 0);
+  u_scoreboard.bound_check = 0;
+  fp16_corner_floats(corners);
+  first = u_source.accepted.size();
+  beat_first = u_sink.received.size();
+  fp16_fill_store(name, corners);
+
+  reg_read(REG_STATUS, status);
+  if (!status[12]) $fatal(1, "%s: pass 2 not busy with a full store (STATUS 0x%08h)", name, status);
+  fp16_check_held_beat(name);
+  saving = int'(pkt_tuser[17:16]);
+  $display("MEASURE %s free_count=%0d held_id=0x%04h saved_context=%0d status=0x%08h", name,
+           u_dut.free_count, pkt_tuser[15:0], saving, status);
+
+  stop_context_input(saving);
+  taken_before = tally_taken[saving];
+  start_save(saving, area);
+  if (tally_taken[saving] != taken_before)
+    $fatal(1, "%s: dispatch took a ray of context %0d during the SAVE write", name, saving);
+  repeat (400) @(posedge clk);
+  fp16_check_held_beat(name);
+  u_sink.set_random(60);
+  wait_save_end(saving, 100_000, error);
+  if (error) $fatal(1, "%s: the save ended with SAVE_ERROR", name);
+  flush_and_drain(100_000);
+
+  // Records hold widened binary16 rays, and the other contexts lose nothing
+  read_field(REG_SAVE_RECORDS, records);
+  check_save_split(name, saving, first, area, records, beat_first, saved, outputs);
+  if (outputs != taken_before)
+    $fatal(1, "%s: %0d rays of context %0d left on the output, dispatch had taken %0d before the SAVE",
+           name, outputs, saving, taken_before);
+  foreach (saved[n])
+    if (fp16_ray(saved[n]) !== saved[n])
+      $fatal(1, "%s: record %0d (ID 0x%04h) is not a widened binary16 ray", name, n,
+             saved[n].user.ray_id);
+  for (int i = first; i < u_source.accepted.size(); i++)
+    if (u_source.accepted[i].user.ctx != CTX_W'(saving)) others.push_back(u_source.accepted[i]);
+  fp16_check_output(name, others, beat_first, 0);
+  $display("MEASURE %s saved=%0d output_before_save=%0d", name, records, outputs);
+endtask
+
+// Row F1: 16 records from a 4 KB-aligned area, read while a full store keeps the input from
+// taking any of them, then taken once the output moves again
+task automatic fp16_test_restore_aligned_full();
+  string name;
+  logic [31:0] corners[$];
+  logic [31:0] area, status;
+  payload_t records[$];
+  longint start;
+  int beat_first, restored, beats_waiting, bursts_waiting;
+  bit error;
+  name = "fp16_restore_aligned_full";
+  fp16_start(300_000);
+  memory_setup(2, 12, 100, 0);
+  fp16_corner_grids();
+  reg_write(REG_WATERMARK, 0);
+  u_scoreboard.bound_check = 0;
+  fp16_corner_floats(corners);
+  fp16_fill_store(name, corners);
+
+  area = (32'h0070_0000 + 32'($urandom_range(0, 15)) * 32'h1000);
+  for (int n = 0; n < 16; n++) begin
+    payload_t ray;
+    ray = make_ray($urandom % N_CTX);
+    for (int k = 0; k < N_LANES; k++)
+      if (($urandom % 2) == 0) ray.data[32*k+:32] = corners[$urandom%corners.size()];
+    if (n == 5) ray.data[32*LANE_TMAX+:32] = 32'hFF80_0A01;
+    place_record(area, n, ray);
+    ray.user.ctx = 2;
+    records.push_back(ray);
+  end
+
+  // The reader reads what fits and waits, RREADY high all along
+  beat_first = u_sink.received.size();
+  clear_bus_log();
+  rready_low_cycles = 0;
+  start_restore(2, area, records.size());
+  start = cycle;
+  repeat (3000) @(posedge clk);
+  reg_read(REG_STATUS, status);
+  if (!status[9]) $fatal(1, "%s: restore not busy with the store full (STATUS 0x%08h)", name, status);
+  if (u_dut.free_count != 0 || ray_tready !== 1'b0)
+    $fatal(1, "%s: the store or the input moved while the output was stalled", name);
+  check_counter(REG_CNT_RAYS_RESTORED, 0, "CNT_RAYS_RESTORED");
+  beats_waiting = int'(u_memory.read_beats);
+  bursts_waiting = bus_reads.size();
+  $display("MEASURE %s area=0x%08h beats_read_while_full=%0d bursts=%0d", name, area,
+           beats_waiting, bursts_waiting);
+
+  // Output moves, the restore completes and every record leaves once, rounded
+  u_sink.set_random(60);
+  wait_restore_end(100_000, error);
+  if (error) $fatal(1, "%s: the restore ended with RESTORE_ERROR", name);
+  read_field(REG_RESTORE_RECORDS, restored);
+  if (restored != records.size())
+    $fatal(1, "%s: RESTORE_RECORDS reads %0d, expected %0d", name, restored, records.size());
+  if (rready_low_cycles != 0)
+    $fatal(1, "%s: RREADY low in %0d cycles while the restore ran", name, rready_low_cycles);
+  if (u_memory.read_beats != RECORD_BEATS * records.size())
+    $fatal(1, "%s: %0d R beats for %0d records", name, u_memory.read_beats, records.size());
+  check_burst_run(name, 0, 0, bus_reads.size() - 1, area, records.size() * RECORD_BYTES);
+  flush_and_drain(100_000);
+  fp16_check_output(name, records, beat_first, 0);
+  check_counter(REG_CNT_RAYS_RESTORED, records.size(), "CNT_RAYS_RESTORED");
+  $display("MEASURE %s restore_cycles=%0d bursts=%0d", name, cycle - start, bus_reads.size());
+endtask
+
 task automatic run_fp16_test(input string name);
   case (name)
     "fp16_registers": fork fp16_test_registers(); join
@@ -1093,6 +1308,9 @@ task automatic run_fp16_test(input string name);
     "fp16_round_trip": fork fp16_test_round_trip(); join
     "fp16_bypass_skid": fork fp16_test_bypass_skid(); join
     "fp16_reset_first_access": fork fp16_test_reset_first_access(); join
+    "fp16_abort_pass2_held": fork fp16_test_abort_pass2_held(); join
+    "fp16_save_pass2_held": fork fp16_test_save_pass2_held(); join
+    "fp16_restore_aligned_full": fork fp16_test_restore_aligned_full(); join
     "save_delay_bound": fork test_save_delay_bound(); join
     default: $fatal(1, "no test %s", name);
   endcase

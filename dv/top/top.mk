@@ -39,7 +39,7 @@ TOP_FP16_TESTS := smoke random_traffic throughput identical_1024 corner_octant c
 	save_pass2_stalled restore_rate restore_burst_limit config_timing marker_cycle reset_mid reset_edge \
 	fp16_registers fp16_rounding_ports fp16_nan_rays fp16_directions fp16_far_origins fp16_treelet_faces \
 	fp16_restore_fp32_records fp16_round_trip fp16_bypass_skid fp16_reset_first_access save_delay_bound \
-	$(addprefix cells_,$(TOP_FP16_CASES))
+	fp16_abort_pass2_held fp16_save_pass2_held fp16_restore_aligned_full $(addprefix cells_,$(TOP_FP16_CASES))
 
 # FP16 runs have random output backpressure, except those that measure a target
 TOP_FP16_READY ?= 60
@@ -79,7 +79,7 @@ top-test-%: top-build
 TOP16_DIR := $(BUILD)/top_fp16
 TOP16_BIN := $(TOP16_DIR)/Vtb_top
 
-.PHONY: top16-build top16-tests
+.PHONY: top16-build top16-tests top16-vectors
 
 top16-build:
 	@mkdir -p $(TOP16_DIR)
@@ -95,7 +95,11 @@ top16-tests: $(addprefix top16-test-,$(TOP_FP16_TESTS))
 
 top16-ready = $(if $(filter $(1),$(TOP_FP16_TARGETS)),,+pkt_ready_percent=$(TOP_FP16_READY))
 
-top16-test-cells_%: top16-build
+# The FP16 cases must hold every rounding corner before they are run
+top16-vectors:
+	python3 dv/scripts/fp16_vectors.py
+
+top16-test-cells_%: top16-build top16-vectors
 	python3 dv/scripts/cells.py dv/tests/cases/$*.vec
 	$(TOP16_BIN) $(RUN_FLAGS) $(call top16-ready,cells_$*) +test=cells +case=$*
 
