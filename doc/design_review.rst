@@ -480,8 +480,10 @@ are the top-level tests run on that build (``make top16-test-NAME``) and the uni
        build's store, input unit and dispatch are laid out, and its block is timed.
      - The FP16 subset under random output backpressure, with ``save_slverr``,
        ``restore_decerr``, ``abort_pass2_stalled``, ``save_pass2_stalled``,
-       ``fp16_bypass_skid`` and ``reset_mid``. ``make pnr`` and ``make pnr-sta`` of the
-       FP16 build (outside CI), which have not run yet
+       ``fp16_bypass_skid``, ``reset_mid``, ``fp16_abort_pass2_held`` and
+       ``fp16_save_pass2_held``. ``make pnr PAYLOAD_FP16=1`` laid out the FP16 store,
+       input unit, dispatch and register file, each passing at WC and BC, and
+       ``make pnr-sta PAYLOAD_FP16=1`` times the FP16 block clean (outside CI)
    * - F5
      - e = -6, base x 6144, and a box from x = 100.03, whose low x cell is 257. A ray at
        x = 100.031 rounds to 100.0 in binary16 and gets cell 256, so it misses the box

@@ -68,9 +68,9 @@ export HOLD_SLACK_MARGIN = 20
 else
 export CORE_UTILIZATION = 40
 endif
-# make pnr-sta found paths inside these two units, into the pins of their macros, up to
-# 6 ps short of hold at BC, where the units' own reports had a few ps to spare. The run
-# memory still had one write data path at -0.4 ps with a 20 ps margin, so it repairs with 40.
+# The run memory repairs hold with 40 ps. An earlier make pnr-sta dropped every unit's wire
+# from its clock port to its tree roots and put its macro write data paths up to 9 ps short
+# of the unit's own figures, and the margin was raised then. The layout keeps it.
 ifeq ($(DESIGN_NAME),ath_runmem)
 export HOLD_SLACK_MARGIN = 40
 endif

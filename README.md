@@ -20,8 +20,8 @@ eight floats of every ray as binary16 in a store of about half the size, and beh
 exactly as the default build would on the ray rounded to binary16, with the same ports and
 the same cycle timing. The ID register reads 0x4154_0104 in both builds, the block code
 "AT" followed by major version 1 and minor version 4, and CONFIG.PAYLOAD_FP16 tells
-software which build it talks to. The default build's layout is closed, and the FP16 build
-is synthesized but not yet laid out (see Known issues).
+software which build it talks to. Both builds' layouts are closed: every unit passes on
+its own, and the assembled block times clean from the routed units.
 
 ```
  rays (AXI4-Stream) ──► ath_ingest ──payload──► ath_store (4 banks) ◄──read── ath_dispatch ──► packets (AXI4-Stream)
@@ -170,8 +170,8 @@ named test.
 | Treelet match stage and an APB write into the treelet table at 384 MHz, WC | | match +1,699.2 ps (from the stage-3 sums to the treelet register), APB write through the table's refusal check +1,214.1 ps, both after floorplan, the same in both builds | `make synth` |
 | Flip-flops added by treelet keys | at most 1,200 | 1,021: 1,008 for the table and 4 for the wider CTX_KEY.MODE in the register file, and 9 in ath_keygen (973 against 964). The removed CNT_HIT_CLOSE_ENTRIES took 32 away, so the block has 989 more than release 1.2 | `make synth` |
 | Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file, measured on release 1.2 | `make synth` |
-| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | all thirteen on this release's RTL, FP32 build (see "Layout"). The FP16 build's four units have no layout (see Known issues) | `make pnr` |
-| Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | none, FP32 build: setup +221.0 ps at WC and +1,048.8 ps at BC, hold +57.9 ps at WC and +7.0 ps at BC, worst hold between units +33.2 ps at BC. Not run on the FP16 build | `make pnr-sta` |
+| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | all thirteen on this release's RTL, FP32 build, and the FP16 build's four units whose RTL depends on the build (see "Layout") | `make pnr`, `make pnr PAYLOAD_FP16=1` |
+| Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | none. FP32 build: setup +235.2 ps at WC and +1,061.6 ps at BC, hold +57.9 ps at WC and +7.0 ps at BC, worst hold between units +33.2 ps at BC. FP16 build: setup +262.9 ps at WC and +1,066.1 ps at BC, hold +62.9 ps at WC and +9.7 ps at BC, worst hold between units +42.9 ps at BC | `make pnr-sta`, `make pnr-sta PAYLOAD_FP16=1` |
 | Netlist passes a top-level test | the smoke test | FP32 netlist: `smoke`, `random_traffic`, `treelet_corners` and `hit_stream`; FP16 netlist: `smoke`, `fp16_rounding_ports` and `fp16_round_trip` (seed 1), each after `make gate-order` proved the probe order on the same netlist | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on this release's netlists of both builds (ID 0x4154_0104) | `make gate-reset` |
 | RTL line and branch coverage | 90% | 99.7% of lines (2,448 of 2,456), 99.0% of branches (979 of 989), over every test of both builds merged, with two exclusions (the empty X arm of each converter's check block, which Verilator cannot reach), every cover point hit (86, the seven rounding classes among them) | `make coverage` |
@@ -246,35 +246,51 @@ routing, were resumed from their own global routing results on the same RTL and 
 ath_ingest passes its own budgets at both corners, with +10.0 ps of hold at BC against the
 200 ps that its store write port holds for. The flow repairs hold on global-route
 parasitics, and detailed routing took about 27 ps back on that port in three earlier
-layouts, so the unit repairs with a 40 ps margin (`syn/config.mk`). The budget comes from
-the store's need, which `make pnr-sta` measures. The store's macros take their clock late
-through its own tree (236 ps at BC, against 92 ps at ingest's flip-flops), so the worst
-write path needs its data held for 175 ps at the store's port, and the assembled block has
-+33.2 ps on it (`syn/constraint.sdc`). Registering the write port inside the store was not
-tried.
+layouts, so the unit repairs with a 40 ps margin (`syn/config.mk`). The budget covers the
+store's need, because the store's macros take their clock late through its own tree, and
+in the assembled block every path between units has at least +33.2 ps of hold at BC
+(`syn/constraint.sdc`). Registering the write port inside the store was not tried.
 
 `make pnr-sta` times the assembled block from the thirteen routed netlists with their
-parasitics, and it is clean: setup +221.0 ps at WC and +1,048.8 ps at BC, hold +57.9 ps at
-WC and +7.0 ps at BC, no violating endpoint. On the first run one path inside ath_runmem,
-from a write data register of bank 0 into a key macro's write data pin, came out at
--0.4 ps at BC, as on release 1.2, although the unit's own report gave it at least +8.5 ps.
-The unit now repairs hold with a 40 ps margin in place of 20 (`syn/config.mk`) and has
-+27.7 ps of its own. The worst hold path between units is the store write port above
-(+33.2 ps at BC), and the path through which a slot grant holds a save (review row H7),
-from the key pipeline through the batch unit's ready and the input's slot grant into the
-context unit, has +765.6 ps of setup at WC. Top-level wires between units carry no
-parasitics in this timing, and the top's reset flip-flop has an ideal clock, because the
-glue is not laid out.
+parasitics, and it is clean: setup +235.2 ps at WC and +1,061.6 ps at BC, hold +57.9 ps at
+WC and +7.0 ps at BC (inside the store, as in its own layout), no violating endpoint. The
+worst hold path between units runs from dispatch's read pipe into the store's read
+address register (+33.2 ps at BC). Every register-to-register path through a unit port has
+at least +749.1 ps of setup at WC, the path through which a slot grant holds a save
+(review row H7) among them. Each unit's parasitics are read under the top-level net above
+its port, and the script joins them through the top-level nets, which have no wire of their
+own. An earlier version of the script left that join out, so every load outside a net's
+driving unit lost its wire, each unit's clock tree roots among them. That made paths inside
+ath_runmem look up to 9 ps worse at BC than in the unit's own timing (one at -0.4 ps), and
+the unit was laid out again with a 40 ps hold margin in place of 20 (`syn/config.mk`). With
+the join, `make pnr-sta` gives that path the unit's own +27.7 ps. The top's reset flip-flop
+still has an ideal clock and the top-level wires only pin loads, because the glue is not
+laid out.
 
 The FP16 build's units go to a work folder of their own with `make pnr PAYLOAD_FP16=1`,
 which lays out only ath_store, ath_ingest, ath_dispatch and ath_regs, whose RTL depends on
 the build. `make pnr-sta PAYLOAD_FP16=1` links the other nine units' FP32 layouts into that
-folder and times the FP16 block from them. None of the four has a layout yet. ath_ingest
-and ath_dispatch were started beside the last FP32 layouts and stopped to leave them the
-memory, and the FP16 store, which needs a run of about two hours like the FP32 store's,
-did not fit in the same session.
+folder and times the FP16 block from them. All four pass on this release's RTL (the table
+below). The FP16 store's die is 168 x 214 um against the FP32 store's 234 x 214 um, and its
+layout took 49 minutes and 11.7 GB in detailed routing. ath_ingest has +11.4 ps of hold
+at BC against its 200 ps store write port budget. The FP16 block is clean: setup +262.9 ps
+at WC and +1,066.1 ps at BC, hold +62.9 ps at WC and +9.7 ps at BC (inside the FP16 store),
+no violating endpoint, worst hold between units +42.9 ps at BC (the batch unit into the run
+memory), and the H7 path has +727.9 ps of setup at WC. The units ran one or two at a time
+with `make pnr-unit-NAME PAYLOAD_FP16=1`. After the last changes of this release, which
+touched only comments and simulation checks, synthesis of ath_ingest, ath_dispatch and
+ath_store gave the same netlists as the laid-out ones in both builds, up to Yosys's source
+line attributes.
 
 <!-- pnr fp16 table start -->
+The FP16 build's units whose RTL depends on the build, each laid out on its own by `make pnr PAYLOAD_FP16=1` (OpenROAD flow, ASAP7, 2,604 ps clock, corners WC and BC). Slack in ps.
+
+| Unit | Cells | Macros | Area (um^2) | Utilization | DRC | GR overflow | Setup WNS WC | Setup WNS BC | Setup TNS | Hold WNS WC | Hold WNS BC | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| ath_store | 15,149 | 16 | 15,285 | 47.5% | 0 | 0 | 247.1 | 595.6 | 0.0 | 102.7 | 9.7 | pass |
+| ath_ingest | 12,380 | 3 | 2,623 | 42.7% | 0 | 0 | 166.6 | 551.8 | 0.0 | 82.0 | 11.4 | pass |
+| ath_dispatch | 11,286 | 0 | 1,500 | 42.0% | 0 | 0 | 476.5 | 707.8 | 0.0 | 62.9 | 31.5 | pass |
+| ath_regs | 18,402 | 0 | 2,483 | 42.8% | 0 | 0 | 262.9 | 691.1 | 0.0 | 104.3 | 40.1 | pass |
 <!-- pnr fp16 table end -->
 
 On this release the gate-level checks ran on the synthesized netlists of both builds
@@ -298,11 +314,15 @@ of this release.
 - The block's timing from routed units (`make pnr-sta`) has no top-level parasitics. The
   top's glue is not laid out, so its reset flip-flop is timed with an ideal clock, and the
   wires between units carry only pin loads. The worst hold path between units is +33.2 ps
-  at BC, from ath_ingest into the store's macros. A reset flip-flop per unit, which would
-  put every reset path on a unit's own clock tree, was not tried.
-- `make pnr-sta` and a unit's own timing disagree by up to about 9 ps of hold on paths into
-  macro pins inside ath_runmem. The cause was not found, and the unit repairs hold with a
-  40 ps margin to cover it.
+  at BC in the FP32 build (dispatch into the store's read address) and +42.9 ps in the
+  FP16 build. A reset flip-flop per unit, which would put every reset path on a unit's own
+  clock tree, was not tried.
+- ath_runmem repairs hold with a 40 ps margin (`syn/config.mk`), chosen while
+  `make pnr-sta` timed its register-to-macro paths about 9 ps short of the unit's own
+  report. The difference came from the block timing script, which dropped every unit's
+  wire from its clock port to its clock tree roots. It now joins the units' parasitics
+  through the top-level nets and agrees with the unit, at +27.7 ps of hold at BC on the
+  worst of these paths. The unit was not laid out again with a 20 ps margin.
 - The scoreboards follow rays and hits through the observation points of the
   specification (input head, key pipeline, bypass FIFO, slot frees, context states and
   the hit store's read port), so admissions, keys, fates and counters are predicted in
@@ -350,7 +370,8 @@ of this release.
 - A save waits for a ray that takes a slot in the cycle it would complete (review row
   H7). That path runs from the batch unit's ready through the key pipeline's ready chain
   and the input's slot grant into the context unit's state, across four units.
-  `make pnr-sta` from the routed units gives it +721.2 ps at WC.
+  `make pnr-sta` from the routed units gives it at least +749.1 ps at WC in the FP32 build
+  and +727.9 ps in the FP16 build.
 - With one bypass context whose rays have random octants, throughput is 0.417 rays per
   cycle, because bypass packets are then about one ray long and may start only once
   per 48 sorted rays. With coherent bypass rays it is 0.534.
@@ -366,15 +387,18 @@ of this release.
   packet output nor the write channel backpressured (review row F2). A 48-byte record
   takes three W beats of the 128-bit master, so this follows from the bus width, and the
   specification states the bound only for batches that no save delays.
-- The FP16 build has no layout. `make pnr PAYLOAD_FP16=1` and `make pnr-sta
-  PAYLOAD_FP16=1` take the build to the flow, in a work folder of their own, but the four
-  units whose RTL depends on the build (ath_store, ath_ingest, ath_dispatch and ath_regs)
-  have not been laid out, so the FP16 block has no timing from routed units. Its rounding
-  and widening stages are timed after floorplan only (`make synth PAYLOAD_FP16=1`).
+- Five top-level tests that the FP16 subset shares with the FP32 build (`random_traffic`,
+  `abort_pass2_stalled`, `reset_mid`, `save_pass2_stalled` and `reset_edge`) end a stall
+  by setting the packet output always ready, so their later phases run without the FP16
+  subset's random backpressure. `fp16_abort_pass2_held` and `fp16_save_pass2_held` drain
+  under random backpressure, and `fp16_bypass_skid` and `fp16_reset_first_access` keep
+  it.
 - The top-level FP16 test `fp16_bypass_skid` sends bypass rays at full rate beside sorted
   traffic, so reads meet writes that wait in the store's skid, but it cannot see from the
-  ports whether a given read was served from a skid entry. The store's own testbench
-  checks 4,142 reads from a skid entry in the FP16 build.
+  ports whether a given read was served from a skid entry. It fails unless some bypass
+  rays are taken at the shortest delay after their write while a sorted batch dispatches,
+  which a skid read needs. The store's own testbench checks 4,142 reads from a skid entry
+  in the FP16 build.
 - In the FP16 build, dispatch keeps singles in its five-entry beat buffer. Keeping the
   binary16 words there would save about 640 flip-flops, but it would put the widening on
   the output path.
