@@ -6,7 +6,6 @@ module tb_ath_fp16;
 
   localparam int RANDOM_UNIFORM = 2_000_000;
   localparam int RANDOM_NEAR = 2_000_000;
-  localparam int SEED = 1604;
 
   localparam logic [HALF_W-1:0] HALF_INF = 16'h7C00;
   localparam int N_CLASSES = 6;
@@ -243,7 +242,9 @@ module tb_ath_fp16;
   endtask
 
   initial begin
-    void'($urandom(SEED));
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
     foreach (class_count[i]) class_count[i] = 0;
     checked = 0;
     round_in = '0;

@@ -424,7 +424,9 @@ of this release.
   test of both builds (120 FP32, 33 FP16) on seeds 2 to 5 with 632 passed and 0 failed,
   together with the unit tests of ath_merge, ath_rungen, ath_runmem, ath_keygen and
   ath_ingest, and the top-level tests alone passed on seeds 2 to 14 (FP32, 1,560 runs) and
-  2 to 8 (FP16, 231 runs). The other eleven unit tests and the four FP16 unit tests did not
-  run on other seeds, for lack of memory beside the layouts, and the top-level testbenches
-  of those runs were built before their last change, which was then checked to give
-  identical output on seed 1 in both builds.
+  2 to 8 (FP16, 231 runs). Every unit test of both builds (16 FP32, 4 FP16) then passed on
+  seeds 2 to 9 (160 runs), and every top-level test on seeds 15 to 17 (360 FP32 runs, and
+  108 FP16 runs with the three FP16 tests added last), none failing. The FP32 top-level
+  testbench of the last runs was built before the final changes to simulation checks and
+  comments in the RTL. The converter testbench took no seed before those runs, so its
+  seeds 2 to 9 repeated one stimulus. It now takes `+seed` like the others.
