@@ -23,6 +23,7 @@ module tb_packet_sink
 
   ready_mode_e mode = READY_ALWAYS;
   int unsigned ready_percent = 50;
+  int unsigned run_percent = 0;
   longint stall_left = 0;
   longint cycle = 0;
   longint beats = 0;
@@ -48,6 +49,12 @@ module tb_packet_sink
     mode = READY_NEVER;
   endtask
 
+  // Back to the mode of the run, random when +pkt_ready_percent was given
+  task automatic set_default();
+    if (run_percent != 0) set_random(run_percent);
+    else set_always();
+  endtask
+
   initial tready = 1'b0;
 
   // Random TREADY for a whole run, until a test sets its own pattern
@@ -55,7 +62,8 @@ module tb_packet_sink
     int unsigned percent;
     if ($value$plusargs("pkt_ready_percent=%d", percent)) begin
       if (percent == 0 || percent > 100) $fatal(1, "sink: +pkt_ready_percent=%0d", percent);
-      set_random(percent);
+      run_percent = percent;
+      set_default();
     end
   end
 

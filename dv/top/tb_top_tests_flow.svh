@@ -477,7 +477,7 @@ task automatic test_save_pass2_stalled();
   if (tally_taken[0] != taken_before)
     $fatal(1, "save_pass2_stalled: dispatch took a ray of context 0 during the SAVE write, so its fate is open");
   repeat (400) @(posedge clk);
-  u_sink.set_always();
+  u_sink.set_default();
   wait_save_end(0, 60_000, error);
   if (error) $fatal(1, "save_pass2_stalled: the save ended with SAVE_ERROR");
   flush_and_drain(60_000);

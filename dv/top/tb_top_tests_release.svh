@@ -456,7 +456,7 @@ task automatic test_reset_edge();
   @(posedge clk);
   #(SKEW + 10);
   u_source.clear();
-  u_sink.set_always();
+  u_sink.set_default();
   if (u_source.accepted.size() != accepted_before + 1 || u_source.accept_cycle[$] != edge_cycle)
     $fatal(1, "reset_edge: the ray on the input at the reset edge %0d was not transferred", edge_cycle);
   if (u_sink.beats != beats_before + 1 || u_sink.last_beat_cycle != edge_cycle)

@@ -387,12 +387,9 @@ of this release.
   packet output nor the write channel backpressured (review row F2). A 48-byte record
   takes three W beats of the 128-bit master, so this follows from the bus width, and the
   specification states the bound only for batches that no save delays.
-- Five top-level tests that the FP16 subset shares with the FP32 build (`random_traffic`,
-  `abort_pass2_stalled`, `reset_mid`, `save_pass2_stalled` and `reset_edge`) end a stall
-  by setting the packet output always ready, so their later phases run without the FP16
-  subset's random backpressure. `fp16_abort_pass2_held` and `fp16_save_pass2_held` drain
-  under random backpressure, and `fp16_bypass_skid` and `fp16_reset_first_access` keep
-  it.
+- In the FP16 build, `random_traffic` now meets random backpressure in every batch, so it
+  no longer checks the 3,500-cycle bound there, which applies only to batches that met
+  none. The FP16 bound is checked by `throughput`, which runs without backpressure.
 - The top-level FP16 test `fp16_bypass_skid` sends bypass rays at full rate beside sorted
   traffic, so reads meet writes that wait in the store's skid, but it cannot see from the
   ports whether a given read was served from a skid entry. It fails unless some bypass
