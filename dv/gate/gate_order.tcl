@@ -11,9 +11,33 @@ set probe_nets [dict create]
 set handle [open $::env(GATE_WRAPPER)]
 set text [read $handle]
 close $handle
+
+# Wrapper branches of the other build are dropped, as Verilator drops them
+set defines [expr {$payload_fp16 ? {GATE_LEVEL GATE_FP16} : {GATE_LEVEL}}]
+set taken {}
+set lines {}
+foreach line [split $text \n] {
+    if {[regexp {^\s*`(ifdef|ifndef)\s+(\w+)} $line - directive macro]} {
+        lappend taken [expr {([lsearch -exact $defines $macro] >= 0) == ($directive eq "ifdef")}]
+    } elseif {[regexp {^\s*`else\M} $line]} {
+        lset taken end [expr {![lindex $taken end]}]
+    } elseif {[regexp {^\s*`endif\M} $line]} {
+        set taken [lrange $taken 0 end-1]
+    } elseif {[lsearch -exact $taken 0] < 0} {
+        lappend lines $line
+    }
+}
+if {[llength $taken] > 0} {
+    error "gate-order: the wrapper leaves an `ifdef open"
+}
+set text [join $lines \n]
+
 foreach {- lhs body} [regexp -all -inline {assign\s+([\w\[\]]+)\s*=\s*([^;]*);} $text] {
     set nets [regexp -all -inline {u_netlist\.(?:\\\S+|\w+)} $body]
     if {[llength $nets] > 0} {
+        if {[dict exists $probe_nets $lhs]} {
+            error "gate-order: the wrapper assigns $lhs twice"
+        }
         dict set probe_nets $lhs [string map {u_netlist. {}} $nets]
     }
 }
@@ -215,6 +239,34 @@ proc check {name steps sets expects} {
     puts "gate-order: $name holds ([expr {[clock seconds] - $start}] s)"
 }
 
+# Pattern separation
+# Two nets that are expected to carry the same value in every step can be swapped in the
+# wrapper without failing a proof. This stops the run before any proof if the expects of a
+# relation leave two of the given nets with the same series.
+proc separated {name nets expects} {
+    set series [dict create]
+    foreach net $nets {
+        dict set series $net {}
+    }
+    foreach item $expects {
+        lassign $item step observed value
+        set index 0
+        foreach net $observed {
+            if {[dict exists $series $net]} {
+                dict lappend series $net [expr {($value >> $index) & 1}]
+            }
+            incr index
+        }
+    }
+    set owners [dict create]
+    dict for {net values} $series {
+        if {[dict exists $owners $values]} {
+            error "gate-order: $name expects the same values on $net and [dict get $owners $values]"
+        }
+        dict set owners $values $net
+    }
+}
+
 # Each relation is {name groups cuts checks}
 set relations {}
 set context_nets [elements ctx_state 4]
@@ -378,41 +430,42 @@ proc half_single {half} {
     return [expr {($sign << 31) | (($exponent + 112) << 23) | ($mantissa << 13)}]
 }
 
-# Rays are {lanes context}, with lanes 0 to 5 as singles
-set rays {}
+# Observed nets, least significant first in kg_in_t order: origin z, y, x, direction z, y, x,
+# NaN, context, cause and marker. The FP16 wrapper takes the floats in binary16 from the ingest
+# output stage, the register that the widening into kg_in_data reads, and the other fields from
+# kg_in_data. Lanes there are 16 nets wide.
 if {$payload_fp16} {
-    # The FP16 build rounds every float at the input, so we offer binary16 values, widened,
-    # which come back unchanged except that a signalling NaN gets its quiet bit. The positions
-    # code the 16 bits of each lane's binary16 value. Two more rays, 1.0 in every lane and
-    # subnormals below 2^-15, tell exponent bit 4 from bits 5 and 6 and from the mantissa.
-    # Bits 5 and 6 are equal in every widened binary16 value, so no ray tells them apart.
-    for {set pattern 0} {$pattern < [pattern_count 98]} {incr pattern} {
-        set lanes {}
-        for {set lane 0} {$lane < 6} {incr lane} {
-            lappend lanes [half_single [word $pattern [expr {16 * $lane}] 16]]
-        }
-        lappend rays [list $lanes [word $pattern 96 2]]
+    set lane_width 16
+    set lane_nets {}
+    foreach lane {2 1 0 5 4 3} {
+        lappend lane_nets {*}[bits "kg_in_half\[$lane\]"]
     }
-    foreach halves {{0x3C00 0x3C00 0x3C00 0x3C00 0x3C00 0x3C00} \
-        {0x0001 0x0002 0x0004 0x0010 0x0040 0x0100}} {
-        set lanes {}
-        foreach half $halves {
-            lappend lanes [half_single $half]
-        }
-        lappend rays [list $lanes 0]
-    }
+    set fields [bits kg_in_fields]
+    set observed [concat $lane_nets [lrange $fields 0 0] [lrange $fields 12 16]]
+    set probe kg_in_half
+    # The key generator relation sets the float nets by name, since the wrapper reads none
+    set kg_in [concat [port kg_in_data 0 192] $fields]
 } else {
-    for {set pattern 0} {$pattern < [pattern_count 194]} {incr pattern} {
-        set lanes {}
-        for {set lane 0} {$lane < 6} {incr lane} {
-            lappend lanes [word $pattern [expr {32 * $lane}] 32]
-        }
-        lappend rays [list $lanes [word $pattern 192 2]]
+    set lane_width 32
+    set kg_in [bits kg_in_data]
+    set lane_nets [lrange $kg_in 0 191]
+    set observed [concat [lrange $kg_in 0 192] [lrange $kg_in 204 208]]
+    set probe kg_in_data
+}
+set context_lsb [expr {6 * $lane_width + 1}]
+
+# Rays are {lanes context}, lanes 0 to 5 in the form that the wrapper reads. The FP16 build
+# rounds every float at the input, so we offer binary16 values, widened, which come back
+# unchanged except that a signalling NaN gets its quiet bit.
+set rays {}
+for {set pattern 0} {$pattern < [pattern_count [expr {$context_lsb + 1}]]} {incr pattern} {
+    set lanes {}
+    for {set lane 0} {$lane < 6} {incr lane} {
+        lappend lanes [word $pattern [expr {$lane_width * $lane}] $lane_width]
     }
+    lappend rays [list $lanes [word $pattern [expr {6 * $lane_width}] 2]]
 }
 
-set kg_in [bits kg_in_data]
-set observed [concat [lrange $kg_in 0 192] [lrange $kg_in 204 208]]
 set patterns [llength $rays]
 set first 3
 set steps [expr {$first + $patterns + 1}]
@@ -435,11 +488,12 @@ for {set step 1} {$step <= $steps} {incr step} {
     set kept {}
     for {set lane 0} {$lane < 6} {incr lane} {
         set value [lindex $lanes $lane]
-        set data [expr {$data | ($value << (32 * $lane))}]
-        if {[float_nan $value]} {
+        set single [expr {$payload_fp16 ? [half_single $value] : $value}]
+        set data [expr {$data | ($single << (32 * $lane))}]
+        if {[float_nan $single]} {
             set nan 1
             if {$payload_fp16} {
-                set value [expr {$value | 0x400000}]
+                set value [expr {$value | 0x200}]
             }
         }
         lappend kept $value
@@ -447,17 +501,17 @@ for {set step 1} {$step <= $steps} {incr step} {
     lappend sets [list $step {i_ray_tvalid o_ray_tready} 3] \
         [list $step [port i_ray_tdata 0 256] $data] \
         [list $step [port i_ray_tuser 0 26] [expr {$context << 16}]]
-    # kg_in_t up from bit 0: origin z, y, x, direction z, y, x, NaN, and the context that the
-    # observed list puts in its bits 194 and 193
     set value $nan
     foreach lane {3 4 5 0 1 2} {
-        set value [expr {($value << 32) | [lindex $kept $lane]}]
+        set value [expr {($value << $lane_width) | [lindex $kept $lane]}]
     }
-    lappend expects [list [expr {$step + 2}] $observed [expr {$value | ($context << 193)}]]
+    lappend expects [list [expr {$step + 2}] $observed [expr {$value | ($context << $context_lsb)}]]
 }
+separated $probe [concat $lane_nets [lrange $observed $context_lsb [expr {$context_lsb + 1}]]] \
+    $expects
 lappend relations [list ray_input [list $observed 2 o_ray_tready 1 \
     [concat [bits ev_ray_in] $reset $context_nets] 0] $context_nets \
-    [list [list kg_in_data $steps $sets $expects]]]
+    [list [list $probe $steps $sets $expects]]]
 
 # Key generator
 # After a reset every context has exponent 0, base 0 and the origin key, so an origin of whole

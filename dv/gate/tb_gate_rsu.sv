@@ -253,6 +253,164 @@ module tb_gate_rsu
       u_netlist.\ctx_state[1] , u_netlist.\ctx_state[0] 
   });
 
+`ifdef GATE_FP16
+  // In the FP16 build the key floats come from the binary16 lanes of the ingest output stage,
+  // widened by the model. Exponent bits 5 and 6 of a widened single are equal for every
+  // binary16 value, so no proof on the netlist could tell apart the two nets that carry them.
+  half_t kg_in_half [6];
+  logic [16:0] kg_in_fields;
+
+  assign kg_in_half[0] = half_t'({
+      u_netlist.\store_wr_data[15] , u_netlist.\store_wr_data[14] , u_netlist.\store_wr_data[13] ,
+      u_netlist.\store_wr_data[12] , u_netlist.\store_wr_data[11] , u_netlist.\store_wr_data[10] ,
+      u_netlist.\store_wr_data[9] , u_netlist.\store_wr_data[8] , u_netlist.\store_wr_data[7] ,
+      u_netlist.\store_wr_data[6] , u_netlist.\store_wr_data[5] , u_netlist.\store_wr_data[4] ,
+      u_netlist.\store_wr_data[3] , u_netlist.\store_wr_data[2] , u_netlist.\store_wr_data[1] ,
+      u_netlist.\store_wr_data[0] 
+  });
+
+  assign kg_in_half[1] = half_t'({
+      u_netlist.\store_wr_data[31] , u_netlist.\store_wr_data[30] , u_netlist.\store_wr_data[29] ,
+      u_netlist.\store_wr_data[28] , u_netlist.\store_wr_data[27] , u_netlist.\store_wr_data[26] ,
+      u_netlist.\store_wr_data[25] , u_netlist.\store_wr_data[24] , u_netlist.\store_wr_data[23] ,
+      u_netlist.\store_wr_data[22] , u_netlist.\store_wr_data[21] , u_netlist.\store_wr_data[20] ,
+      u_netlist.\store_wr_data[19] , u_netlist.\store_wr_data[18] , u_netlist.\store_wr_data[17] ,
+      u_netlist.\store_wr_data[16] 
+  });
+
+  assign kg_in_half[2] = half_t'({
+      u_netlist.\store_wr_data[47] , u_netlist.\store_wr_data[46] , u_netlist.\store_wr_data[45] ,
+      u_netlist.\store_wr_data[44] , u_netlist.\store_wr_data[43] , u_netlist.\store_wr_data[42] ,
+      u_netlist.\store_wr_data[41] , u_netlist.\store_wr_data[40] , u_netlist.\store_wr_data[39] ,
+      u_netlist.\store_wr_data[38] , u_netlist.\store_wr_data[37] , u_netlist.\store_wr_data[36] ,
+      u_netlist.\store_wr_data[35] , u_netlist.\store_wr_data[34] , u_netlist.\store_wr_data[33] ,
+      u_netlist.\store_wr_data[32] 
+  });
+
+  assign kg_in_half[3] = half_t'({
+      u_netlist.\store_wr_data[63] , u_netlist.\store_wr_data[62] , u_netlist.\store_wr_data[61] ,
+      u_netlist.\store_wr_data[60] , u_netlist.\store_wr_data[59] , u_netlist.\store_wr_data[58] ,
+      u_netlist.\store_wr_data[57] , u_netlist.\store_wr_data[56] , u_netlist.\store_wr_data[55] ,
+      u_netlist.\store_wr_data[54] , u_netlist.\store_wr_data[53] , u_netlist.\store_wr_data[52] ,
+      u_netlist.\store_wr_data[51] , u_netlist.\store_wr_data[50] , u_netlist.\store_wr_data[49] ,
+      u_netlist.\store_wr_data[48] 
+  });
+
+  assign kg_in_half[4] = half_t'({
+      u_netlist.\store_wr_data[79] , u_netlist.\store_wr_data[78] , u_netlist.\store_wr_data[77] ,
+      u_netlist.\store_wr_data[76] , u_netlist.\store_wr_data[75] , u_netlist.\store_wr_data[74] ,
+      u_netlist.\store_wr_data[73] , u_netlist.\store_wr_data[72] , u_netlist.\store_wr_data[71] ,
+      u_netlist.\store_wr_data[70] , u_netlist.\store_wr_data[69] , u_netlist.\store_wr_data[68] ,
+      u_netlist.\store_wr_data[67] , u_netlist.\store_wr_data[66] , u_netlist.\store_wr_data[65] ,
+      u_netlist.\store_wr_data[64] 
+  });
+
+  assign kg_in_half[5] = half_t'({
+      u_netlist.\store_wr_data[95] , u_netlist.\store_wr_data[94] , u_netlist.\store_wr_data[93] ,
+      u_netlist.\store_wr_data[92] , u_netlist.\store_wr_data[91] , u_netlist.\store_wr_data[90] ,
+      u_netlist.\store_wr_data[89] , u_netlist.\store_wr_data[88] , u_netlist.\store_wr_data[87] ,
+      u_netlist.\store_wr_data[86] , u_netlist.\store_wr_data[85] , u_netlist.\store_wr_data[84] ,
+      u_netlist.\store_wr_data[83] , u_netlist.\store_wr_data[82] , u_netlist.\store_wr_data[81] ,
+      u_netlist.\store_wr_data[80] 
+  });
+
+  assign kg_in_fields = {
+      u_netlist.\kg_in_data[208] , u_netlist.\kg_in_data[207] , u_netlist.\kg_in_data[206] ,
+      u_netlist.\kg_in_data[205] , u_netlist.\kg_in_data[204] , u_netlist.\kg_in_data[203] ,
+      u_netlist.\kg_in_data[202] , u_netlist.\kg_in_data[201] , u_netlist.\kg_in_data[200] ,
+      u_netlist.\kg_in_data[199] , u_netlist.\kg_in_data[198] , u_netlist.\kg_in_data[197] ,
+      u_netlist.\kg_in_data[196] , u_netlist.\kg_in_data[195] , u_netlist.\kg_in_data[194] ,
+      u_netlist.\kg_in_data[193] , u_netlist.\kg_in_data[192] 
+  };
+
+  always_comb begin
+    kg_in_data = kg_in_t'({kg_in_fields, 192'(0)});
+    kg_in_data.origin_x = tb_model_pkg::single_of(kg_in_half[LANE_ORIGIN_X]);
+    kg_in_data.origin_y = tb_model_pkg::single_of(kg_in_half[LANE_ORIGIN_Y]);
+    kg_in_data.origin_z = tb_model_pkg::single_of(kg_in_half[LANE_ORIGIN_Z]);
+    kg_in_data.dir_x = tb_model_pkg::single_of(kg_in_half[LANE_DIR_X]);
+    kg_in_data.dir_y = tb_model_pkg::single_of(kg_in_half[LANE_DIR_Y]);
+    kg_in_data.dir_z = tb_model_pkg::single_of(kg_in_half[LANE_DIR_Z]);
+  end
+
+  // The netlist's own widening into the key pipeline must give the same floats in every cycle.
+  // A net out of place here could only make this check fail, so the order proof leaves these
+  // nets out.
+  logic [191:0] kg_in_floats;
+
+  assign kg_in_floats = {
+      u_netlist.\kg_in_data[191] , u_netlist.\kg_in_data[190] , u_netlist.\kg_in_data[189] ,
+      u_netlist.\kg_in_data[188] , u_netlist.\kg_in_data[187] , u_netlist.\kg_in_data[186] ,
+      u_netlist.\kg_in_data[185] , u_netlist.\kg_in_data[184] , u_netlist.\kg_in_data[183] ,
+      u_netlist.\kg_in_data[182] , u_netlist.\kg_in_data[181] , u_netlist.\kg_in_data[180] ,
+      u_netlist.\kg_in_data[179] , u_netlist.\kg_in_data[178] , u_netlist.\kg_in_data[177] ,
+      u_netlist.\kg_in_data[176] , u_netlist.\kg_in_data[175] , u_netlist.\kg_in_data[174] ,
+      u_netlist.\kg_in_data[173] , u_netlist.\kg_in_data[172] , u_netlist.\kg_in_data[171] ,
+      u_netlist.\kg_in_data[170] , u_netlist.\kg_in_data[169] , u_netlist.\kg_in_data[168] ,
+      u_netlist.\kg_in_data[167] , u_netlist.\kg_in_data[166] , u_netlist.\kg_in_data[165] ,
+      u_netlist.\kg_in_data[164] , u_netlist.\kg_in_data[163] , u_netlist.\kg_in_data[162] ,
+      u_netlist.\kg_in_data[161] , u_netlist.\kg_in_data[160] , u_netlist.\kg_in_data[159] ,
+      u_netlist.\kg_in_data[158] , u_netlist.\kg_in_data[157] , u_netlist.\kg_in_data[156] ,
+      u_netlist.\kg_in_data[155] , u_netlist.\kg_in_data[154] , u_netlist.\kg_in_data[153] ,
+      u_netlist.\kg_in_data[152] , u_netlist.\kg_in_data[151] , u_netlist.\kg_in_data[150] ,
+      u_netlist.\kg_in_data[149] , u_netlist.\kg_in_data[148] , u_netlist.\kg_in_data[147] ,
+      u_netlist.\kg_in_data[146] , u_netlist.\kg_in_data[145] , u_netlist.\kg_in_data[144] ,
+      u_netlist.\kg_in_data[143] , u_netlist.\kg_in_data[142] , u_netlist.\kg_in_data[141] ,
+      u_netlist.\kg_in_data[140] , u_netlist.\kg_in_data[139] , u_netlist.\kg_in_data[138] ,
+      u_netlist.\kg_in_data[137] , u_netlist.\kg_in_data[136] , u_netlist.\kg_in_data[135] ,
+      u_netlist.\kg_in_data[134] , u_netlist.\kg_in_data[133] , u_netlist.\kg_in_data[132] ,
+      u_netlist.\kg_in_data[131] , u_netlist.\kg_in_data[130] , u_netlist.\kg_in_data[129] ,
+      u_netlist.\kg_in_data[128] , u_netlist.\kg_in_data[127] , u_netlist.\kg_in_data[126] ,
+      u_netlist.\kg_in_data[125] , u_netlist.\kg_in_data[124] , u_netlist.\kg_in_data[123] ,
+      u_netlist.\kg_in_data[122] , u_netlist.\kg_in_data[121] , u_netlist.\kg_in_data[120] ,
+      u_netlist.\kg_in_data[119] , u_netlist.\kg_in_data[118] , u_netlist.\kg_in_data[117] ,
+      u_netlist.\kg_in_data[116] , u_netlist.\kg_in_data[115] , u_netlist.\kg_in_data[114] ,
+      u_netlist.\kg_in_data[113] , u_netlist.\kg_in_data[112] , u_netlist.\kg_in_data[111] ,
+      u_netlist.\kg_in_data[110] , u_netlist.\kg_in_data[109] , u_netlist.\kg_in_data[108] ,
+      u_netlist.\kg_in_data[107] , u_netlist.\kg_in_data[106] , u_netlist.\kg_in_data[105] ,
+      u_netlist.\kg_in_data[104] , u_netlist.\kg_in_data[103] , u_netlist.\kg_in_data[102] ,
+      u_netlist.\kg_in_data[101] , u_netlist.\kg_in_data[100] , u_netlist.\kg_in_data[99] ,
+      u_netlist.\kg_in_data[98] , u_netlist.\kg_in_data[97] , u_netlist.\kg_in_data[96] ,
+      u_netlist.\kg_in_data[95] , u_netlist.\kg_in_data[94] , u_netlist.\kg_in_data[93] ,
+      u_netlist.\kg_in_data[92] , u_netlist.\kg_in_data[91] , u_netlist.\kg_in_data[90] ,
+      u_netlist.\kg_in_data[89] , u_netlist.\kg_in_data[88] , u_netlist.\kg_in_data[87] ,
+      u_netlist.\kg_in_data[86] , u_netlist.\kg_in_data[85] , u_netlist.\kg_in_data[84] ,
+      u_netlist.\kg_in_data[83] , u_netlist.\kg_in_data[82] , u_netlist.\kg_in_data[81] ,
+      u_netlist.\kg_in_data[80] , u_netlist.\kg_in_data[79] , u_netlist.\kg_in_data[78] ,
+      u_netlist.\kg_in_data[77] , u_netlist.\kg_in_data[76] , u_netlist.\kg_in_data[75] ,
+      u_netlist.\kg_in_data[74] , u_netlist.\kg_in_data[73] , u_netlist.\kg_in_data[72] ,
+      u_netlist.\kg_in_data[71] , u_netlist.\kg_in_data[70] , u_netlist.\kg_in_data[69] ,
+      u_netlist.\kg_in_data[68] , u_netlist.\kg_in_data[67] , u_netlist.\kg_in_data[66] ,
+      u_netlist.\kg_in_data[65] , u_netlist.\kg_in_data[64] , u_netlist.\kg_in_data[63] ,
+      u_netlist.\kg_in_data[62] , u_netlist.\kg_in_data[61] , u_netlist.\kg_in_data[60] ,
+      u_netlist.\kg_in_data[59] , u_netlist.\kg_in_data[58] , u_netlist.\kg_in_data[57] ,
+      u_netlist.\kg_in_data[56] , u_netlist.\kg_in_data[55] , u_netlist.\kg_in_data[54] ,
+      u_netlist.\kg_in_data[53] , u_netlist.\kg_in_data[52] , u_netlist.\kg_in_data[51] ,
+      u_netlist.\kg_in_data[50] , u_netlist.\kg_in_data[49] , u_netlist.\kg_in_data[48] ,
+      u_netlist.\kg_in_data[47] , u_netlist.\kg_in_data[46] , u_netlist.\kg_in_data[45] ,
+      u_netlist.\kg_in_data[44] , u_netlist.\kg_in_data[43] , u_netlist.\kg_in_data[42] ,
+      u_netlist.\kg_in_data[41] , u_netlist.\kg_in_data[40] , u_netlist.\kg_in_data[39] ,
+      u_netlist.\kg_in_data[38] , u_netlist.\kg_in_data[37] , u_netlist.\kg_in_data[36] ,
+      u_netlist.\kg_in_data[35] , u_netlist.\kg_in_data[34] , u_netlist.\kg_in_data[33] ,
+      u_netlist.\kg_in_data[32] , u_netlist.\kg_in_data[31] , u_netlist.\kg_in_data[30] ,
+      u_netlist.\kg_in_data[29] , u_netlist.\kg_in_data[28] , u_netlist.\kg_in_data[27] ,
+      u_netlist.\kg_in_data[26] , u_netlist.\kg_in_data[25] , u_netlist.\kg_in_data[24] ,
+      u_netlist.\kg_in_data[23] , u_netlist.\kg_in_data[22] , u_netlist.\kg_in_data[21] ,
+      u_netlist.\kg_in_data[20] , u_netlist.\kg_in_data[19] , u_netlist.\kg_in_data[18] ,
+      u_netlist.\kg_in_data[17] , u_netlist.\kg_in_data[16] , u_netlist.\kg_in_data[15] ,
+      u_netlist.\kg_in_data[14] , u_netlist.\kg_in_data[13] , u_netlist.\kg_in_data[12] ,
+      u_netlist.\kg_in_data[11] , u_netlist.\kg_in_data[10] , u_netlist.\kg_in_data[9] ,
+      u_netlist.\kg_in_data[8] , u_netlist.\kg_in_data[7] , u_netlist.\kg_in_data[6] ,
+      u_netlist.\kg_in_data[5] , u_netlist.\kg_in_data[4] , u_netlist.\kg_in_data[3] ,
+      u_netlist.\kg_in_data[2] , u_netlist.\kg_in_data[1] , u_netlist.\kg_in_data[0] 
+  };
+
+  always @(negedge i_clk) begin
+    if (kg_in_floats != kg_in_data[191:0])
+      $fatal(1, "gate: the netlist widens the key floats to 0x%048h, the model to 0x%048h",
+             kg_in_floats, kg_in_data[191:0]);
+  end
+`else
   assign kg_in_data = kg_in_t'({
       u_netlist.\kg_in_data[208] , u_netlist.\kg_in_data[207] , u_netlist.\kg_in_data[206] ,
       u_netlist.\kg_in_data[205] , u_netlist.\kg_in_data[204] , u_netlist.\kg_in_data[203] ,
@@ -325,6 +483,7 @@ module tb_gate_rsu
       u_netlist.\kg_in_data[4] , u_netlist.\kg_in_data[3] , u_netlist.\kg_in_data[2] ,
       u_netlist.\kg_in_data[1] , u_netlist.\kg_in_data[0] 
   });
+`endif
 
   assign kg_out_data = kg_out_t'({
       u_netlist.\kg_out_data[51] , u_netlist.\kg_out_data[50] , u_netlist.\kg_out_data[49] ,

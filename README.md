@@ -300,14 +300,22 @@ the hit ports' among them, is low from the first edge with `i_rst_n` low through
 cycle after reset and known from then on, each TLAST is low whenever its TVALID is, the ID
 register reads 0x4154_0104 and CONFIG bit 0 matches the build. `make gate-order` proves
 with Yosys `sat` on the flattened FP32 netlist that every observation point the gate-level
-wrapper rebuilds reads the right nets in the right order (22 relations, 823 s on a loaded
-machine; a first run under a heavier load hit the step's 30-minute limit and failed). A
-copy of the wrapper with the bits of `free_count` reversed fails it on that relation, as
-it must. `make gate-sim`, which runs that proof first, then passes on seed 1 with `smoke`, `random_traffic`, `treelet_corners` and
-`hit_stream` on the FP32 netlist, and with `smoke`, `fp16_rounding_ports` and
-`fp16_round_trip` on the FP16 netlist (`PAYLOAD_FP16=1`), whose proof checks the ray input
-with values that binary16 holds exactly (22 relations, 833 s). No other top-level test was run on a netlist
-of this release.
+wrapper rebuilds reads the right nets in the right order (21 relations, 557 s with the
+current script). A copy of the wrapper with the bits of `free_count` reversed fails it on
+that relation, as it must. In the FP16 build the wrapper reads the key pipeline's input
+floats in binary16 from the input unit's output stage, because exponent bits 5 and 6 of a
+widened binary16 value are always equal and could not be told apart on the netlist. It
+widens them with the testbench model and compares the netlist's own widened floats with
+the result in every cycle. The FP16 proof places every bit of those binary16 lanes (1,226 s
+beside other runs, with `GATE_ORDER_TIMEOUT=3600`; a run with the default 1,800 s limit
+under heavier load was cut off and failed), and a copy of the wrapper with one lane's bits
+reversed fails it. A passed proof leaves `order.pass` in the build's gate folder, and
+`make gate-sim` reuses it until the netlist, the kept nets, the wrapper or
+`dv/gate/gate_order.tcl` changes. `make gate-sim` passes on seed 1 with `smoke`,
+`random_traffic`, `treelet_corners` and `hit_stream` on the FP32 netlist (`smoke` and
+`hit_stream` with the current wrapper and script, the other two with the ones before),
+and with `smoke`, `fp16_rounding_ports`, `fp16_round_trip` and `fp16_nan_rays` on the FP16
+netlist (`PAYLOAD_FP16=1`). No other top-level test was run on a netlist of this release.
 
 ## Known issues
 
@@ -353,10 +361,11 @@ of this release.
   held at 1, the slot fields are checked only against each other (the key pipeline's input
   against its output, the sorted and bypass elements against the freed slot), and the
   marker and NaN bits of the key pipeline are only held constant. `dv/gate/gate_order.tcl`
-  is about 600 lines, long for a script. In the FP16 build the ray input relation cannot tell exponent bits 5
-  and 6 of a lane apart, which are equal in every widened binary16 value, and no copy of the
-  wrapper with a probe reversed was run against it. The proof takes about 14 minutes and
-  3.3 GB, and `make gate-sim` runs it again every time.
+  is about 600 lines, long for a script. The proof takes 10 to 14 minutes and 3.3 GB on a
+  quiet machine, and beside layout flows it took 20 to 33 minutes and 4.5 GB, which can pass
+  the default limit of `GATE_ORDER_TIMEOUT` (1,800 s). The FP16 wrapper's comparison of the
+  netlist's widened floats with its own widening has not been shown to fire on a broken
+  wrapper.
 - Mutant rows 66 and 82 are proved equivalent with sby after Yosys `equiv_make`
   (`dv/mutants/sby.txt`), not with eqy like the other four. Row 66 is proved through a
   harness that holds DIR_BITS of every context in 1 to 5, as the register file does. That
