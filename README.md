@@ -114,15 +114,21 @@ table in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the p
 | `make gate-reset` | Icarus simulation of the netlist on the ASAP7 cell models from X through reset: every control output low from the first edge with `i_rst_n` low through the first cycle after reset and known after that, the hit ports among them, each TLAST low whenever its TVALID is, and the ID and CONFIG reads, CONFIG bit 0 matching the build (`PAYLOAD_FP16=1` for the FP16 build; needs `FLOW_HOME`, outside CI) |
 
 The test command is `make test`. `.ci/run` installs what is missing and runs lint,
-elab, formal, mutants, coverage and test. On this release's tree, before the last changes
-to the layout settings and this file, it ran on a clean clone with an empty HOME in 58 minutes, on 8 cores shared with layout flows and
-gate-level runs, and passed: lint, elab and formal in about 7 minutes, mutants in about 10,
-coverage in 28 and test in about 13 (173 passed, 0 failed). `make mutants` builds each test once
+elab, formal, mutants, coverage and test. On this release's final tree (all but the last
+README, gate-level and layout-comment changes, none of which CI reads) it ran on a clean
+clone with an empty HOME in 42 minutes on 8 cores, and passed: lint, elab, formal and
+mutants in about 12 minutes (83 rows, 77 killed, 6 proved equivalent), coverage in 16
+(99.7% of lines, 99.0% of branches, every cover point) and test in about 14 (176 passed,
+0 failed). On two cores of the same machine, pinned with `taskset` while layout flows and
+other builds ran, an earlier tree of this release took 2 hours 28 minutes (its test step
+was stopped from outside and finished on its own, 173 passed). Its CPU time suggests about
+90 minutes on a dedicated 2-core machine, inside CI's 120 minutes but with little margin
+(see Known issues). `make mutants` builds each test once
 without a fault, then rebuilds each row's copy incrementally, keeping every generated C++
 file that the fault leaves unchanged, and runs the rows one per core with their proofs in
 the same slots. Coverage runs and top-level build jobs follow the number of cores, up to
-four. No run on a 2-core machine was made.
-`make test` builds both top-level testbenches first with every job, then runs the tests
+four.
+`make test` builds both top-level testbenches first, side by side, then runs the tests
 four at a time with two jobs each. Every top-level test runs in a fork of its own, which
 Verilator compiles into a C++ function of its own, and the testbench is built without
 Verilator's gate optimization (`-fno-gate`), which took most of Verilator's own
@@ -151,7 +157,7 @@ named test.
 | The same when a SAVE closes a batch holding 1,000 rays of the saving context and a full batch of another context closes behind it (review row F2) | at most 3,500 | 4,160 for the batch behind the save, above the target (see Known issues), against 2,234 without the save. The save delays it by 1,926 cycles, where the specification gives about 2D = 2,000. The same in the FP16 build | `make test` (`top-test-save_delay_bound`, `top16-test-save_delay_bound`) |
 | Random traffic batches that met output backpressure (no bound applies) | | 3,411 | `make test` (`top-test-random_traffic`) |
 | FP16 build: throughput as above | at least 0.45 rays per cycle | 0.467, close to last dispatch at most 2,264 cycles | `make test` (`top16-test-throughput`) |
-| FP16 build: random traffic under random output backpressure (ready 60% of cycles) | at most 3,500 for batches that met no backpressure | 2,215, and 3,664 for batches that met backpressure | `make test` (`top16-test-random_traffic`) |
+| FP16 build: random traffic under random output backpressure (ready 60% of cycles) | at most 3,500 for batches that met no backpressure | every one of the 17 batches met backpressure (at most 3,664 cycles), so the bound is checked in the FP16 build by `top16-test-throughput` | `make test` (`top16-test-random_traffic`) |
 | Glossy patch, 1,024 rays at b = 3 in one batch: rays, distinct direction bins and distinct surface points per packet | figures, not targets | origin mode 16.00, 10.92, 4.00; direction mode with PREFIX 0 16.00, 2.44, 14.20; direction mode with PREFIX 8 (2 + 2b) 8.33, 1.00, 7.57 | `make test` (`top-test-glossy`) |
 | Treelet workload, 16 boxes of mixed sizes with overlaps, 1,024 secondary rays from surfaces inside them in one octant: rays per packet, distinct treelets per packet, share of packets spanning more than one treelet | figures, not targets | origin mode 16.00, 2.02, 65.6%; treelet mode with PREFIX 0 16.00, 1.22, 20.3%; treelet mode with PREFIX 5 14.42, 1.00, 0% | `make test` (`top-test-treelet_workload`) |
 | Key pipeline latency, all three key modes | | 5 cycles (4 before direction keys) | `make test-ath_keygen` |
@@ -174,7 +180,7 @@ named test.
 | Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | none. FP32 build: setup +235.2 ps at WC and +1,061.6 ps at BC, hold +57.9 ps at WC and +7.0 ps at BC, worst hold between units +33.2 ps at BC. FP16 build: setup +262.9 ps at WC and +1,066.1 ps at BC, hold +62.9 ps at WC and +9.7 ps at BC, worst hold between units +42.9 ps at BC | `make pnr-sta`, `make pnr-sta PAYLOAD_FP16=1` |
 | Netlist passes a top-level test | the smoke test | FP32 netlist: `smoke`, `random_traffic`, `treelet_corners` and `hit_stream`; FP16 netlist: `smoke`, `fp16_rounding_ports` and `fp16_round_trip` (seed 1), each after `make gate-order` proved the probe order on the same netlist | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on this release's netlists of both builds (ID 0x4154_0104) | `make gate-reset` |
-| RTL line and branch coverage | 90% | 99.7% of lines (2,448 of 2,456), 99.0% of branches (979 of 989), over every test of both builds merged, with two exclusions (the empty X arm of each converter's check block, which Verilator cannot reach), every cover point hit (86, the seven rounding classes among them) | `make coverage` |
+| RTL line and branch coverage | 90% | 99.7% of lines (2,454 of 2,462), 99.0% of branches (979 of 989), over every test of both builds merged, with two exclusions (the empty X arm of each converter's check block, which Verilator cannot reach), every cover point hit (86, the seven rounding classes among them) | `make coverage` |
 | Mutants | every row killed or proved equivalent | 83 rows, 13 of them drawn on this release's new and changed lines of the converters, ath_ingest, ath_dispatch, ath_store and the register file, and rows 70, 72, 73, 76 and 78 gone with their lines: 77 killed, 6 proved equivalent, 4 by eqy (sat strategy at depth 10, and abc pdr on the direction key of row 64) and rows 66 and 82 by sby after `equiv_make` (see Known issues), none waived | `make mutants` |
 | Merge cell proofs at 4-bit keys | | sortedness, counted permutation and progress unbounded | `make formal` |
 | Merge tree proofs at 4-bit keys | | sortedness unbounded; counts, tokens and ties bounded at depth 10; progress within 6 cycles, bounded at depth 20 | `make formal` |
@@ -426,6 +432,15 @@ netlist (`PAYLOAD_FP16=1`). No other top-level test was run on a netlist of this
   grant in that cycle and the next, until its headroom flags have caught up, also when
   the change frees reserved slots. Contexts below their own minimum still get slots.
   This costs at most two slot grants per state change and was not measured.
+- `.ci/run` took 2 hours 28 minutes on two pinned cores of a loaded machine, and its CPU
+  time suggests about 90 minutes on a dedicated 2-core machine, against CI's limit of 120.
+  Most of it is C++ compilation: coverage and test build the same two top-level and
+  twenty unit testbenches, with and without coverage counters, and the mutant runner
+  builds sixteen of the unit testbenches a third time as its unmutated bases. Running the
+  tests once on the coverage build and starting the mutant bases from the test step's
+  builds would save about 40 minutes on two cores, and neither was done. Under `make`'s
+  job server Verilator's own build of a top-level testbench shares the parent's jobs and
+  ignores `JOBS`, which slows those builds on 8 cores.
 - CI runs every test on seed 1 only. On this release `make regress` ran every top-level
   test of both builds (120 FP32, 33 FP16) on seeds 2 to 5 with 632 passed and 0 failed,
   together with the unit tests of ath_merge, ath_rungen, ath_runmem, ath_keygen and
