@@ -14,6 +14,7 @@ package ath_pkg;
   localparam int unsigned MERGE_WAYS = 8;
   localparam int unsigned BYPASS_DEPTH = 32;
   localparam int unsigned PACKET_MAX = 16;
+  localparam int unsigned N_RAY_INPUTS = 2;
 
   // Stream formats
   localparam int unsigned TDATA_W = 256;
@@ -338,6 +339,9 @@ package ath_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CTX_QUOTA = 12'h14;
   localparam logic [APB_ADDR_W-1:0] REG_CTX_OCC = 12'h18;
   localparam logic [APB_ADDR_W-1:0] REG_CTX_KEY = 12'h1C;
+  localparam int unsigned CTX_CFG_BYPASS_BIT = 0;
+  localparam int unsigned CTX_CFG_PORT_BIT = 1;
+  localparam int unsigned CTX_CFG_STATE_LSB = 4;
 
   // Treelet table: TREE_LO at 0x300 + 8 * entry, TREE_HI at 0x304 + 8 * entry
   localparam logic [APB_ADDR_W-1:0] REG_TREE_BASE = 12'h300;
@@ -373,12 +377,14 @@ package ath_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_CLOSE_BINS = 12'h25C;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_CLOSE_TIMEOUT = 12'h264;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_HIT_OUT_STALL = 12'h268;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_RAYS_IN1 = 12'h26C;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_IN1_STALL = 12'h270;
   localparam int unsigned REG_CNT_INDEX_W = 5;  // words 0x200 to 0x27C
 
   // ID: "AT", then the release as major and minor version
   localparam logic [15:0] ID_CODE = 16'h4154;
   localparam logic [7:0] ID_MAJOR = 8'd1;
-  localparam logic [7:0] ID_MINOR = 8'd4;
+  localparam logic [7:0] ID_MINOR = 8'd5;
   localparam logic [31:0] ID_VALUE = {ID_CODE, ID_MAJOR, ID_MINOR};
 
   // Interrupt status bits
@@ -392,7 +398,8 @@ package ath_pkg;
   localparam int unsigned IRQ_NAN_RAY = 13;
   localparam int unsigned IRQ_STRAY_B = 14;  // write response with no write burst due
   localparam int unsigned IRQ_STRAY_R = 15;  // read beat with no read burst due
-  localparam int unsigned IRQ_W = 16;
+  localparam int unsigned IRQ_WRONG_PORT = 16;  // ray on the input that does not own its context
+  localparam int unsigned IRQ_W = 17;
 
   // Register reset values
   localparam logic [BATCH_LEN_W-1:0] THRESHOLD_RESET = 11'd1024;

@@ -80,9 +80,11 @@
 #define ATH_RSU_CNT_HIT_CLOSE_BINS      0x25Cu
 #define ATH_RSU_CNT_HIT_CLOSE_TIMEOUT   0x264u
 #define ATH_RSU_CNT_HIT_OUT_STALL   0x268u
+#define ATH_RSU_CNT_RAYS_IN1        0x26Cu
+#define ATH_RSU_CNT_IN1_STALL       0x270u
 
-/* ID: block code, major and minor version (release 1.4, both builds) */
-#define ATH_RSU_ID_VALUE            0x41540104u
+/* ID: block code, major and minor version (release 1.5, both builds) */
+#define ATH_RSU_ID_VALUE            0x41540105u
 #define ATH_RSU_ID_CODE_SHIFT       16u
 #define ATH_RSU_ID_CODE_MASK        0xFFFF0000u
 #define ATH_RSU_ID_CODE             0x4154u
@@ -189,7 +191,8 @@
 #define ATH_RSU_IRQ_NAN_RAY          0x00002000u
 #define ATH_RSU_IRQ_STRAY_B          0x00004000u
 #define ATH_RSU_IRQ_STRAY_R          0x00008000u
-#define ATH_RSU_IRQ_MASK             0x0000FFFFu
+#define ATH_RSU_IRQ_WRONG_PORT       0x00010000u
+#define ATH_RSU_IRQ_MASK             0x0001FFFFu
 #define ATH_RSU_IRQ_STATUS_RESET     0u
 #define ATH_RSU_IRQ_ENABLE_RESET     0u
 
@@ -212,6 +215,8 @@
 
 /* CTX_CFG */
 #define ATH_RSU_CTX_CFG_BYPASS       0x00000001u
+/* Owning ray input; changed only while the context is DISABLED, holds no slot and no hit */
+#define ATH_RSU_CTX_CFG_PORT         0x00000002u
 #define ATH_RSU_CTX_CFG_STATE_SHIFT  4u
 #define ATH_RSU_CTX_CFG_STATE_MASK   0x00000030u
 #define ATH_RSU_CTX_CFG_RESET        0u
