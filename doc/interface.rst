@@ -1,12 +1,13 @@
 Atherstone-RSU interface specification
 ======================================
 
-Atherstone-RSU sits between the shaders and the traversal unit. It takes one ray per
-cycle, keeps the ray's 282-bit payload in one of 2,048 slots and sorts only a 46-bit
+Atherstone-RSU sits between the shaders and the traversal unit. It takes up to one ray
+per cycle from one or two shader clusters, keeps the ray's 282-bit payload in one of 2,048 slots and sorts only a 46-bit
 pair of key and slot number. A build with the FP16 payload option keeps the ray's floats
 as binary16 instead, in 154 bits per slot (see `FP16 payload option`_). Sorted rays
 leave in packets of up to 16 that share a context, a direction octant and, optionally, a
-Morton-code prefix. This document specifies everything that can be seen at the ports and
+Morton-code prefix. Two clusters can share one block, each with its own ray input (see
+`Ray inputs`_). This document specifies everything that can be seen at the ports and
 in the registers. The units inside are described in ``doc/design``.
 
 Clock and reset
@@ -22,7 +23,8 @@ FIFO pointer, and every register field goes to its reset value. Slot and key mem
 not cleared, because they are never read before they are written. Every ray in flight at
 reset is lost, and the testbench models reset with the block.
 
-From the first rising edge with ``i_rst_n`` low, ``o_ray_tready``, ``o_pkt_tvalid``,
+From the first rising edge with ``i_rst_n`` low, ``o_ray_tready``, ``o_ray1_tready``,
+``o_pkt_tvalid``,
 ``o_hit_tready``, ``o_hitpkt_tvalid``, ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq`` and
 every AXI4 valid and ready output
 (``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_arvalid``, ``o_axi_bready``,
@@ -38,7 +40,10 @@ and the first hit can be taken at edge 7.
 A transfer at the first edge with ``i_rst_n`` low still takes place at the port, because
 the block itself is reset only at the next edge, and whatever it carried in is lost to
 the reset. The block is still in reset in the first cycle after reset, so nothing is
-counted in that cycle. A ray offered then counts no input stall. An APB access whose
+counted in that cycle. A ray offered then on either input counts no input stall. Both ray
+inputs follow the same rules, so neither accepts a transfer while the logic behind it is
+in reset, and a ray offered on each input in the first cycle after reset is taken at the
+next edge at the earliest. An APB access whose
 access phase starts in that cycle is decoded in the second cycle and completes in the
 third.
 
@@ -77,6 +82,22 @@ Ports
      - in
      - 26
      - Ray ID, context and flags
+   * - ``i_ray1_tvalid``
+     - in
+     - 1
+     - Ray input 1, AXI4-Stream slave. Tied low where one cluster drives the block
+   * - ``o_ray1_tready``
+     - out
+     - 1
+     -
+   * - ``i_ray1_tdata``
+     - in
+     - 256
+     - As ``i_ray_tdata``
+   * - ``i_ray1_tuser``
+     - in
+     - 26
+     - As ``i_ray_tuser``
    * - ``o_pkt_tvalid``
      - out
      - 1
@@ -97,6 +118,10 @@ Ports
      - out
      - 1
      - Last ray of a packet
+   * - ``o_pkt_tdest``
+     - out
+     - 1
+     - Ray input that owns the packet's context (CTX_CFG.PORT), see `Packets`_
    * - ``i_hit_tvalid``
      - in
      - 1
@@ -133,6 +158,10 @@ Ports
      - out
      - 1
      - Last hit of a hit packet
+   * - ``o_hitpkt_tdest``
+     - out
+     - 1
+     - Ray input that owns the hit packet's context, see `Hit packets`_
    * - ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``
      - in
      - 1 each
@@ -174,9 +203,10 @@ Ports
        ``arburst``, ``arcache``, ``arprot``, ``rid``, ``rdata``, ``rresp``,
        ``rlast``
 
-All four streams follow AXI4-Stream rules. A transfer happens in a cycle with valid and
+All six streams follow AXI4-Stream rules. A transfer happens in a cycle with valid and
 ready both high, the data is held while valid is high and ready is low, and the block
-never waits for ready before raising valid. The ray and hit inputs have no TLAST.
+never waits for ready before raising valid. The ray and hit inputs have no TLAST, and
+TDEST is held with its beat like TDATA.
 
 Port timing
 ~~~~~~~~~~~
@@ -197,14 +227,16 @@ of the clock period. ``make elab`` checks this on the synthesis view.
    * - ``o_axi_awid``, ``o_axi_awsize``, ``o_axi_awburst``, ``o_axi_awcache``,
        ``o_axi_awprot``, ``o_axi_wstrb`` and the matching ``o_axi_ar*`` fields
      - Constants
-   * - ``o_pkt_tvalid``, ``o_pkt_tdata``, ``o_pkt_tuser``, ``o_pkt_tlast``
+   * - ``o_pkt_tvalid``, ``o_pkt_tdata``, ``o_pkt_tuser``, ``o_pkt_tlast``,
+       ``o_pkt_tdest``
      - Logic from flip-flops only: the read mux of the dispatch output buffer, with
        ``o_pkt_tvalid`` gated by the reset flip-flop and ``o_pkt_tlast`` by
        ``o_pkt_tvalid``
-   * - ``o_ray_tready``
-     - Logic from flip-flops only: input buffer room and the input arbiter, gated by the
-       reset flip-flop
-   * - ``o_hitpkt_tvalid``, ``o_hitpkt_tdata``, ``o_hitpkt_tuser``, ``o_hitpkt_tlast``
+   * - ``o_ray_tready``, ``o_ray1_tready``
+     - Logic from flip-flops only: room in the input's own buffer, gated by the reset
+       flip-flop
+   * - ``o_hitpkt_tvalid``, ``o_hitpkt_tdata``, ``o_hitpkt_tuser``, ``o_hitpkt_tlast``,
+       ``o_hitpkt_tdest``
      - Logic from flip-flops only: the hit drain's output register, with
        ``o_hitpkt_tvalid`` gated by the reset flip-flop and ``o_hitpkt_tlast`` by
        ``o_hitpkt_tvalid``
@@ -750,7 +782,7 @@ Each of the four contexts is in one of four states, readable in STATUS and CTX_C
      - Diverted to the save writer
 
 Every context is DISABLED after reset. A ray is admitted or discarded by its context's
-state when it reaches the head of the input buffer, which is one cycle after its
+state when it reaches the head of its input's buffer, which is one cycle after its
 handshake at the earliest, and the state is checked again in every cycle that the ray
 waits there for a slot. So a ray of a disabled context accepted in the cycle before an
 ENABLE takes effect can be admitted. A discarded ray never takes a slot, increments
@@ -805,28 +837,14 @@ except setting IRQ_STATUS.CMD_ERROR.
 FLUSH ignores the context field. A SAVE, RESTORE or DISABLE can also be refused by the
 rules of `Save and restore`_.
 
-A close marker enters the ray stream at the input behind every ray accepted before it,
-so it can never overtake a ray already inside the block. When it reaches the batch
-unit it closes the open batch, unless the batch is empty, in which case the marker is
-dropped with no close. Markers wait in the context unit until the input takes them, in
-command order. A FLUSH issued while an earlier flush marker still waits is merged with
-it, and a FLUSH in the cycle in which the input takes the waiting flush marker sends a
-marker of its own. No accepted command loses its marker, however long the input holds
-the markers off.
-
-The marker of a FLUSH, ABORT or SAVE decoded in cycle d is offered to the input from
-cycle d+2, or later if markers of earlier commands wait ahead of it. The input takes the
-stream, restore and marker sources round robin, one per cycle, and the source after the
-last winner goes first: after a stream ray the order is restore, marker, stream, after a
-restored ray it is marker, stream, restore, and after a marker it is stream, restore,
-marker. Nothing is taken in a cycle in which the two-entry input buffer is full. The
-rays accepted at the stream input before the cycle in which the input takes the marker
-are ahead of it, no ray is accepted in that cycle, and the later rays are behind it. So
-every ray accepted in cycle d+1 or earlier, the decode cycle and the cycle before it
-included, is ahead of the marker. For example, with a ray offered in every cycle, no
-restore running, room in the buffer and a stream ray as the last winner, the input takes
-the marker in cycle d+2 with ``o_ray_tready`` low. The rays accepted up to cycle d+1 are
-ahead of it and the rays accepted from cycle d+3 are behind it.
+A close marker enters the ray stream at the input behind the rays accepted before it that
+it must follow (see `Close markers at the input`_), so it never overtakes one of them.
+When it reaches the batch unit it closes the open batch, unless the batch is empty, in
+which case the marker is dropped with no close. Markers wait in the context unit until
+the input's marker head takes them, in command order. A FLUSH issued while an earlier
+flush marker still waits in the context unit is merged with it, and a FLUSH in the cycle
+in which the marker head takes the waiting flush marker sends a marker of its own. No
+accepted command loses its marker, however long the input holds the markers off.
 
 An aborting context returns to DISABLED and sets IRQ_STATUS.ABORT_DONE for it when all
 of these hold in one cycle: its close marker has passed the input into the key
@@ -834,7 +852,7 @@ pipeline, it holds no slot (CTX_OCC is 0), dispatch holds none of its rays, no
 restore into it is still draining, and it holds no hit (see `Contexts and the hit
 path`_). A context that turned to ABORTING through a save error completes with
 SAVE_ERROR instead (see `Save and restore`_). A ray of the context that was
-accepted at the input but has no slot yet when the abort arrives is discarded. Rays of
+accepted at an input but has no slot yet when the abort arrives is discarded. Rays of
 the context that are inside the block are dropped at dispatch, and the open batch is
 closed by the standing cause (see `Batches`_), so an abort always completes with the
 timeout disabled.
@@ -860,12 +878,101 @@ context c gets a slot when
   still reserved by the other contexts.
 
 The slots still reserved by context d are max(0, MIN[d] - CTX_OCC[d]), counted only for
-contexts that are ACTIVE or SAVING. A ray that cannot get a slot waits at the input, and
-the stream stalls behind it, in order. Quota writes with a minimum above the maximum, a
+contexts that are ACTIVE or SAVING. A ray that cannot get a slot waits at the head of its
+input's buffer, and that input stalls behind it, in order. Rays of the other input,
+restored rays and markers of other contexts go past it (see `Ray inputs`_). Quota writes with a minimum above the maximum, a
 maximum of 0, a maximum above 2048, or minimums summing to more than 1024 over the four
 contexts are refused with PSLVERR, so a context running alone can always fill a full
 batch. A quota written below a context's current occupancy takes no slot away. Its
 next rays wait until enough slots have been freed.
+
+Ray inputs
+----------
+
+The block has two ray inputs, input 0 (``i_ray_*``) and input 1 (``i_ray1_*``), so that
+two shader clusters can share one block and with it one store, one sort path and one hit
+path. The block takes up to one ray per cycle from both inputs together, twice what the
+sort path sustains. Each input has its own two-entry buffer, and its TREADY depends only
+on the room in that buffer and on the reset. An integration with one cluster ties
+``i_ray1_tvalid`` low.
+
+Every context belongs to one input, given by CTX_CFG.PORT (reset 0). Two clusters number
+their rays independently, so the pair (context, ray ID) names a ray at every later
+interface, packets, saves and hits alike, only because no context takes rays from both
+inputs. A write that changes PORT is refused unless the context is DISABLED and holds no
+slot and no hit (see `Registers`_). The block cannot see hits that the traversal unit
+still owes for rays it has already output, so software must change PORT only after the
+traversal unit has returned every hit of the context's rays. Both packet outputs carry
+the owner of each packet's context in TDEST (see `Packets`_ and `Hit packets`_).
+
+A ray that arrives on the input that does not own its context is accepted and discarded
+at the head of that input's buffer, whatever the context's state. It counts in
+CNT_RAYS_DROPPED and sets IRQ_STATUS.RAY_DROPPED and IRQ_STATUS.WRONG_PORT, and it never
+takes a slot. Restored records belong to no input and are never discarded for their port.
+
+Heads and arbitration
+~~~~~~~~~~~~~~~~~~~~~
+
+A ray accepted in cycle t is in its input's buffer from cycle t+1, and the oldest entry of
+each buffer is that input's head. Two more heads sit beside them. The restore head holds
+one restored record (see `Restore`_) and the marker head holds one close marker. Each
+takes a new record or marker from the context unit by handshake when it is empty, and
+what it takes in cycle t is judged from cycle t+1.
+
+In every cycle each head decides whether it can move:
+
+* A ray to discard can always move. This is a ray whose context is DISABLED or ABORTING,
+  or a ray at an input head whose context the other input owns. It waits for no slot,
+  quota, marker or room.
+* Any other ray can move when its context may take a slot by the rules of `Quotas`_, the
+  free list holds a slot and the stage behind the heads has room. It takes a slot as it
+  moves.
+* A marker can move when every ray that it must follow has moved (see
+  `Close markers at the input`_) and the stage behind the heads has room.
+
+One head moves per cycle. The heads that can move are taken round robin in the cyclic
+order input 0, input 1, restore, marker, starting with the head after the one that moved
+last. After reset the marker counts as the last, so input 0 comes first. For example,
+after a ray of input 0 moves, the order is input 1, restore, marker, input 0. So a head
+that can move in every cycle moves within four cycles, and with both inputs sending at
+full rate and nothing else to move, each input gets every second move.
+
+A ray that waits for a slot or quota holds up only its own input, whose buffer then fills
+and drops that input's TREADY. The other input, restored rays and markers go past it, so
+a cluster that has used up its context's quota never stalls the other cluster. The one
+exception is a FLUSH, below.
+
+Close markers at the input
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A marker taken into the marker head in cycle t must follow some of the rays that are in
+the two input buffers and the restore head in cycle t and do not move in that cycle. A
+FLUSH marker follows all of them. An ABORT or SAVE marker follows only the rays of its
+own context. The marker moves only after every ray that it must follow has moved. Rays
+accepted in cycle t or later, and records taken into the restore head in cycle t or
+later, may move before or after the marker, as the round robin takes them. This is enough
+for every command: a flush covers what came before it, rays of an aborting context are
+discarded wherever they are, and rays of a saving context are diverted in whichever batch
+they land.
+
+The marker of a FLUSH, ABORT or SAVE decoded in cycle d is offered to the marker head
+from cycle d+2, or later if the marker head is busy or markers of earlier commands wait
+ahead of it. So every ray accepted in cycle d+1 or earlier, the decode cycle and the cycle
+before it included, is ahead of the marker if the marker must follow it. Neither TREADY
+drops when a marker is taken. For example, take input 0 sending a ray in every cycle,
+each ray moving with a slot in the cycle after its handshake, input 1 and the restore
+engine idle, and an empty marker head. A FLUSH decoded in cycle d is taken into the
+marker head in cycle d+2, while the ray accepted in d+1 moves, and ``o_ray_tready`` stays
+high. The marker moves in d+3, because after an input-0 move the marker comes before
+input 0, and the ray accepted in d+2 moves in d+4, behind the marker. That one cycle
+without an input-0 move fills the buffer, so ``o_ray_tready`` is low in cycle d+4 and the
+rays accepted from d+5 on move again one per cycle.
+
+A marker waits with the rays that it follows. An ABORT or SAVE marker waits only for rays
+of its own context, so it may move ahead of earlier rays of other contexts. A FLUSH,
+however, follows every earlier ray, so it waits for a ray that its quota holds at either
+input, and the markers of later commands wait behind it in command order. Software that
+shares a block between two clusters sets quotas with this in mind.
 
 Batches
 -------
@@ -888,8 +995,9 @@ these causes holds, listed in priority order for the close counters:
    * - STANDING
      - The batch holds a ray of a context that is ABORTING or SAVING
    * - PRESSURE
-     - FREE_COUNT is at or below WATERMARK, or a ray waits at the input for a slot or
-       quota
+     - FREE_COUNT is at or below WATERMARK, or a ray of a context c waits at an input
+       head or the restore head for a slot or quota while the open batch holds a ray of c
+       and no ray has joined the open batch for 16 cycles (see below)
    * - TIMEOUT
      - TIMEOUT is not 0, and TIMEOUT cycles have passed while the batch was filling
        the sort memory, counted from its first ray
@@ -901,6 +1009,17 @@ its timer does not run. One pressure episode therefore closes one batch, never a
 string of one-ray batches. An empty batch is never closed.
 
 Each close increments one close counter by its highest-priority cause.
+
+The wait term of PRESSURE is judged in each cycle t. It holds when a ray of context c waits
+in cycle t for a slot or quota, the open batch holds a ray of c, and no ray has joined the
+open batch in cycles t-15 to t. So with the last ray joining the open batch in cycle L and
+the wait standing, the batch closes on PRESSURE in cycle L+16, and ``ev_close`` pulses in
+cycle L+17. A batch that keeps growing closes on FILL or TIMEOUT instead, so a context
+held at its maximum on one input does not close every batch of the other input. Closing a
+batch is only needed for c to get a slot when the batch has stopped growing, and then the
+rule closes it. A wait for an empty free list is covered by the watermark, because a
+FREE_COUNT of 0 is at or below every legal WATERMARK. With one input, a wait stalls the
+input, so the open batch closes 16 cycles after its last ray.
 
 While bank 0 of the sort memory still holds a closed batch that pass 1 has not read,
 the open batch cannot enter it. Its rays then wait in the short queues in front of the
@@ -946,6 +1065,11 @@ that cycle. A state that changes at the end of cycle n therefore decides the ray
 from cycle n+1 on. Dispatch frees a ray's slot once its payload has been read, and a
 dropped ray's slot without a read, in the order the rays were taken. It never waits on
 the input side. Every drop counts in CNT_RAYS_DROPPED.
+
+``o_pkt_tdest`` is CTX_CFG.PORT of the ray's context in the cycle of its fate decision.
+Every beat keeps the TDEST of its own decision, so a PORT write after the decision does not
+change it, and TDEST is constant over a packet because a packet never spans two contexts.
+One traversal unit can ignore TDEST. A pair with two traversal units routes on it.
 
 Example with PREFIX 0: sorted rays with (context, octant) of (0,1) × 20, then (0,2) × 3
 give packets of 16, 4 and 3 rays. With PREFIX 3, rays whose Morton codes are 0x0000_0000,
@@ -1079,19 +1203,20 @@ Restore
 ~~~~~~~
 
 RESTORE into an ACTIVE context reads RESTORE_COUNT records from RESTORE_ADDR in order
-and feeds them to the input's restore port, which shares the input with the stream
-round robin. A record is offered to the input once its three beats have arrived, with
-its context field replaced by the target context. RESTORE clears RESTORE_RECORDS,
-which then counts the records taken by the input. Because the target cannot be
+and feeds them to the input's restore head, which takes its turn with the two ray inputs
+and the markers (see `Heads and arbitration`_). A record is offered to the restore head
+once its three beats have arrived, with its context field replaced by the target context.
+RESTORE clears RESTORE_RECORDS, which then counts the records taken by the restore head. Because the target cannot be
 disabled or saved while the restore runs, every record taken is admitted, unless an
 ABORT of the target stops the restore, when a record taken shortly before the abort can
 still be discarded at the input like any other ray of an aborting context. The restore
 completes when every record has been taken, and then sets RESTORE_DONE. A RESTORE with
 RESTORE_COUNT 0 completes in the cycle after the command.
 
-RESTORE_DONE means that the input has taken every record, not that every record has a
-slot. The last records can still wait in the input for a slot, and like stream rays
-they are admitted or discarded by the target's state when they reach the input head.
+RESTORE_DONE means that the restore head has taken every record, not that every record
+has a slot. The last record can still wait in the restore head for a slot, and like
+stream rays it is admitted or discarded by the target's state in the cycles it waits
+there, from the cycle after it was taken.
 So a DISABLE or ABORT issued right after RESTORE_DONE discards them with the context's
 other rays, and a SAVE saves them.
 
@@ -1105,11 +1230,11 @@ number admitted, so software can resume the restore from that record.
 ABORT of the restore's target stops the restore. The reader issues no new burst,
 discards the records in its buffer and drains and discards the beats still due. Here
 the cycle of the ABORT is the cycle in which the context unit decides it, d+1 for a CMD
-write decoded in cycle d. A record on offer to the input can still be taken in the cycle
-of the ABORT. It then enters the input ahead of the abort marker and is discarded there,
-because its context is ABORTING by the time it reaches the input head. From the next
-cycle no record of the stopped restore is offered. An ABORT in the cycle in which the
-input takes the last record also stops the restore, because the command sees the restore
+write decoded in cycle d. A record on offer can still be taken into the restore head in
+the cycle of the ABORT. It is judged from the next cycle, when its context is ABORTING,
+so it is discarded, and the abort marker follows it. From the next cycle no record of
+the stopped restore is offered. An ABORT in the cycle in which the restore head takes the
+last record also stops the restore, because the command sees the restore
 still running. An ABORT decoded in that cycle is decided one cycle later, after the
 restore has completed, so the restore sets RESTORE_DONE and the ABORT acts as an
 ordinary one. The
@@ -1247,7 +1372,9 @@ output. The drain holds each output beat until the fate of the next hit is known
 drop still ends the packet before it with TLAST and no packet is left open.
 
 The drain takes a hit in the cycle its store read returns, and decides its fate from the
-context state of that cycle. For a command decoded in cycle d, a hit taken in cycle d+1
+context state of that cycle. ``o_hitpkt_tdest`` is CTX_CFG.PORT of the hit's context in
+that cycle, kept with the beat, and constant over a hit packet, so hit packets can be
+returned to the cluster whose rays they answer. For a command decoded in cycle d, a hit taken in cycle d+1
 or earlier has the fate of the state before the command, and a hit taken from d+2 has
 the fate of the new state. The drain holds at most four hits whose fate is decided and
 that have not yet left, so at most four hits of a context leave the hit output after
@@ -1323,7 +1450,7 @@ ignored on writes.
      - ID
      - RO
      - [31:16] block code 0x4154 ("AT"), [15:8] major version, [7:0] minor version.
-       Release 1.4 reads 0x4154_0104 in both builds
+       Release 1.5 reads 0x4154_0105 in both builds
    * - 0x004
      - CTRL
      - WO
@@ -1396,11 +1523,13 @@ ignored on writes.
        [9] SAVE_ERROR. [10] RESTORE_ERROR. [11] CMD_ERROR. [12] RAY_DROPPED, set by
        every ray counted in CNT_RAYS_DROPPED. [13] NAN_RAY, set by every ray counted in
        CNT_NAN_RAYS. [14] STRAY_B, a write response with no write burst due.
-       [15] STRAY_R, a read beat with no read burst due (see `Bursts`_). Reset 0
+       [15] STRAY_R, a read beat with no read burst due (see `Bursts`_). [16] WRONG_PORT,
+       set by every ray discarded because it arrived on the input that does not own its
+       context (see `Ray inputs`_). Reset 0
    * - 0x048
      - IRQ_ENABLE
      - RW
-     - [15:0], reset 0
+     - [16:0], reset 0
    * - 0x04C
      - FREE_COUNT
      - RO
@@ -1417,7 +1546,11 @@ ignored on writes.
    * - 0x100 + 0x20 × c
      - CTX_CFG
      - RW
-     - [0] BYPASS, reset 0. [5:4] STATE of context c, read only (writes ignored)
+     - [0] BYPASS, reset 0. [1] PORT, the ray input that owns context c, reset 0. [5:4]
+       STATE of context c, read only (writes ignored). A write that changes PORT is
+       refused with PSLVERR, and changes nothing, unless in its decode cycle context c is
+       DISABLED, CTX_OCC of c is 0 and HIT_HELD of c is 0. A write that keeps PORT may
+       change BYPASS in any state
    * - 0x104 + 0x20 × c
      - CTX_EXP
      - RW
@@ -1446,7 +1579,7 @@ ignored on writes.
    * - 0x200
      - CNT_RAYS_IN
      - RO
-     - Rays admitted, from the stream and from restore
+     - Rays admitted, from both inputs and from restore
    * - 0x204
      - CNT_RAYS_OUT
      - RO
@@ -1490,7 +1623,7 @@ ignored on writes.
    * - 0x22C
      - CNT_IN_STALL
      - RO
-     - Cycles with ray TVALID high and TREADY low
+     - Cycles with ``i_ray_tvalid`` high and ``o_ray_tready`` low (input 0)
    * - 0x230
      - CNT_OUT_STALL
      - RO
@@ -1529,6 +1662,14 @@ ignored on writes.
      - CNT_HIT_OUT_STALL
      - RO
      - Cycles with hit packet TVALID high and TREADY low
+   * - 0x26C
+     - CNT_RAYS_IN1
+     - RO
+     - Rays admitted from input 1
+   * - 0x270
+     - CNT_IN1_STALL
+     - RO
+     - Cycles with ``i_ray1_tvalid`` high and ``o_ray1_tready`` low (input 1)
    * - 0x300 + 8 × i
      - TREE_LO[i]
      - RW
@@ -1609,16 +1750,16 @@ CNT_RAYS_OUT read in an access decoded in cycle d+10 holds 9.
 
    * - Counters
      - Cycle of the event
-   * - CNT_RAYS_IN, CNT_NAN_RAYS, CNT_RAYS_RESTORED
-     - The ray takes a slot at the head of the input buffer
+   * - CNT_RAYS_IN, CNT_RAYS_IN1, CNT_NAN_RAYS, CNT_RAYS_RESTORED
+     - The ray takes a slot as it moves from its input head or the restore head
    * - CNT_RAYS_OUT, CNT_PACKETS, CNT_FULL_PACKETS
      - The beat's handshake on the packet output
    * - CNT_RAYS_DROPPED
-     - The ray is discarded at the head of the input buffer, or dispatch frees the slot
+     - The ray is discarded as it moves from its head, or dispatch frees the slot
        of a dropped ray
    * - CNT_CLOSE_*
      - The ``ev_close`` pulse of the close
-   * - CNT_IN_STALL, CNT_OUT_STALL, CNT_HIT_OUT_STALL
+   * - CNT_IN_STALL, CNT_IN1_STALL, CNT_OUT_STALL, CNT_HIT_OUT_STALL
      - The stalled cycle at the port
    * - CNT_RAYS_SAVED
      - The handshake of the record's last W beat
@@ -1653,7 +1794,11 @@ first decisions that use it. A ray that has already used a value keeps it.
        is inside the block when it takes effect
    * - CTX_CFG.BYPASS
      - For rays that leave the key pipeline for the batch unit in cycle d+1 or later,
-       which includes every ray accepted at the input after cycle d
+       which includes every ray accepted at either input after cycle d
+   * - CTX_CFG.PORT
+     - For the decisions at the input heads and the fate decisions of dispatch and the hit
+       drain from cycle d+1. A write is accepted only while the context is disabled and
+       holds no slot and no hit
    * - CTX_QUOTA
      - For slot grants from cycle d+2. A ray that gets its slot in cycle d+1 is judged
        by the old quota. If the write changes MIN, a ray gets a slot in cycle d+2 only if
@@ -1708,8 +1853,16 @@ Where requests meet
    * - Dispatch reads a slot whose payload write is still waiting in the store, or
        whose write is accepted in the same cycle as the read
      - The read returns the new payload
-   * - The stream and restore both offer a ray
-     - Round robin between the two
+   * - Rays at both input heads, a restored record and a marker can move in one cycle
+     - One moves, taken round robin (see `Heads and arbitration`_)
+   * - Both inputs offer a ray in one cycle
+     - Both are accepted if their buffers have room. Each input's TREADY depends only on
+       its own buffer
+   * - A ray at one input waits for quota while the other input sends
+     - The other input's rays go past it. A FLUSH marker taken after the wait began waits
+       for the ray
+   * - A CTX_CFG write changes PORT while rays of the context are in an input buffer
+     - Only possible while the context is DISABLED, so those rays are discarded either way
    * - A configuration write while rays of the context are inside
      - Later decisions use the new value, as in `Configuration changes`_
    * - THRESHOLD written below the open batch's count
@@ -1737,7 +1890,11 @@ Performance
      - Condition
    * - At least 0.45 rays per cycle
      - 16,384 rays from random contexts at full input rate, threshold 1024, no
-       output backpressure. The ceiling is 0.5, because one tree runs both passes
+       output backpressure. The ceiling is 0.5, because one tree runs both passes. This
+       holds with input 1 idle and with both inputs at full rate with the contexts split
+       between them
+   * - At least 45% of the admissions for each input
+     - Both inputs at full rate as above
    * - Every ray dispatched within 3,500 cycles of its batch closing
      - No backpressure on the packet output or the save writer, and no save delaying
        the batch's dispatch (see `Dispatch during a save`_)
@@ -1789,8 +1946,8 @@ testbench can check invariants that the ports cannot show. They keep their names
    * - ``ctx_state[c]`` (``ath_pkg::ctx_state_e``)
      - State of context c in this cycle, as STATUS shows it in the same cycle
    * - ``ev_ray_in``, ``ev_restored``, ``ev_drop_in``
-     - One-cycle pulses of the decision at the head of the input buffer, in the cycle the
-       counter table gives. ``ev_ray_in`` is high when a ray takes a slot, with
+     - One-cycle pulses of the move of a ray from an input head or the restore head, in the
+       cycle the counter table gives. ``ev_ray_in`` is high when a ray takes a slot, with
        ``ev_restored`` also high for a restored record, and ``ev_drop_in`` when a ray is
        discarded. At most one of ``ev_ray_in`` and ``ev_drop_in`` is high in a cycle
    * - ``kg_in_valid``, ``kg_in_ready``, ``kg_in_data`` (``ath_pkg::kg_in_t``)
