@@ -6,7 +6,8 @@ worked concrete cases through it. A second review of the plan added three cases 
 save and restore. Rows 15 and 16 came later, one from working a save through the
 input buffer while the engines were designed and one from the synthesis timing report.
 Rows 17 and 18 came from directed cases added to the context unit's testbench after
-the design was complete. Row 21 came from a read of the RTL against the specification.
+the design was complete. Row 21 came from a read of the RTL against the specification. Rows P1 to P6 came from the
+review of the second ray input's plan.
 Every fault is listed below with its fix and the test or run that covers it. Test names are the ``+test=`` names of the top-level
 testbench (``make test``) or unit tests (``make test-<unit>``).
 
@@ -494,3 +495,62 @@ are the top-level tests run on that build (``make top16-test-NAME``) and the uni
        the unrounded box matches. The specification gives the rule beside the driver's
        other conversion rules.
      - ``fp16_treelet_faces`` (FP16 build)
+   * - P1
+     - Context 0 on input 0 with MAX 64, contexts 1 to 3 on input 1, both inputs at full
+       rate, THRESHOLD 1024. Context 0 gets its freed slots back at once, so it has a ray
+       in every open batch and waits again within tens of cycles. If PRESSURE counted its
+       wait whenever the batch holds one of its rays, every batch would close on PRESSURE
+       at 100 to 200 rays, and input 1 would fall to about 0.25 rays per cycle.
+     - High
+     - A wait of context c counts as PRESSURE only while the open batch holds a ray of c
+       and no ray has joined it for 16 cycles. A growing batch closes on FILL or TIMEOUT,
+       and a batch that has stopped growing closes 16 cycles after its last ray.
+     - ``dual_pressure_other_input`` (no PRESSURE close with input 1 at full rate, then
+       the close 16 cycles after the last ray with input 1 stopped),
+       ``dual_pressure_single`` and ``test-ath_batch``
+   * - P2
+     - A marker taken straight from the context unit's register. FLUSH 1's marker waits
+       for a quota-held ray a, ray b is accepted behind it, FLUSH 2 is merged into the
+       waiting marker, the marker moves after a and before b, and b sits in a batch that
+       nothing closes (TIMEOUT 0).
+     - High
+     - The input loads a one-marker head by handshake and sets the follow bits in that
+       cycle. The context unit's FLUSH merge window ends at the handshake, so FLUSH 2
+       sends a marker of its own.
+     - ``dual_flush_twice``
+   * - P3
+     - A restored record taken straight from the context unit and judged in the same
+       cycle. An ABORT of the restore's target decided in that cycle does not discard it,
+       so it takes a slot and counts in CNT_RAYS_IN and CNT_RAYS_RESTORED, and
+       RESTORE_DONE comes later.
+     - Medium
+     - The input loads a one-record restore head by handshake and judges it from the next
+       cycle, so the cycle rules for restored records hold as before.
+     - ``abort_restore`` (unchanged) and ``dual_abort_restore``
+   * - P4
+     - Context 0 on input 0 waits about 1,200 cycles for its quota. A SAVE of context 2
+       on input 1, holding no slot, sets its marker bit on input 0's head, so SAVE_DONE
+       comes after 1,200 cycles instead of about 10, and every later marker of the other
+       cluster queues behind it.
+     - Medium
+     - ABORT and SAVE markers follow only entries of their own context. A FLUSH still
+       follows every entry, and the specification states that it waits for a quota-held
+       ray on either input.
+     - ``dual_abort_save_other_waits``
+   * - P5
+     - Context 2's last rays leave with TDEST 0. CTX_OCC and HIT_HELD read 0 while the
+       traversal unit still works on them, software moves the context to input 1, and
+       the late hits leave with TDEST 1 to the other cluster.
+     - Medium
+     - The block cannot see hits that the traversal unit still owes. The specification
+       requires software to change PORT only after every hit of the context's rays has
+       returned, and a hit takes its TDEST from PORT at the drain's fate decision.
+     - ``dual_hit_port_change``
+   * - P6
+     - The planned proof property "a head that can move moves within four cycles" is
+       false with one free slot: input 0 takes it, and input 1 then cannot move until a
+       slot is freed.
+     - Low
+     - The property reads "a head that can move in every cycle moves within four
+       cycles".
+     - The SymbiYosys proof of the input arbiter and marker rule (``make formal``)
