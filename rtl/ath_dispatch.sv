@@ -1,9 +1,7 @@
-// Packetizer between the pass-2 stream, the bypass FIFO and the packet and save outputs. Each ray
-// waits in a one-entry hold stage until the next ray of its source decides its TLAST, then goes down
-// a fixed-latency payload read pipe, where its slot is freed, into a beat buffer that feeds both
-// outputs in order. While a batch streams, a bypass packet may start after every 48 sorted rays.
-// In the FP16 build the store returns binary16 payloads, which are widened to singles on their
-// way into the beat buffer.
+// Packetizer from the pass-2 stream and the bypass FIFO to the packet and save outputs. A ray's
+// fate and TDEST are fixed in the cycle it is taken, and it waits in a one-entry hold stage until
+// the next ray of its source decides its TLAST. It then goes down the payload read pipe, where its
+// slot is freed, into a beat buffer that feeds both outputs in order.
 module ath_dispatch
   import ath_pkg::*;
 #(
@@ -20,6 +18,7 @@ module ath_dispatch
     input byp_elem_t i_byp_data,
     // configuration and state
     input ctx_state_e i_ctx_state[N_CTX],
+    input logic [N_CTX-1:0] i_ctx_port,
     input logic [4:0] i_prefix_len,
     // payload read
     output logic o_store_rd_valid,
@@ -35,6 +34,7 @@ module ath_dispatch
     input logic i_pkt_ready,
     output payload_t o_pkt_data,
     output logic o_pkt_last,
+    output logic o_pkt_dest,
     // save diversion
     output logic o_save_valid,
     input logic i_save_ready,
@@ -69,11 +69,13 @@ module ath_dispatch
 
   typedef struct packed {
     fate_e fate;
+    logic dest;
     sort_elem_t elem;
   } sort_in_t;
 
   typedef struct packed {
     fate_e fate;
+    logic dest;
     byp_elem_t elem;
   } byp_in_t;
 
@@ -85,6 +87,7 @@ module ath_dispatch
     logic [MORTON_W-1:0] morton;
     slot_t slot;
     fate_e fate;
+    logic dest;
   } hold_t;
 
   typedef struct packed {
@@ -92,6 +95,7 @@ module ath_dispatch
     logic [OCTANT_W-1:0] octant;
     slot_t slot;
     fate_e fate;
+    logic dest;
     logic last;
     logic full;
   } ray_t;
@@ -100,6 +104,7 @@ module ath_dispatch
     logic divert;
     logic last;
     logic full;
+    logic dest;
     logic nan;
     logic [OCTANT_W-1:0] octant;
     logic [CTX_W-1:0] ctx;
@@ -123,7 +128,7 @@ module ath_dispatch
     return nan;
   endfunction
 
-  // Input slices, fate sampled on entry
+  // Input slices, fate and TDEST sampled on entry
   sort_in_t sort_in;
   sort_in_t sort_head;
   logic sort_head_valid;
@@ -136,8 +141,10 @@ module ath_dispatch
   logic take_byp;
 
   assign sort_in.fate = fate_of(i_ctx_state[i_sort_data.pair.key.ctx]);
+  assign sort_in.dest = i_ctx_port[i_sort_data.pair.key.ctx];
   assign sort_in.elem = i_sort_data;
   assign byp_in.fate  = fate_of(i_ctx_state[i_byp_data.ctx]);
+  assign byp_in.dest  = i_ctx_port[i_byp_data.ctx];
   assign byp_in.elem  = i_byp_data;
 
   ath_reg_slice #(
@@ -285,6 +292,7 @@ module ath_dispatch
       hold_nxt.morton = '0;
       hold_nxt.slot = byp_head.elem.slot;
       hold_nxt.fate = byp_head.fate;
+      hold_nxt.dest = byp_head.dest;
     end else if (take_sort) begin
       hold_nxt.bypass = 1'b0;
       hold_nxt.batch_last = sort_head.elem.batch_last;
@@ -293,6 +301,7 @@ module ath_dispatch
       hold_nxt.morton = sort_head.elem.pair.key.morton;
       hold_nxt.slot = sort_head.elem.pair.slot;
       hold_nxt.fate = sort_head.fate;
+      hold_nxt.dest = sort_head.dest;
     end
   end
 
@@ -352,6 +361,7 @@ module ath_dispatch
     ray_leave.octant = hold_r.octant;
     ray_leave.slot = hold_r.slot;
     ray_leave.fate = hold_r.fate;
+    ray_leave.dest = hold_r.dest;
     ray_leave.last = hold_out && hold_last;
     ray_leave.full = hold_out && hold_last && (pkt_count_r == PKT_COUNT_W'(PACKET_MAX));
   end
@@ -393,12 +403,12 @@ module ath_dispatch
   beat_t beat_in;
   logic beat_push_ready;
   logic [CREDIT_W-1:0] beat_count;
+  payload_t rd_payload;
 
   // The FP16 build widens the read data on its way into the buffer. The NaN flag is found on the
   // widened payload as in the FP32 build, one OR tree behind the widening.
   if (PAYLOAD_FP16) begin : g_half
     half_payload_t rd_half;
-    payload_t rd_payload;
 
     assign rd_half = half_payload_t'(i_store_rd_data);
     assign rd_payload.user = rd_half.user;
@@ -408,26 +418,19 @@ module ath_dispatch
           .o_value(rd_payload.data[index*FLOAT_W+:FLOAT_W])
       );
     end
-
-    always_comb begin
-      beat_in.divert = (ray_done.fate == FATE_SAVE);
-      beat_in.last = ray_done.last;
-      beat_in.full = ray_done.full;
-      beat_in.nan = has_nan(rd_payload.data);
-      beat_in.octant = ray_done.octant;
-      beat_in.ctx = ray_done.ctx;
-      beat_in.payload = rd_payload;
-    end
   end else begin : g_single
-    always_comb begin
-      beat_in.divert = (ray_done.fate == FATE_SAVE);
-      beat_in.last = ray_done.last;
-      beat_in.full = ray_done.full;
-      beat_in.nan = has_nan(i_store_rd_data[TDATA_W-1:0]);
-      beat_in.octant = ray_done.octant;
-      beat_in.ctx = ray_done.ctx;
-      beat_in.payload = i_store_rd_data;
-    end
+    assign rd_payload = i_store_rd_data;
+  end
+
+  always_comb begin
+    beat_in.divert = (ray_done.fate == FATE_SAVE);
+    beat_in.last = ray_done.last;
+    beat_in.full = ray_done.full;
+    beat_in.dest = ray_done.dest;
+    beat_in.nan = has_nan(rd_payload.data);
+    beat_in.octant = ray_done.octant;
+    beat_in.ctx = ray_done.ctx;
+    beat_in.payload = rd_payload;
   end
 
   ath_fifo #(
@@ -472,6 +475,7 @@ module ath_dispatch
   assign o_pkt_valid  = beat_valid && !beat_head.divert;
   // TLAST is gated so that it is known in reset, when the buffer's storage is not
   assign o_pkt_last   = o_pkt_valid && beat_head.last;
+  assign o_pkt_dest   = beat_head.dest;
   assign o_save_valid = beat_valid && beat_head.divert;
   assign o_save_data  = beat_head.payload;
 
@@ -531,6 +535,7 @@ module ath_dispatch
   logic [PKT_COUNT_W-1:0] out_beats_r;
   logic [CTX_W-1:0] out_ctx_r;
   logic [OCTANT_W-1:0] out_octant_r;
+  logic out_dest_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -541,6 +546,7 @@ module ath_dispatch
     if (pkt_take && (out_beats_r == '0)) begin
       out_ctx_r <= beat_head.ctx;
       out_octant_r <= beat_head.octant;
+      out_dest_r <= beat_head.dest;
     end
   end
 
@@ -550,6 +556,8 @@ module ath_dispatch
       o_pkt_data
   ) && $stable(
       o_pkt_last
+  ) && $stable(
+      o_pkt_dest
   ));
   a_save_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -563,6 +571,9 @@ module ath_dispatch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pkt_valid && (out_beats_r != '0)
       |-> (beat_head.ctx == out_ctx_r) && (beat_head.octant == out_octant_r));
+  a_pkt_same_dest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pkt_valid && (out_beats_r != '0) |-> o_pkt_dest == out_dest_r);
   a_rd_data_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_store_rd_valid == done_read);
   a_free_one :
@@ -584,11 +595,11 @@ module ath_dispatch
       same_packet |-> (hold_r.bypass ? take_byp : take_sort));
 
   // Store word of the build
-  if ($bits(i_store_rd_data) != (PAYLOAD_FP16 ? 154 : 282)
+  if ($bits(i_store_rd_data) != (PAYLOAD_FP16 ? HALF_PAYLOAD_W : PAYLOAD_W)
       || $bits(i_store_rd_data) != (PAYLOAD_FP16 ? $bits(half_payload_t) : $bits(payload_t)))
   begin : g_width_error
     $error("store read port of %0d bits in a build of %0d", $bits(i_store_rd_data),
-           PAYLOAD_FP16 ? 154 : 282);
+           PAYLOAD_FP16 ? HALF_PAYLOAD_W : PAYLOAD_W);
   end
 
   // Widening is exact, so rounding a widened lane gives back the stored one. NaN lanes are left
@@ -602,7 +613,7 @@ module ath_dispatch
 
       assign stored = half_t'(g_half.rd_half.data[index*HALF_W+:HALF_W]);
       ath_fp16_round u_round (
-          .i_value(float_t'(g_half.rd_payload.data[index*FLOAT_W+:FLOAT_W])),
+          .i_value(float_t'(rd_payload.data[index*FLOAT_W+:FLOAT_W])),
           .o_value(rounded)
       );
       assign lane_exact[index] = (rounded == stored)

@@ -1,9 +1,9 @@
 // Hit drain: takes a closed batch's bin table from the gather and sends its hits out as packets,
 // bin by bin in key order and each bin's list from its head, at one store read per cycle. The
 // link read with an entry is the next read address, and the next bin's head waits in row 1 of a
-// shifting bin table, so neither a list step nor a bin switch costs a cycle. Each hit's fate is
-// decided when its read returns, and an output hit waits in a hold register until the fate of the
-// next hit of its bin sets its TLAST.
+// shifting bin table, so neither a list step nor a bin switch costs a cycle. Each hit's fate and
+// TDEST are decided when its read returns, and an output hit waits in a hold register until the
+// fate of the next hit of its bin sets its TLAST.
 module ath_hit_drain
   import ath_pkg::*;
 (
@@ -19,8 +19,9 @@ module ath_hit_drain
     output hit_entry_t o_rd_entry,
     input hit_rec_t i_rd_data,
     input hit_entry_t i_rd_link,
-    // context states
+    // context states and owning inputs
     input ctx_state_e i_ctx_state[N_CTX],
+    input logic [N_CTX-1:0] i_ctx_port,
     // entry frees
     output logic o_free_valid,
     output hit_entry_t o_free_entry,
@@ -29,6 +30,7 @@ module ath_hit_drain
     input logic i_pkt_ready,
     output hit_rec_t o_pkt_data,
     output logic o_pkt_last,
+    output logic o_pkt_dest,
     // status and events
     output logic o_busy,
     output logic [HIT_COUNT_W-1:0] o_entries,
@@ -49,6 +51,7 @@ module ath_hit_drain
 
   typedef struct packed {
     logic last;
+    logic dest;
     hit_rec_t rec;
   } beat_t;
 
@@ -184,6 +187,7 @@ module ath_hit_drain
   // decide its TLAST, and 0 once the held hit is known to end its packet.
   logic hold_valid_r;
   hit_rec_t hold_rec_r;
+  logic hold_dest_r;
   logic [PKT_COUNT_W-1:0] pkt_count_r;
   logic hold_open;
   logic hold_leave;
@@ -212,7 +216,8 @@ module ath_hit_drain
 
   always_ff @(posedge i_clk) begin
     if (rd_out) begin
-      hold_rec_r <= i_rd_data;
+      hold_rec_r  <= i_rd_data;
+      hold_dest_r <= i_ctx_port[i_rd_data.user.ctx];
     end
   end
 
@@ -225,6 +230,7 @@ module ath_hit_drain
   logic pkt_take;
 
   assign beat_in.last = hold_last;
+  assign beat_in.dest = hold_dest_r;
   assign beat_in.rec  = hold_rec_r;
 
   ath_fifo #(
@@ -248,6 +254,7 @@ module ath_hit_drain
   assign o_pkt_data = beat_head.rec;
   // The buffer's storage is not reset, so TLAST is gated to be known whenever valid is low
   assign o_pkt_last = beat_valid && beat_head.last;
+  assign o_pkt_dest = beat_head.dest;
 
   // Credits
   logic [CREDIT_W-1:0] credit_r;
@@ -309,6 +316,7 @@ module ath_hit_drain
   logic hand_counts_legal;
   logic [PKT_COUNT_W-1:0] out_beats_r;
   hit_key_t out_key_r;
+  logic out_dest_r;
   logic out_started_r;
   hit_key_t out_key;
 
@@ -353,6 +361,7 @@ module ath_hit_drain
       if (pkt_take) begin
         out_beats_r <= o_pkt_last ? '0 : out_beats_r + 1'b1;
         out_key_r   <= out_key;
+        out_dest_r  <= o_pkt_dest;
       end
     end
   end
@@ -364,6 +373,8 @@ module ath_hit_drain
       o_pkt_data
   ) && $stable(
       o_pkt_last
+  ) && $stable(
+      o_pkt_dest
   ));
   a_pkt_last_needs_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_pkt_valid |-> !o_pkt_last);
@@ -373,6 +384,9 @@ module ath_hit_drain
   a_pkt_one_key :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pkt_valid && (out_beats_r != '0) |-> out_key == out_key_r);
+  a_pkt_one_dest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pkt_valid && (out_beats_r != '0) |-> o_pkt_dest == out_dest_r);
   a_batch_key_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pkt_valid && out_started_r |-> out_key >= out_key_r);

@@ -32,7 +32,7 @@ module ath_spram #(
 
 `else
 
-  if (DEPTH == 512 && WIDTH == 282) begin : g_store_bank
+  if (DEPTH == 512 && WIDTH == ath_pkg::PAYLOAD_W) begin : g_store_bank
     // Two rows of 256 x 256 plus 256 x 32 (26 bits used)
     localparam int unsigned ROWS = 2;
     logic [ROWS-1:0] row_ce;
@@ -126,7 +126,7 @@ module ath_spram #(
         .rd_out(o_rdata)
     );
 
-  end else if (DEPTH == 512 && WIDTH == 154) begin : g_half_store_bank
+  end else if (DEPTH == 512 && WIDTH == ath_pkg::HALF_PAYLOAD_W) begin : g_half_store_bank
     // Two rows of 256 x 128 plus 256 x 32 (26 bits used)
     localparam int unsigned ROWS = 2;
     logic [ROWS-1:0] row_ce;

@@ -217,7 +217,7 @@ module ath_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> !$isunknown(i_wr_slot));
 
   // Word width of the build
-  localparam int unsigned BUILD_W = PAYLOAD_FP16 ? 154 : 282;
+  localparam int unsigned BUILD_W = PAYLOAD_FP16 ? HALF_PAYLOAD_W : PAYLOAD_W;
   localparam int unsigned WORD_W = $bits(word_t);
   localparam int unsigned STRUCT_W = PAYLOAD_FP16 ? $bits(half_payload_t) : $bits(payload_t);
   localparam int unsigned WRITE_PORT_W = $bits(i_wr_data);

@@ -2,9 +2,10 @@ Dispatch
 ========
 
 ``ath_dispatch`` turns the pass-2 stream and the bypass FIFO into packets of up to 16
-rays. It decides each ray's fate from its context state, reads the payload from the
-store, frees the slot and sends the ray to the packet output or the save writer. The
-unit sustains one ray per cycle from either input when neither output pushes back.
+rays. It decides each ray's fate from its context state and its TDEST from the context's
+owning input, reads the payload from the store, frees the slot and sends the ray to the
+packet output or the save writer. The unit sustains one ray per cycle from either input
+when neither output pushes back.
 
 Pipeline
 --------
@@ -17,8 +18,9 @@ A ray passes through five places on its way out.
    * - Stage
      - What happens there
    * - Input slices
-     - One register slice per input. The fate is sampled from ``i_ctx_state`` in the
-       cycle the ray is accepted on ``i_sort_*`` or ``i_byp_*``.
+     - One register slice per input. The fate is sampled from ``i_ctx_state`` and
+       TDEST from ``i_ctx_port`` in the cycle the ray is accepted on ``i_sort_*`` or
+       ``i_byp_*``.
    * - Hold stage
      - One ray waits here until its TLAST and the next source are decided (see below).
        A ray that needs a read leaves only when a beat-buffer credit is free.
@@ -29,9 +31,9 @@ A ray passes through five places on its way out.
      - ``STORE_RD_LAT`` stages that never stall. In the last one the data arrives, the
        slot is freed on ``o_free_*`` and the NaN flag is computed from the eight floats.
    * - Beat buffer
-     - A five-entry FIFO of payloads with their TLAST, octant and output choice. Its
-       head drives both ``o_pkt_*`` and ``o_save_*``, so output and save rays leave in
-       take order.
+     - A five-entry FIFO of payloads with their TLAST, TDEST, octant and output choice.
+       Its head drives both ``o_pkt_*`` and ``o_save_*``, so output and save rays leave
+       in take order.
 
 Because read data comes back with no ready, credits bound the rays between the hold
 stage and the beat buffer to the buffer's depth. A ray takes a credit when it leaves
@@ -72,6 +74,22 @@ when any of the eight floats is a NaN (exponent all ones, mantissa not zero). Fl
 [7:5] hold the octant of the ray's key. For a sorted ray this is ``pair.key.octant``
 and for a bypass ray the ``octant`` field of the FIFO entry.
 
+TDEST
+-----
+
+``o_pkt_dest`` tells the traversal side which ray input owns the packet's context. It is
+bit ``ctx`` of ``i_ctx_port`` (CTX_CFG.PORT), taken together with the fate when the ray
+is accepted, and it rides with the ray through the hold stage and the read pipe into its
+beat. A PORT change after that moves nothing that is already inside, so a beat keeps its
+TDEST while it waits for ``i_pkt_ready``. For example, a ray of context 2 accepted while
+PORT is 0 leaves with TDEST 0 even if software moves the context to input 1 while the
+beat is stalled.
+
+The rays of a packet share a context, and the registers refuse a PORT change while the
+context holds a slot, so a packet never sees two values. An assertion checks that TDEST
+is constant over a packet and holds while the beat waits. TDEST is not gated with
+``o_pkt_valid`` and has no meaning on save beats.
+
 FP16 build
 ----------
 
@@ -87,7 +105,8 @@ Taken to floorplan on its own with the flow's settings (WC corner, ideal clocks)
 path from ``i_store_rd_data`` runs through a widening and the NaN flag's OR tree into the
 buffer. It arrives at 1,526 ps, of which 859 ps is the port budget, and has 1,070 ps of
 slack. At the top the store's read register drives the port directly. The unit keeps its
-1,771 flip-flops, since the buffer holds singles in both builds.
+1,771 flip-flops, since the buffer holds singles in both builds. These figures predate
+TDEST, which adds 14 flip-flops.
 
 Assertions check that rounding each widened lane gives back the stored one for every lane
 that is not a NaN, and that the ray ID, context and flags pass through unchanged. As in the
@@ -165,9 +184,11 @@ The four output events are registered and follow their cause by one cycle.
 Size
 ----
 
-A generic Yosys synthesis of the unit gives about 1,800 flip-flops. The beat buffer
-accounts for 1,455 of them (five entries of 291 bits), which is above the guide of
-1,200 flip-flops for this unit. Issuing the read straight from the hold stage would save one entry. We
+A generic Yosys synthesis of the unit gives 1,815 flip-flops. The beat buffer accounts
+for 1,460 of them (five entries of 292 bits), which is above the guide of 1,200
+flip-flops for this unit. TDEST costs 14 of them: one bit in each of the four input
+slice entries, the hold stage, the four read pipe stages and the five beat-buffer
+entries. Issuing the read straight from the hold stage would save one entry. We
 did not do this because it puts a combinational path from ``i_pkt_ready`` into the
 store's read port.
 
@@ -179,8 +200,9 @@ The unit testbench (``dv/unit/ath_dispatch``) takes ``PAYLOAD_FP16`` and runs in
 bypass runs against a store model with the fixed read latency. It changes context states during
 traffic and applies random backpressure on both outputs. A reference packetizer
 predicts the TLAST of every sorted ray from the sorted stream and the fates sampled at
-acceptance. Bypass TLASTs are checked against their required ends, and an extra end is
-accepted only after a gap in the bypass input. The testbench also checks payloads,
+acceptance, and every beat's TDEST is checked against the PORT bit that the testbench
+saw at acceptance. Bypass TLASTs are checked against their required ends, and an extra
+end is accepted only after a gap in the bypass input. The testbench also checks payloads,
 flags, frees, ``o_ctx_busy``, the 48-ray rule and the event counts, and it measures one
 ray per cycle in the full-rate phases. In those phases every beat and save transfer must
 leave in the cycle after its read data arrived.
@@ -189,6 +211,19 @@ In the FP16 build the store model returns random binary16 payloads with NaNs of 
 kinds, infinities, signed zeros and a tenth of subnormal lanes. The testbench widens them
 with a function of its own and expects the result on both outputs, with the NaN flag found
 on the widened payload. The heavy backpressure phases hold beats with subnormal lanes under
-a low ready, and the check that a held beat does not change covers them. All 15 phases pass
-in both builds. Copies with a wrong subnormal exponent in the widening, or with the NaN flag
-computed on the raw halves, fail it (RTL assertions compiled out).
+a low ready, and the check that a held beat does not change covers them.
+
+Several phases flip a context's PORT while none of its rays is still ahead of its payload
+read. That is looser than the register rule, which waits for the slots to be freed, so
+rays in the read pipe and the beat buffer see PORT change under them, and no packet spans
+a change. The phase ``port_change_backpressure`` sends short single-context batches and
+bypass runs against long output stalls, so stalled beats often wait with a PORT that has
+moved since their acceptance. The coverage step requires both TDEST values, beats that
+leave after a PORT change and stalled cycles on such beats.
+
+All 16 phases pass in both builds. Copies with a wrong subnormal exponent in the
+widening, or with the NaN flag computed on the raw halves, fail it (RTL assertions
+compiled out), and so do copies that take TDEST at the end of the read pipe or from the
+beat's context at the output. A copy that takes TDEST when the ray leaves the hold stage
+passes, because the testbench never changes PORT while a ray of the context waits in a
+slice or the hold stage.

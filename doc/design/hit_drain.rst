@@ -3,8 +3,8 @@ Hit drain and hit store
 
 ``ath_hit_drain`` takes a closed hit batch from the gather and sends its hits out on the
 hit packet output. It walks the bins in key order and each bin's list from its head,
-reads one store entry per cycle, decides each hit's fate when its record comes back,
-frees the entry and forms packets of up to 16 hits. Without backpressure the drain
+reads one store entry per cycle, decides each hit's fate and TDEST when its record comes
+back, frees the entry and forms packets of up to 16 hits. Without backpressure the drain
 keeps one read per cycle across bin ends and packet ends, so only a batch switch costs
 cycles.
 
@@ -39,6 +39,13 @@ context field only selects one of four bits. A drop is reported on ``o_ev_drop``
 ``o_free_valid`` in that cycle too, because the record is either in the hold register
 or discarded by the end of it.
 
+In the same cycle an output hit takes its TDEST, bit ``ctx`` of ``i_ctx_port``
+(CTX_CFG.PORT), into the hold register beside the record. From there it goes into the
+beat and out on ``o_pkt_dest``, so a PORT change after the fate decision does not move
+a hit that is already decided. The hits of a packet belong to one context, and the
+registers refuse a PORT change while the context has hits held, so a packet has one
+TDEST. An assertion checks this and that TDEST holds while the beat waits.
+
 An output hit then waits in a one-entry hold register until its TLAST is known. A hit
 ends its packet when it is the last hit of its bin, when it is the 16th hit of the
 packet, or when the next hit of its bin is dropped. The first two are known as the
@@ -60,9 +67,10 @@ Credits and the beat buffer
 
 Read data comes back with no ready, so reads are limited by credits. A read takes one
 of four credits, and the credit returns when the hit is dropped or when its beat is
-taken on the output. The beat buffer is an ``ath_fifo`` of four entries (record and
-TLAST) whose head drives ``o_pkt_valid``, ``o_pkt_data`` and ``o_pkt_last``, so the
-output comes from flip-flops. Since every hit in the hold register or the buffer holds
+taken on the output. The beat buffer is an ``ath_fifo`` of four entries (record, TLAST
+and TDEST) whose head drives ``o_pkt_valid``, ``o_pkt_data``, ``o_pkt_last`` and
+``o_pkt_dest``, so the output comes from flip-flops. TDEST is not gated with
+``o_pkt_valid``. Since every hit in the hold register or the buffer holds
 a credit, the buffer always has room for the hit leaving the hold register.
 
 The read decision uses only the registered credit count, with no path from
@@ -193,7 +201,8 @@ figures predate the unregistered drop event. The new path from the tile read dat
 
 The pair had about 1,600 flip-flops in that run: 512 in the bin table, 684 in the beat
 buffer, 170 in the hold register, 187 in the store's write register and the rest in
-control. The drop event no longer has its three flip-flops.
+control. The drop event no longer has its three flip-flops, and TDEST adds five (one in
+the hold register and one per buffer entry).
 
 Verification
 ------------
@@ -204,13 +213,20 @@ on a link to one of 32 reserved entries. Batches are offered at random times, of
 while the drain is still busy. The testbench changes context states during traffic,
 applies random and bursty output backpressure, and resets the unit in the middle of
 batches. A reference packetizer takes each hit's fate from the context state in the
-cycle its read returns and predicts every beat and TLAST. The testbench checks every
-read address, every beat bit for bit, the frees (each entry once, after its read),
+cycle its read returns and predicts every beat, TLAST and TDEST. The testbench checks
+every read address, every beat bit for bit, the frees (each entry once, after its read),
 the drop events in the cycle of each fate with their contexts, ``o_entries``, ``o_busy``
 and the event outputs.
 The store model overwrites an entry as soon as it is freed. In the phases without
 backpressure it also checks one read per cycle inside a batch, the latency bound of
 n + 32 cycles and a batch switch of at most 8 cycles.
+
+The testbench also flips a context's PORT at random, but only while none of that
+context's handed-over hits still waits for its fate. Decided hits in the hold register
+and the beat buffer therefore see PORT change under them and must leave with the TDEST
+of their decision. The run must show both TDEST values, at least 50 beats that leave
+after such a change and at least 50 stalled cycles on one. A copy of the drain that takes
+TDEST when the hit leaves the hold register fails it (RTL assertions compiled out).
 
 ``dv/unit/ath_hit_store`` checks the store against a golden array with random reads
 and writes on both ports every cycle, read data held over idle cycles and over writes
@@ -223,8 +239,9 @@ with and without pauses, and a reset in traffic that must keep the contents.
    * - Run (seed 1)
      - Result
    * - ``make test-ath_hit_drain``
-     - 1,350 batches, 59,792 beats and 18,011 drops checked, 20 resets inside a
-       batch. Worst latency n + 3, worst batch switch 5 cycles
+     - 1,349 batches, 60,039 beats and 17,781 drops checked, 20 resets inside a
+       batch, 406 beats after a PORT change. Worst latency n + 3, worst batch switch
+       5 cycles
    * - ``make test-ath_hit_store``
      - 22,063 reads checked, 1,232 walk steps
    * - Store testbench on the ``SYNTHESIS`` view (tiles and their model), built by hand

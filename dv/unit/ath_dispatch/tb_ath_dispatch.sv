@@ -28,6 +28,7 @@ module tb_ath_dispatch
     bit batch_last;
     bit taken;
     int fate;
+    bit dest;
     bit last_known;
     bit exp_last;
     bit gap_before;
@@ -51,6 +52,7 @@ module tb_ath_dispatch
   logic byp_ready;
   byp_elem_t byp_data;
   ctx_state_e ctx_state[N_CTX];
+  logic [N_CTX-1:0] ctx_port;
   logic [4:0] prefix_len;
   logic store_rd_valid;
   slot_t store_rd_slot;
@@ -63,6 +65,7 @@ module tb_ath_dispatch
   logic pkt_ready;
   payload_t pkt_data;
   logic pkt_last;
+  logic pkt_dest;
   logic save_valid;
   logic save_ready;
   payload_t save_data;
@@ -85,6 +88,7 @@ module tb_ath_dispatch
       .o_byp_ready     (byp_ready),
       .i_byp_data      (byp_data),
       .i_ctx_state     (ctx_state),
+      .i_ctx_port      (ctx_port),
       .i_prefix_len    (prefix_len),
       .o_store_rd_valid(store_rd_valid),
       .o_store_rd_slot (store_rd_slot),
@@ -97,6 +101,7 @@ module tb_ath_dispatch
       .i_pkt_ready     (pkt_ready),
       .o_pkt_data      (pkt_data),
       .o_pkt_last      (pkt_last),
+      .o_pkt_dest      (pkt_dest),
       .o_save_valid    (save_valid),
       .i_save_ready    (save_ready),
       .o_save_data     (save_data),
@@ -116,6 +121,7 @@ module tb_ath_dispatch
   int byp_order[$];
   int exp_out[$];
   int exp_save[$];
+  int ctx_unread[N_CTX];
 
   int errors = 0;
   int passed = 0;
@@ -149,6 +155,9 @@ module tb_ath_dispatch
   int cov_subnormal_lanes = 0;
   int cov_held_widened = 0;
   int cov_latency_checked = 0;
+  int cov_dest_beats[2] = '{0, 0};
+  int cov_dest_moved = 0;
+  int cov_dest_moved_held = 0;
   bit latency_check = 0;
 
   // Sorted reference packetizer
@@ -203,6 +212,7 @@ module tb_ath_dispatch
   int cfg_save_ready_pct = 100;
   int cfg_long_stall_permille = 0;
   int cfg_state_change_permille = 0;
+  int cfg_port_change_permille = 0;
   int cfg_key_spread = 2;
   bit drivers_done = 0;
   int pkt_stall_left = 0;
@@ -342,6 +352,7 @@ module tb_ath_dispatch
     ray.batch_last = batch_last;
     ray.taken = 0;
     ray.fate = -1;
+    ray.dest = 0;
     ray.last_known = 0;
     ray.exp_last = 0;
     ray.gap_before = 0;
@@ -359,6 +370,7 @@ module tb_ath_dispatch
     end
     rays.push_back(ray);
     slot_owner[slot] = rays.size() - 1;
+    ctx_unread[ctx]++;
     return rays.size() - 1;
   endfunction
 
@@ -375,6 +387,7 @@ module tb_ath_dispatch
     if (!rays[id].taken) fail($sformatf("read of slot %0d before its ray was taken", slot));
     if (rays[id].fate == FATE_DROP) fail($sformatf("read of dropped ray in slot %0d", slot));
     if (rays[id].reads != 0) fail($sformatf("second read of slot %0d", slot));
+    if (rays[id].reads == 0) ctx_unread[rays[id].ctx]--;
     rays[id].reads++;
     rd_due_data[due] = rays[id].image;
   endtask
@@ -390,6 +403,7 @@ module tb_ath_dispatch
     fate = fate_of(ctx_state[elem.pair.key.ctx]);
     rays[id].taken = 1;
     rays[id].fate = fate;
+    rays[id].dest = ctx_port[elem.pair.key.ctx];
     rays[id].index = sort_order.size();
     sort_order.push_back(id);
     taken_total++;
@@ -432,6 +446,7 @@ module tb_ath_dispatch
     end
     rays[id].taken = 1;
     rays[id].fate = fate_of(ctx_state[elem.ctx]);
+    rays[id].dest = ctx_port[elem.ctx];
     rays[id].index = byp_order.size();
     rays[id].gap_before = (byp_order.size() == 0) || (byp_low_cycle > byp_prev_take);
     byp_order.push_back(id);
@@ -504,6 +519,7 @@ module tb_ath_dispatch
     if (rays[id].fate != FATE_DROP) busy_count[ctx]++;
     rays[id].freed   = 1;
     rays[id].freed_at = cycle;
+    if (rays[id].fate == FATE_DROP) ctx_unread[rays[id].ctx]--;
     slot_owner[slot] = -1;
     slot_pool.push_back(slot);
     freed_total++;
@@ -543,6 +559,13 @@ module tb_ath_dispatch
     if (pkt_data.user.flags != flags)
       fail($sformatf(
            "flags of slot %0d are %02h, expected %02h", rays[id].slot, pkt_data.user.flags, flags));
+
+    // TDEST as decided at the take
+    if (pkt_dest !== rays[id].dest)
+      fail($sformatf("TDEST of slot %0d is %0b, PORT was %0b when it was taken", rays[id].slot,
+                     pkt_dest, rays[id].dest));
+    cov_dest_beats[rays[id].dest]++;
+    if (ctx_port[rays[id].ctx] != rays[id].dest) cov_dest_moved++;
 
     // Packet shape
     if (out_beats == 0) begin
@@ -614,6 +637,7 @@ module tb_ath_dispatch
   payload_t pkt_data_held;
   payload_t save_data_held;
   logic pkt_last_held;
+  logic pkt_dest_held;
   int held;
   int errors_before_coverage = 0;
 
@@ -648,7 +672,8 @@ module tb_ath_dispatch
       if (store_rd_valid) on_read(store_rd_slot);
 
       // Output handshakes hold
-      if (pkt_held && !(pkt_valid && pkt_data == pkt_data_held && pkt_last == pkt_last_held))
+      if (pkt_held && !(pkt_valid && pkt_data == pkt_data_held && pkt_last == pkt_last_held
+                        && pkt_dest === pkt_dest_held))
         fail("packet beat changed while stalled");
       if (save_held && !(save_valid && save_data == save_data_held))
         fail("save data changed while stalled");
@@ -657,6 +682,10 @@ module tb_ath_dispatch
         cov_held_widened++;
       pkt_data_held = pkt_data;
       pkt_last_held = pkt_last;
+      pkt_dest_held = pkt_dest;
+      if (pkt_held && exp_out.size() != 0
+          && ctx_port[rays[exp_out[0]].ctx] != rays[exp_out[0]].dest)
+        cov_dest_moved_held++;
       save_held = save_valid && !save_ready;
       save_data_held = save_data;
 
@@ -803,6 +832,17 @@ module tb_ath_dispatch
     end
   endtask
 
+  // A context's PORT changes only while none of its rays is still ahead of its payload read, so
+  // no packet spans a change. This is looser than the register rule, which waits for the slots
+  // to be freed, so rays in the read pipe and the beat buffer also see PORT change under them.
+  always @(negedge clk) begin
+    if (rst_n && cfg_port_change_permille > 0 && $urandom_range(999) < cfg_port_change_permille)
+    begin
+      automatic int ctx = $urandom_range(N_CTX - 1);
+      if (ctx_unread[ctx] == 0) ctx_port[ctx] = !ctx_port[ctx];
+    end
+  end
+
   // Phase driver
   task automatic set_states(ctx_state_e s0, ctx_state_e s1, ctx_state_e s2, ctx_state_e s3);
     ctx_state[0] = s0;
@@ -825,8 +865,10 @@ module tb_ath_dispatch
     cfg_save_ready_pct = 100;
     cfg_long_stall_permille = 0;
     cfg_state_change_permille = 0;
+    cfg_port_change_permille = 0;
     cfg_key_spread = 2;
     prefix_len = 5'd0;
+    ctx_port = N_CTX'($urandom);
     set_states(CTX_ACTIVE, CTX_ACTIVE, CTX_ACTIVE, CTX_ACTIVE);
   endtask
 
@@ -934,7 +976,10 @@ module tb_ath_dispatch
       slot_owner[slot] = -1;
       slot_pool.push_back(slot_t'(slot));
     end
-    for (int ctx = 0; ctx < N_CTX; ctx++) busy_count[ctx] = 0;
+    for (int ctx = 0; ctx < N_CTX; ctx++) begin
+      busy_count[ctx] = 0;
+      ctx_unread[ctx] = 0;
+    end
     for (int i = 0; i < RD_RING; i++) rd_due_valid[i] = 0;
     defaults();
 
@@ -1007,6 +1052,7 @@ module tb_ath_dispatch
     cfg_pkt_ready_pct = 75;
     cfg_save_ready_pct = 60;
     cfg_state_change_permille = 20;
+    cfg_port_change_permille = 20;
     prefix_len = 5'd7;
     run_phase("states_changing", 0);
 
@@ -1023,6 +1069,7 @@ module tb_ath_dispatch
     cfg_save_ready_pct = 30;
     cfg_long_stall_permille = 5;
     cfg_state_change_permille = 5;
+    cfg_port_change_permille = 50;
     prefix_len = 5'd3;
     run_phase("heavy_backpressure", 0);
 
@@ -1037,7 +1084,25 @@ module tb_ath_dispatch
     cfg_gap_max = 8;
     cfg_pkt_ready_pct = 85;
     cfg_state_change_permille = 10;
+    cfg_port_change_permille = 50;
     run_phase("short_batches", 0);
+
+    // Short single-context batches and bypass runs against long output stalls, so a context's
+    // last rays often wait in the beat buffer after its PORT has changed
+    defaults();
+    cfg_sort_batches = 200;
+    cfg_batch_min = 1;
+    cfg_batch_max = 24;
+    cfg_byp_rays = 600;
+    cfg_byp_run_max = 6;
+    cfg_key_spread = 1;
+    cfg_sort_gap_pct = 20;
+    cfg_byp_gap_pct = 20;
+    cfg_gap_max = 12;
+    cfg_pkt_ready_pct = 40;
+    cfg_long_stall_permille = 20;
+    cfg_port_change_permille = 300;
+    run_phase("port_change_backpressure", 0);
 
     defaults();
     cfg_sort_batches = 6;
@@ -1065,6 +1130,10 @@ module tb_ath_dispatch
     if (full_packets_total == 0 || saves_total == 0 || drops_total == 0)
       fail("no full packet, save or drop seen");
     if (cov_latency_checked == 0) fail("no output latency checked");
+    if (cov_dest_beats[0] == 0 || cov_dest_beats[1] == 0 || cov_dest_moved == 0
+        || cov_dest_moved_held == 0)
+      fail($sformatf("TDEST 0 on %0d beats, 1 on %0d, %0d after a PORT change (%0d stalled)",
+                     cov_dest_beats[0], cov_dest_beats[1], cov_dest_moved, cov_dest_moved_held));
     if (PAYLOAD_FP16 && (cov_subnormal_lanes == 0 || cov_held_widened == 0))
       fail($sformatf("%0d beats with subnormal lanes, %0d stalled cycles on one",
                      cov_subnormal_lanes, cov_held_widened));
@@ -1073,6 +1142,8 @@ module tb_ath_dispatch
         cov_nan_beats, cov_prefix_breaks, cov_fate_breaks, cov_byp_empty_ends,
         cov_mid_batch_bypass);
     $display("  %0d transfers timed", cov_latency_checked);
+    $display("  TDEST 0 on %0d beats, 1 on %0d, %0d after a PORT change (%0d stalled cycles)",
+             cov_dest_beats[0], cov_dest_beats[1], cov_dest_moved, cov_dest_moved_held);
     if (PAYLOAD_FP16)
       $display("  %0d beats with subnormal lanes, %0d stalled cycles on one", cov_subnormal_lanes,
                cov_held_widened);

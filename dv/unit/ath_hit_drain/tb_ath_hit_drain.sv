@@ -35,6 +35,7 @@ module tb_ath_hit_drain;
   typedef struct {
     hit_rec_t rec;
     bit last;
+    bit dest;
     bit decided;
   } beat_t;
 
@@ -49,12 +50,14 @@ module tb_ath_hit_drain;
   hit_rec_t rd_data;
   hit_entry_t rd_link;
   ctx_state_e ctx_state[N_CTX];
+  logic [N_CTX-1:0] ctx_port;
   logic free_valid;
   hit_entry_t free_entry;
   logic pkt_valid;
   logic pkt_ready;
   hit_rec_t pkt_data;
   logic pkt_last;
+  logic pkt_dest;
   logic busy;
   logic [HIT_COUNT_W-1:0] entries;
   logic ev_hit_out;
@@ -115,6 +118,8 @@ module tb_ath_hit_drain;
   bit prev_out_ready;
   hit_rec_t prev_out_data;
   bit prev_out_last;
+  bit prev_out_dest;
+  int undecided[N_CTX];
 
   // Stimulus controls
   int shape_mask;
@@ -123,6 +128,7 @@ module tb_ath_hit_drain;
   int stall_left;
   int state_change_pct;
   int drop_pct;
+  int port_change_pct;
   int offer_delay_max;
   int total_max;
   bit stop_batches;
@@ -148,6 +154,9 @@ module tb_ath_hit_drain;
   int rate_checks;
   int stall_cycles;
   int resets_in_batch;
+  int dest_beats[2];
+  int dest_moved;
+  int dest_moved_held;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -164,12 +173,14 @@ module tb_ath_hit_drain;
       .i_rd_data     (rd_data),
       .i_rd_link     (rd_link),
       .i_ctx_state   (ctx_state),
+      .i_ctx_port    (ctx_port),
       .o_free_valid  (free_valid),
       .o_free_entry  (free_entry),
       .o_pkt_valid   (pkt_valid),
       .i_pkt_ready   (pkt_ready),
       .o_pkt_data    (pkt_data),
       .o_pkt_last    (pkt_last),
+      .o_pkt_dest    (pkt_dest),
       .o_busy        (busy),
       .o_entries     (entries),
       .o_ev_hit_out  (ev_hit_out),
@@ -329,6 +340,7 @@ module tb_ath_hit_drain;
     ref_place = 0;
     entries_model = 0;
     prev_out_valid = 1'b0;
+    for (int ctx = 0; ctx < N_CTX; ctx++) undecided[ctx] = 0;
     prev_last_read = -1000;
     pool.delete();
     for (int entry = 0; entry < HIT_ENTRIES; entry++) begin
@@ -394,12 +406,13 @@ module tb_ath_hit_drain;
       end
       if (!drain_empty()) empty_since = cycles;
 
-      // Fate of the hit whose read data is back in this cycle. A drop is an event of this
-      // cycle, with the hit's context.
+      // Fate and TDEST of the hit whose read data is back in this cycle. A drop is an event of
+      // this cycle, with the hit's context.
       if (pending_valid) begin
         bit out;
         bit open;
         out = is_output(ctx_state[pending.rec.user.ctx]);
+        undecided[pending.rec.user.ctx]--;
         if (out) begin
           check(!ev_drop, "drop event for a hit that is output");
         end else begin
@@ -421,6 +434,7 @@ module tb_ath_hit_drain;
           int place;
           place = open ? ref_place + 1 : 1;
           beat.rec = pending.rec;
+          beat.dest = ctx_port[pending.rec.user.ctx];
           beat.decided = pending.bin_end || place == HIT_PACKET_MAX;
           beat.last = beat.decided;
           if (pending.bin_end) packets_bin_end++;
@@ -477,8 +491,10 @@ module tb_ath_hit_drain;
             pkt_last) && ev_out_stall == (pkt_valid && !pkt_ready),
           "output events");
       if (prev_out_valid && !prev_out_ready) begin
-        check(pkt_valid && pkt_data == prev_out_data && pkt_last == prev_out_last,
-              "output changed while stalled");
+        check(pkt_valid && pkt_data == prev_out_data && pkt_last == prev_out_last &&
+                pkt_dest === prev_out_dest, "output changed while stalled");
+        if (exp_beats.size() != 0 && ctx_port[exp_beats[0].rec.user.ctx] != exp_beats[0].dest)
+          dest_moved_held++;
       end
       if (pkt_valid && !pkt_ready) begin
         stall_cycles++;
@@ -501,6 +517,11 @@ module tb_ath_hit_drain;
                 beat.rec.user.ray_id,
                 beat.last
                 ));
+          check(pkt_dest === beat.dest, $sformatf(
+                "beat ray %0d TDEST %0b, PORT was %0b at its fate", pkt_data.user.ray_id,
+                pkt_dest, beat.dest));
+          dest_beats[beat.dest]++;
+          if (ctx_port[beat.rec.user.ctx] != beat.dest) dest_moved++;
           beats_out++;
           hit_gone();
         end
@@ -509,6 +530,7 @@ module tb_ath_hit_drain;
       prev_out_ready = pkt_ready;
       prev_out_data  = pkt_data;
       prev_out_last  = pkt_last;
+      prev_out_dest  = pkt_dest;
 
       // Hand-over in this cycle
       if (hand_valid && hand_ready) begin
@@ -521,6 +543,7 @@ module tb_ath_hit_drain;
         foreach (queued_reads[index]) begin
           exp_reads.push_back(queued_reads[index]);
           owner[queued_reads[index].entry] = OWN_DRAIN;
+          undecided[queued_reads[index].rec.user.ctx]++;
         end
         batch_active = 1'b1;
         batch_hand_cycle = cycles;
@@ -557,6 +580,14 @@ module tb_ath_hit_drain;
         hand_nbins <= HIT_NBINS_W'($urandom_range(HIT_BINS));
       end
 
+      // A context's PORT changes only while none of its handed-over hits waits for its fate,
+      // so a packet keeps one TDEST. Decided hits of the context may still wait for the output.
+      if (port_change_pct > 0 && $urandom_range(99) < port_change_pct) begin
+        int ctx;
+        ctx = $urandom_range(N_CTX - 1);
+        if (undecided[ctx] == 0) ctx_port[ctx] <= !ctx_port[ctx];
+      end
+
       if (reset_left > 0) rst_n <= 1'b0;
     end
 
@@ -582,19 +613,21 @@ module tb_ath_hit_drain;
       logic valid_before;
       logic last_before;
       hit_rec_t data_before;
+      logic dest_before;
       logic hand_saved;
       logic ready_saved;
       ready_before = hand_ready;
       valid_before = pkt_valid;
       last_before = pkt_last;
       data_before = pkt_data;
+      dest_before = pkt_dest;
       hand_saved = hand_valid;
       ready_saved = pkt_ready;
       hand_valid = !hand_saved;
       pkt_ready = !ready_saved;
       #0.25;
       if (hand_ready !== ready_before || pkt_valid !== valid_before || pkt_last !== last_before ||
-          pkt_data !== data_before) begin
+          pkt_data !== data_before || pkt_dest !== dest_before) begin
         report_failure("o_hand_ready or the packet output follows an input");
       end
       hand_valid = hand_saved;
@@ -652,6 +685,10 @@ module tb_ath_hit_drain;
     rate_checks = 0;
     stall_cycles = 0;
     resets_in_batch = 0;
+    dest_beats = '{0, 0};
+    dest_moved = 0;
+    dest_moved_held = 0;
+    port_change_pct = 5;
     ray_count = 0;
     stall_left = 0;
     reset_left = 0;
@@ -666,6 +703,7 @@ module tb_ath_hit_drain;
     pkt_ready  = 1'b1;
     for (int bin = 0; bin < HIT_BINS; bin++) hand_bins[bin] = '0;
     for (int ctx = 0; ctx < N_CTX; ctx++) ctx_state[ctx] = CTX_ACTIVE;
+    ctx_port = N_CTX'($urandom);
 
     // The gather keeps one entry per bin slot, so 32 entries are never part of a batch
     for (int entry = 0; entry < HIT_ENTRIES; entry++) order[entry] = entry;
@@ -698,7 +736,8 @@ module tb_ath_hit_drain;
     set_traffic(1 << SHAPE_SMALL, 100, 0, 40, 20, 0, HIT_HELD_MAX);
     run_batches("small bins, drops", 100);
 
-    // Backpressure
+    // Backpressure, with PORT changes while decided hits wait
+    port_change_pct = 20;
     set_traffic(5'b11111, 70, 5, 10, 20, 10, HIT_HELD_MAX);
     run_batches("random backpressure", 200);
     set_traffic(5'b11111, 20, 20, 30, 30, 0, 112);
@@ -728,10 +767,16 @@ module tb_ath_hit_drain;
              latency_checks, latency_worst, switch_checks, switch_worst);
     $display("reads checked at full rate %0d, stall cycles %0d, resets in a batch %0d",
              rate_checks, stall_cycles, resets_in_batch);
+    $display("TDEST 0 on %0d beats, 1 on %0d, %0d after a PORT change (%0d stalled cycles)",
+             dest_beats[0], dest_beats[1], dest_moved, dest_moved_held);
     if (packets_full < 100 || packets_bin_end < 1000 || packets_before_drop < 100 ||
         latency_checks < 200 || switch_checks < 100 || stall_cycles < 1000 ||
         resets_in_batch < 10 || drops < 1000) begin
       report_failure("stimulus missed a packet end, latency check, switch, stall, reset or drop");
+    end
+    if (dest_beats[0] < 1000 || dest_beats[1] < 1000 || dest_moved < 50 ||
+        dest_moved_held < 50) begin
+      report_failure("stimulus missed a TDEST value or a PORT change while a decided hit waited");
     end
     $display("ath_hit_drain: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
