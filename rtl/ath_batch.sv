@@ -1,8 +1,9 @@
 // Batch unit: routes bypass rays to the bypass FIFO, forms batches from all other rays and
-// sequences the two merge passes over the key banks.
-// The latest pair of the open batch is held back, so a close only has to mark it batch-last.
-// Pressure, timeout and the standing cause only act while the open batch is the one filling
-// bank 0, which keeps one pressure episode from closing a string of small batches.
+// sequences the two merge passes over the key banks. The latest pair of the open batch is held
+// back, so a close only has to mark it batch-last. Pressure, timeout and the standing cause only
+// act while the open batch is the one filling bank 0, which keeps one pressure episode from
+// closing a string of small batches. A context's wait for a slot counts as pressure only once the
+// open batch holds one of its rays and has taken no ray for 16 cycles.
 module ath_batch
   import ath_pkg::*;
 (
@@ -19,7 +20,7 @@ module ath_batch
     input  logic         [           15:0] i_timeout,
     input  logic         [    COUNT_W-1:0] i_watermark,
     input  logic         [    COUNT_W-1:0] i_free_count,
-    input  logic                           i_alloc_wait,
+    input  logic         [      N_CTX-1:0] i_ctx_wait,
     // sorted path
     output logic                           o_sort_valid,
     input  logic                           i_sort_ready,
@@ -47,6 +48,11 @@ module ath_batch
   localparam int unsigned TIMER_W = 16;
   localparam int unsigned PENDING_W = 7;
   localparam int unsigned BYP_CNT_W = $clog2(BYPASS_DEPTH + 1);
+
+  // A wait counts as pressure once the open batch has taken no ray for this many cycles
+  localparam int unsigned WAIT_IDLE_CYCLES = 16;
+  localparam int unsigned IDLE_W = $clog2(WAIT_IDLE_CYCLES);
+  localparam logic [IDLE_W-1:0] IDLE_FULL = IDLE_W'(WAIT_IDLE_CYCLES - 1);
 
   typedef enum logic [1:0] {
     BANK_FILL = 2'd0,
@@ -83,6 +89,9 @@ module ath_batch
   logic [N_CTX-1:0] stopping;
   logic [TIMER_W-1:0] timer_r;
   logic [TIMER_W-1:0] timer_nxt;
+  logic [IDLE_W-1:0] idle_r;
+  logic batch_idle;
+  logic wait_pressure;
   logic filling_bank0;
   logic gate;
   logic timer_gate;
@@ -169,7 +178,9 @@ module ath_batch
   assign close_fill = sorted_accept && (count_after >= i_threshold);
   assign close_marker = marker_accept && (count_r != '0);
   assign close_standing = gate && ((present_after & stopping) != '0);
-  assign close_pressure = gate && ((i_free_count <= i_watermark) || i_alloc_wait);
+  assign batch_idle = (idle_r == IDLE_FULL) && !sorted_accept;
+  assign wait_pressure = batch_idle && ((i_ctx_wait & present_r) != '0);
+  assign close_pressure = gate && ((i_free_count <= i_watermark) || wait_pressure);
   assign close_timeout = timer_gate && (i_timeout != '0) &&
       ({1'b0, timer_r} + 1'b1 >= {1'b0, i_timeout});
   assign close_now = close_fill || close_marker || close_standing || close_pressure ||
@@ -196,6 +207,16 @@ module ath_batch
       timer_nxt = '0;
     end else if (timer_gate && (timer_r != '1)) begin
       timer_nxt = timer_r + 1'b1;
+    end
+  end
+
+  // Quiet cycles before this one, saturating at 15. With no join in this cycle either, the
+  // batch has then been idle for 16 cycles.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || sorted_accept) begin
+      idle_r <= '0;
+    end else if (idle_r != IDLE_FULL) begin
+      idle_r <= idle_r + 1'b1;
     end
   end
 
@@ -389,6 +410,32 @@ module ath_batch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass1_write_done |-> pass1_busy_r);
   a_pass2_done_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass2_read_done |-> pass2_busy_r);
+
+  // Joins of the last WAIT_IDLE_CYCLES cycles, this one included
+  logic [WAIT_IDLE_CYCLES-2:0] join_history_r;
+  logic [WAIT_IDLE_CYCLES-1:0] joins;
+  logic waiter_present;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      join_history_r <= '1;
+    end else begin
+      join_history_r <= joins[WAIT_IDLE_CYCLES-2:0];
+    end
+  end
+
+  assign joins = {join_history_r, sorted_accept};
+  assign waiter_present = (i_ctx_wait & present_after) != '0;
+
+  a_wait_close_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      close_pressure && (i_free_count > i_watermark) |-> joins == '0 && waiter_present);
+  a_wait_close_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      gate && joins == '0 && waiter_present |-> close_now);
+  a_idle_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (idle_r == IDLE_FULL) == (join_history_r == '0));
 `endif
 
 endmodule

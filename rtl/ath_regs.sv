@@ -24,6 +24,7 @@ module ath_regs
     output logic o_irq,
     // configuration
     output logic [N_CTX-1:0] o_bypass,
+    output logic [N_CTX-1:0] o_ctx_port,
     output logic [EXP_W-1:0] o_ctx_exp[N_CTX],
     output logic [BASE_W-1:0] o_ctx_base[N_CTX][3],
     output key_mode_e o_ctx_key_mode[N_CTX],
@@ -58,15 +59,18 @@ module ath_regs
     input logic i_pass2_busy,
     // events
     input logic i_ev_ray_in,
+    input logic i_ev_ray_in1,
     input logic i_ev_ray_out,
     input logic i_ev_packet,
     input logic i_ev_full_packet,
     input logic i_ev_drop_in,
     input logic i_ev_drop_out,
+    input logic i_ev_wrong_port,
     input logic i_ev_nan,
     input logic i_ev_close,
     input close_cause_e i_ev_close_cause,
     input logic i_ev_in_stall,
+    input logic i_ev_in1_stall,
     input logic i_ev_out_stall,
     input logic i_ev_saved,
     input logic i_ev_restored,
@@ -206,7 +210,7 @@ module ath_regs
   assign sel_hit_status = (i_paddr == REG_HIT_STATUS);
   assign sel_hit_held = (i_paddr == REG_HIT_HELD);
 
-  // Counters at 0x200 to 0x238 and 0x240 to 0x268, with a reserved word at 0x260
+  // Counters at 0x200 to 0x238 and 0x240 to 0x270, with a reserved word at 0x260
   localparam int unsigned CNT_LSB = REG_CNT_INDEX_W + 2;
 
   assign in_cnt_block = (i_paddr[APB_ADDR_W-1:CNT_LSB] == REG_CNT_RAYS_IN[APB_ADDR_W-1:CNT_LSB]);
@@ -407,8 +411,10 @@ module ath_regs
       .o_rd_data     (ctx_data),
       .i_ctx_state   (i_ctx_state),
       .i_occupancy   (i_occupancy),
+      .i_hits_held   (i_hits_held),
       .o_tree_locked (treelet_locked),
       .o_bypass      (o_bypass),
+      .o_ctx_port    (o_ctx_port),
       .o_ctx_exp     (o_ctx_exp),
       .o_ctx_base    (o_ctx_base),
       .o_ctx_key_mode(ctx_key_mode),
@@ -485,6 +491,7 @@ module ath_regs
     irq_set[IRQ_NAN_RAY] = i_ev_nan;
     irq_set[IRQ_STRAY_B] = i_ev_stray_b;
     irq_set[IRQ_STRAY_R] = i_ev_stray_r;
+    irq_set[IRQ_WRONG_PORT] = i_ev_wrong_port;
   end
 
   // A set wins over a clear in the same cycle
@@ -514,12 +521,14 @@ module ath_regs
       .o_rd_mapped         (cnt_mapped),
       .o_rd_data           (cnt_data),
       .i_ev_ray_in         (i_ev_ray_in),
+      .i_ev_ray_in1        (i_ev_ray_in1),
       .i_ev_drop_in        (i_ev_drop_in),
       .i_ev_drop_out       (i_ev_drop_out),
       .i_ev_nan            (i_ev_nan),
       .i_ev_close          (i_ev_close),
       .i_ev_close_cause    (i_ev_close_cause),
       .i_ev_in_stall       (i_ev_in_stall),
+      .i_ev_in1_stall      (i_ev_in1_stall),
       .i_ev_restored       (i_ev_restored),
       .i_ev_ray_out        (i_ev_ray_out),
       .i_ev_packet         (i_ev_packet),
@@ -599,6 +608,38 @@ module ath_regs
   ) && $stable(
       hit_threshold_r
   ) && !o_cmd_valid && !o_hit_flush);
+
+  // CTX_CFG.PORT of a busy context: the write is refused and nothing in CTX_CFG moves. The
+  // previous values are kept by hand, because $past misbehaves here in Verilator.
+  for (genvar c = 0; c < N_CTX; c++) begin : g_port_checks
+    logic port_write;
+    logic port_idle;
+    logic port_prev_r;
+    logic port_taken_r;
+
+    assign port_write = write_access &&
+        (i_paddr == REG_CTX_BASE + APB_ADDR_W'(c * REG_CTX_STRIDE) + REG_CTX_CFG) && i_pstrb[0] &&
+        (i_pwdata[CTX_CFG_PORT_BIT] != o_ctx_port[c]);
+    assign port_idle = (i_ctx_state[c] == CTX_DISABLED) && (i_occupancy[c] == '0) &&
+        (i_hits_held[c] == '0);
+
+    always_ff @(posedge i_clk) begin
+      port_prev_r  <= o_ctx_port[c];
+      port_taken_r <= port_write && port_idle;
+    end
+
+    a_port_refused :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        port_write && !port_idle |=> o_pslverr && $stable(o_ctx_port) && $stable(o_bypass));
+
+    a_port_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        port_taken_r |-> !o_pslverr && (o_ctx_port[c] != port_prev_r));
+
+    a_port_from_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_ctx_port[c] != port_prev_r) |-> port_taken_r);
+  end
 
   a_config_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -15,12 +15,14 @@ module ath_regs_counters
     output logic [APB_DATA_W-1:0] o_rd_data,
     // ray path events, in the cycle they happen
     input logic i_ev_ray_in,
+    input logic i_ev_ray_in1,
     input logic i_ev_drop_in,
     input logic i_ev_drop_out,
     input logic i_ev_nan,
     input logic i_ev_close,
     input close_cause_e i_ev_close_cause,
     input logic i_ev_in_stall,
+    input logic i_ev_in1_stall,
     input logic i_ev_restored,
     // ray path events, one cycle after they happen
     input logic i_ev_ray_out,
@@ -47,19 +49,25 @@ module ath_regs_counters
     return (int'(addr) - int'(REG_CNT_RAYS_IN)) >> 2;
   endfunction
 
-  // Ray path counters take words 0 to 14, hit path counters words 16 to 26. Word 24 (0x260)
-  // is reserved and holds no counter.
+  // Ray path counters take words 0 to 14, hit path counters words 16 to 26 and the second
+  // input's counters words 27 and 28. Word 24 (0x260) is reserved and holds no counter. The
+  // second input's counters are stored after the other ray path counters, so the hit path's
+  // storage keeps its place.
   localparam int unsigned RAY_WORDS = 15;
   localparam int unsigned HIT_FIRST = index_of(REG_CNT_HITS_IN);
   localparam int unsigned HIT_LAST = index_of(REG_CNT_HIT_OUT_STALL);
   localparam int unsigned RESERVED = index_of(REG_CNT_HIT_CLOSE_BINS) + 1;
   localparam int unsigned HIT_WORDS = HIT_LAST - HIT_FIRST;
-  localparam int unsigned N_CNT = RAY_WORDS + HIT_WORDS;
+  localparam int unsigned IN1_FIRST = index_of(REG_CNT_RAYS_IN1);
+  localparam int unsigned IN1_LAST = index_of(REG_CNT_IN1_STALL);
+  localparam int unsigned RAY_STORE = RAY_WORDS + IN1_LAST - IN1_FIRST + 1;
+  localparam int unsigned N_CNT = RAY_STORE + HIT_WORDS;
 
   // Storage position of a counter word, for the positions below and the read mux alike
   function automatic int unsigned slot_of(input int unsigned index);
-    if (index > RESERVED) return index - 2;
-    if (index >= HIT_FIRST) return index - 1;
+    if (index >= IN1_FIRST) return RAY_WORDS + index - IN1_FIRST;
+    if (index > RESERVED) return RAY_STORE + index - HIT_FIRST - 1;
+    if (index >= HIT_FIRST) return RAY_STORE + index - HIT_FIRST;
     return index;
   endfunction
 
@@ -79,6 +87,8 @@ module ath_regs_counters
   localparam int unsigned CNT_OUT_STALL = index_of(REG_CNT_OUT_STALL);
   localparam int unsigned CNT_RAYS_SAVED = index_of(REG_CNT_RAYS_SAVED);
   localparam int unsigned CNT_RAYS_RESTORED = index_of(REG_CNT_RAYS_RESTORED);
+  localparam int unsigned CNT_RAYS_IN1 = slot_of(index_of(REG_CNT_RAYS_IN1));
+  localparam int unsigned CNT_IN1_STALL = slot_of(index_of(REG_CNT_IN1_STALL));
   localparam int unsigned CNT_HITS_IN = slot_of(index_of(REG_CNT_HITS_IN));
   localparam int unsigned CNT_HITS_OUT = slot_of(index_of(REG_CNT_HITS_OUT));
   localparam int unsigned CNT_HIT_PACKETS = slot_of(index_of(REG_CNT_HIT_PACKETS));
@@ -100,6 +110,8 @@ module ath_regs_counters
     inc_now[CNT_RAYS_DROPPED] = INC_W'(i_ev_drop_in) + INC_W'(i_ev_drop_out);
     inc_now[CNT_NAN_RAYS] = INC_W'(i_ev_nan);
     inc_now[CNT_IN_STALL] = INC_W'(i_ev_in_stall);
+    inc_now[CNT_IN1_STALL] = INC_W'(i_ev_in1_stall);
+    inc_now[CNT_RAYS_IN1] = INC_W'(i_ev_ray_in1);
     inc_now[CNT_RAYS_RESTORED] = INC_W'(i_ev_restored);
     if (i_ev_close) begin
       case (i_ev_close_cause)
@@ -139,7 +151,7 @@ module ath_regs_counters
 
   // Counters, and their values with the late event of this cycle. The hit path's counters are
   // stored apart, so their flip-flops carry a name of their own in the netlist.
-  logic [CNT_W-1:0] ray_cnt_r[RAY_WORDS];
+  logic [CNT_W-1:0] ray_cnt_r[RAY_STORE];
   logic [CNT_W-1:0] hit_cnt_r[HIT_WORDS];
   logic [CNT_W-1:0] view[N_CNT];
   logic clear_r;
@@ -153,11 +165,11 @@ module ath_regs_counters
   end
 
   always_comb begin
-    for (int i = 0; i < RAY_WORDS; i++) begin
+    for (int i = 0; i < RAY_STORE; i++) begin
       view[i] = ray_cnt_r[i] + (clear_r ? '0 : CNT_W'(inc_late[i]));
     end
     for (int i = 0; i < HIT_WORDS; i++) begin
-      view[RAY_WORDS+i] = hit_cnt_r[i] + (clear_r ? '0 : CNT_W'(inc_late[RAY_WORDS+i]));
+      view[RAY_STORE+i] = hit_cnt_r[i] + (clear_r ? '0 : CNT_W'(inc_late[RAY_STORE+i]));
     end
   end
 
@@ -166,11 +178,11 @@ module ath_regs_counters
       ray_cnt_r <= '{default: '0};
       hit_cnt_r <= '{default: '0};
     end else begin
-      for (int i = 0; i < RAY_WORDS; i++) begin
+      for (int i = 0; i < RAY_STORE; i++) begin
         ray_cnt_r[i] <= view[i] + CNT_W'(inc_now[i]);
       end
       for (int i = 0; i < HIT_WORDS; i++) begin
-        hit_cnt_r[i] <= view[RAY_WORDS+i] + CNT_W'(inc_now[RAY_WORDS+i]);
+        hit_cnt_r[i] <= view[RAY_STORE+i] + CNT_W'(inc_now[RAY_STORE+i]);
       end
     end
   end
@@ -180,7 +192,8 @@ module ath_regs_counters
   logic [REG_CNT_INDEX_W-1:0] rd_slot;
 
   assign o_rd_mapped = (i_rd_index < REG_CNT_INDEX_W'(RAY_WORDS)) ||
-      ((i_rd_index >= REG_CNT_INDEX_W'(HIT_FIRST)) && (i_rd_index <= REG_CNT_INDEX_W'(HIT_LAST)));
+      ((i_rd_index >= REG_CNT_INDEX_W'(HIT_FIRST)) && (i_rd_index <= REG_CNT_INDEX_W'(HIT_LAST))) ||
+      ((i_rd_index >= REG_CNT_INDEX_W'(IN1_FIRST)) && (i_rd_index <= REG_CNT_INDEX_W'(IN1_LAST)));
   assign rd_counter = o_rd_mapped && (i_rd_index != REG_CNT_INDEX_W'(RESERVED));
 
   assign rd_slot = REG_CNT_INDEX_W'(slot_of(32'(i_rd_index)));
@@ -209,8 +222,8 @@ module ath_regs_counters
   logic [CNT_W-1:0] count[N_CNT];
 
   always_comb begin
-    for (int i = 0; i < RAY_WORDS; i++) count[i] = ray_cnt_r[i];
-    for (int i = 0; i < HIT_WORDS; i++) count[RAY_WORDS+i] = hit_cnt_r[i];
+    for (int i = 0; i < RAY_STORE; i++) count[i] = ray_cnt_r[i];
+    for (int i = 0; i < HIT_WORDS; i++) count[RAY_STORE+i] = hit_cnt_r[i];
   end
 
   for (genvar i = 0; i < N_CNT; i++) begin : g_cnt_step

@@ -1,10 +1,9 @@
 // Per-context registers of the register file, in the blocks at 0x100 + 0x20 * context. The
-// register file decodes the access and answers it, and we give it the addressed word, whether
-// the address is mapped or read-only, and whether a write's merged value is refused. A write
-// is stored when the register file commits it with i_write. A registered sum of the quota
-// minimums keeps the quota check short. In treelet mode the grid (CTX_EXP and CTX_BASE) is
-// locked together with CTX_KEY, because the table's boxes are written in its cells, and the
-// treelet table takes the same lock from us.
+// register file decodes and answers the access, and we give it the addressed word, whether the
+// address is mapped or read-only, and whether a write is refused, then store the write when it
+// commits with i_write. CTX_KEY, CTX_CFG.PORT and the grid of a treelet-mode context are refused
+// while the context is busy, and the treelet table takes the grid's lock from us. A registered
+// sum of the quota minimums keeps the quota check short.
 module ath_regs_ctx
   import ath_pkg::*;
 (
@@ -22,9 +21,11 @@ module ath_regs_ctx
     // context status
     input ctx_state_e i_ctx_state[N_CTX],
     input logic [COUNT_W-1:0] i_occupancy[N_CTX],
+    input logic [HIT_COUNT_W-1:0] i_hits_held[N_CTX],
     output logic [N_CTX-1:0] o_tree_locked,
     // configuration
     output logic [N_CTX-1:0] o_bypass,
+    output logic [N_CTX-1:0] o_ctx_port,
     output logic [EXP_W-1:0] o_ctx_exp[N_CTX],
     output logic [BASE_W-1:0] o_ctx_base[N_CTX][3],
     output key_mode_e o_ctx_key_mode[N_CTX],
@@ -37,7 +38,6 @@ module ath_regs_ctx
   localparam int unsigned OFFSET_W = 5;
   localparam int unsigned QUOTA_SUM_W = 13;
   localparam int unsigned QUOTA_MAX_LSB = 16;
-  localparam int unsigned CTX_STATE_LSB = 4;
   localparam int unsigned KEY_MODE_LSB = 0;
   localparam int unsigned DIR_BITS_LSB = 4;
 
@@ -47,6 +47,7 @@ module ath_regs_ctx
 
   // Storage
   logic [N_CTX-1:0] bypass_r;
+  logic [N_CTX-1:0] port_r;
   logic [EXP_W-1:0] exp_r[N_CTX];
   logic [BASE_W-1:0] base_r[N_CTX][N_AXES];
   logic [COUNT_W-1:0] quota_min_r[N_CTX];
@@ -87,8 +88,9 @@ module ath_regs_ctx
   always_comb begin
     read_word = '0;
     if (sel_cfg) begin
-      read_word[0] = bypass_r[ctx];
-      read_word[CTX_STATE_LSB+:2] = i_ctx_state[ctx];
+      read_word[CTX_CFG_BYPASS_BIT] = bypass_r[ctx];
+      read_word[CTX_CFG_PORT_BIT] = port_r[ctx];
+      read_word[CTX_CFG_STATE_LSB+:2] = i_ctx_state[ctx];
     end
     if (sel_exp) read_word = APB_DATA_W'(exp_r[ctx]);
     for (int axis = 0; axis < N_AXES; axis++) begin
@@ -142,9 +144,12 @@ module ath_regs_ctx
   logic [KEY_MODE_W-1:0] new_mode;
   logic [N_CTX-1:0] key_locked;
   logic [N_CTX-1:0] grid_locked;
+  logic [N_CTX-1:0] port_locked;
+  logic port_change;
   logic bad_quota;
   logic bad_key;
   logic bad_grid;
+  logic bad_port;
 
   assign new_min = quota_word[COUNT_W-1:0];
   assign new_max = quota_word[QUOTA_MAX_LSB+:COUNT_W];
@@ -157,20 +162,26 @@ module ath_regs_ctx
   for (genvar c = 0; c < N_CTX; c++) begin : g_key_locked
     assign key_locked[c]  = (i_ctx_state[c] != CTX_DISABLED) || (i_occupancy[c] != '0);
     assign grid_locked[c] = (key_mode_r[c] == KEY_TREELET) && key_locked[c];
+    assign port_locked[c] = key_locked[c] || (i_hits_held[c] != '0);
   end
+
+  // PORT is in byte lane 0, so the merged value is the bus bit or the stored one
+  assign port_change = i_strb[0] && (i_wdata[CTX_CFG_PORT_BIT] != port_r[ctx]);
 
   assign bad_quota = (new_min > new_max) || (new_max == '0) || (new_max > COUNT_W'(QUOTA_LIMIT)) ||
       (new_quota_sum > QUOTA_SUM_W'(QUOTA_MIN_TOTAL));
   assign bad_key = key_locked[ctx] || (new_mode > KEY_TREELET) ||
       (new_dir_bits < DIR_BITS_W'(DIR_BITS_MIN)) || (new_dir_bits > DIR_BITS_W'(DIR_BITS_MAX));
   assign bad_grid = grid_locked[ctx];
+  assign bad_port = port_change && port_locked[ctx];
   assign o_refused = (sel_quota && bad_quota) || (sel_key && bad_key) ||
-      ((sel_exp || (|sel_base)) && bad_grid);
+      ((sel_exp || (|sel_base)) && bad_grid) || (sel_cfg && bad_port);
 
   // Registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bypass_r <= '0;
+      port_r <= '0;
       exp_r <= '{default: '0};
       base_r <= '{default: '{default: '0}};
       quota_min_r <= '{default: QUOTA_MIN_RESET};
@@ -179,7 +190,10 @@ module ath_regs_ctx
       key_mode_r <= {N_CTX{KEY_ORIGIN}};
       dir_bits_r <= {N_CTX{DIR_BITS_RESET}};
     end else if (i_write) begin
-      if (sel_cfg) bypass_r[ctx] <= write_word[0];
+      if (sel_cfg) begin
+        bypass_r[ctx] <= write_word[CTX_CFG_BYPASS_BIT];
+        port_r[ctx] <= write_word[CTX_CFG_PORT_BIT];
+      end
       if (sel_exp) exp_r[ctx] <= write_word[EXP_W-1:0];
       for (int axis = 0; axis < N_AXES; axis++) begin
         if (sel_base[axis]) base_r[ctx][axis] <= write_word[BASE_W-1:0];
@@ -199,6 +213,7 @@ module ath_regs_ctx
   // Outputs
   assign o_tree_locked = grid_locked;
   assign o_bypass = bypass_r;
+  assign o_ctx_port = port_r;
   assign o_ctx_exp = exp_r;
   assign o_ctx_base = base_r;
   assign o_quota_min = quota_min_r;
@@ -268,6 +283,19 @@ module ath_regs_ctx
     ) && $stable(
         grid[c]
     ));
+
+    // A context changes its input only while it is DISABLED and holds no slot and no hit
+    a_port_change_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+        port_r[c]
+    ) |-> $past(
+        i_write && sel_cfg && (ctx == CTX_W'(c)) && !port_locked[c]
+    ));
+
+    a_port_write_refused :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        sel_cfg && (ctx == CTX_W'(c)) && i_strb[0] &&
+        (i_wdata[CTX_CFG_PORT_BIT] != port_r[c]) && port_locked[c] |-> o_refused);
   end
 `endif
 

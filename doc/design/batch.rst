@@ -52,7 +52,8 @@ in the cycle after the close decision.
      - The batch holds a ray of a context whose state is ABORTING or SAVING
      - yes
    * - PRESSURE
-     - ``i_free_count <= i_watermark``, or ``i_alloc_wait``
+     - ``i_free_count <= i_watermark``, or a slot wait of a context with a ray in the
+       batch after 16 cycles without a join (see `Slot waits`_)
      - yes
    * - TIMEOUT
      - ``i_timeout`` is not 0 and the batch timer reaches ``i_timeout``
@@ -73,6 +74,33 @@ it equal to ``i_timeout``. For example, with ``i_timeout`` = 1 a lone ray accept
 cycle t closes its batch in cycle t + 1 if bank 0 is filling, and the event pulses in
 cycle t + 2. While bank 0 is full or being read the timer stops, so a batch that
 starts during pass 1 of the previous batch does not time out with a few rays.
+
+Slot waits
+~~~~~~~~~~
+
+``i_ctx_wait`` has one bit per context, high while an admitted ray of that context waits
+at an ingest head for its quota or a free slot. Such a wait counts as pressure only when
+the open batch holds a ray of the waiting context and no ray has joined the batch in the
+current cycle or the 15 before it. We need the delay because two clusters can share the
+block. A context held at its quota maximum on one input gets every freed slot back at
+once, so it has a ray in nearly every open batch and waits again within tens of cycles.
+If its wait closed the batch at once, every batch of the other input would close at 100
+to 200 rays and that input would lose about a third of its throughput. A batch that keeps
+growing closes on FILL or TIMEOUT instead, and a batch that has stopped growing closes 16
+cycles later. Only in that case does the waiting context need the close to get its slots
+back. An empty free list needs no wait term, because FREE_COUNT 0 is at or below every
+legal WATERMARK.
+
+The rule costs one 4-bit idle counter, cleared by every ray that joins the open batch and
+saturating at 15, and the presence bits that the standing cause already keeps. The
+counter is not cleared by bypass rays or markers, and not at a close, because the next
+batch starts empty and its first ray clears it. For example, with the last ray joining in
+cycle L and the wait standing, the close is decided in cycle L + 16 and ``o_ev_close``
+pulses in L + 17. A wait that starts on a batch that has been idle that long closes it in
+the cycle the wait starts, and a wait that ends before the 16 cycles are up closes
+nothing. The gate above still applies, so a wait on a batch that is not filling bank 0
+closes it in the first cycle that bank 0 takes it. With one input, a wait stalls that
+input, so the batch now closes 16 cycles after its last ray instead of at once.
 
 Bank 0 and the passes
 ---------------------
@@ -188,7 +216,12 @@ cycle-level model of the close rules and the pass sequencing next to the unit an
 checks every close event and cause, the length of every batch on the sorted path, the
 bypass order and FIFO bound, and every sequencing output, against a model of
 runmem's done pulses. It drives each cause alone and aims extra causes at the cycle
-of a fill, a marker or a timeout, so every pair of causes that can meet is seen.
+of a fill, a marker or a timeout, so every pair of causes that can meet is seen. The
+slot-wait cases hold a wait over a batch whose rays join exactly 16 cycles apart (no
+close) and 17 cycles apart (a close after every gap that bank 0 allows), and check the
+close cycle after the last join, after a wait that starts late, beside bypass rays and
+behind a busy bank 0. A wait of a context with no ray in the batch, or one withdrawn
+within 16 cycles, must close nothing.
 
 .. list-table::
    :header-rows: 1
@@ -206,7 +239,7 @@ of a fill, a marker or a timeout, so every pair of causes that can meet is seen.
      - 2,163
      - Yosys generic synthesis of the unit, no timing
    * - Batch unit flip-flops
-     - 726
+     - 730
      - Yosys generic synthesis of the unit, no timing
 
 Rungen is about 8% above its flip-flop guide of 2,000, because every FIFO carries one

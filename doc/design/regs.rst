@@ -22,12 +22,13 @@ Banks
      - Global configuration, CMD, save and restore, status and interrupts
    * - ``ath_regs_ctx``
      - 0x100 to 0x17C
-     - CTX_CFG to CTX_KEY of the four contexts, with the quota sum and the grid lock
+     - CTX_CFG to CTX_KEY of the four contexts, with the quota sum, the grid lock and the
+       PORT lock
    * - ``ath_regs_tree``
      - 0x300 to 0x37C
      - The treelet table, 16 entries of 63 flip-flops, sent out whole as ``o_treelets``
    * - ``ath_regs_counters``
-     - 0x200 to 0x268
+     - 0x200 to 0x270
      - The event counters and their read mux
 
 ``ath_regs`` ORs the mapped flags and refusals of the banks into its own decode, so a
@@ -42,6 +43,49 @@ The counter bank has no flip-flops behind 0x260, which was CNT_HIT_CLOSE_ENTRIES
 release 1.3. The word is still mapped, so a read returns 0 with no error and a write is
 refused like any other counter write. Hand-over cause 4 counts nowhere, and an assertion
 flags it if it ever arrives.
+
+The second ray input adds three event inputs. Its two counters count in the cycle the
+event arrives, like CNT_RAYS_IN and CNT_IN_STALL, so a clear and a read treat them the
+same way. They are stored after the other ray path counters, so the hit path's counters
+keep their own array, which the area report finds by name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Effect
+   * - ``i_ev_ray_in1``
+     - CNT_RAYS_IN1 (0x26C) counts it. The ingest raises ``i_ev_ray_in`` for the same
+       admission, so CNT_RAYS_IN still counts every ray
+   * - ``i_ev_in1_stall``
+     - CNT_IN1_STALL (0x270) counts it
+   * - ``i_ev_wrong_port``
+     - Sets WRONG_PORT, bit 16 of IRQ_STATUS. IRQ_ENABLE has bits [16:0]. The ingest
+       raises ``i_ev_drop_in`` for the same discard, so CNT_RAYS_DROPPED and RAY_DROPPED
+       need nothing new
+
+Input ownership
+---------------
+
+CTX_CFG bit 1, PORT, names the ray input that owns the context, and ``o_ctx_port``
+carries the four PORT bits to the ingest, dispatch and the hit drain. A write whose
+merged PORT differs from the stored one is refused with PSLVERR, and changes nothing,
+BYPASS included, unless the context is DISABLED, CTX_OCC is 0 and HIT_HELD is 0 in the
+write's decode cycle. A context therefore never changes owner while one of its rays or
+hits is inside, and every ray and hit leaves with the TDEST of the input it came from. A
+write that keeps PORT can change BYPASS at any time, as before.
+
+For example, take context 2 ACTIVE with PORT 0. A write of 0x3 is refused and BYPASS stays
+0, a write of 0x1 sets BYPASS, and a write of 0x2 with PSTRB 0xE changes nothing and is
+accepted, because PORT keeps its stored value. Once context 2 is DISABLED and both
+counts read 0, the write of 0x3 is taken, and the units see the new PORT from the cycle
+after the decode cycle.
+
+The lock of each context is reduced from flip-flops (the state, the occupancy counter and
+the held-hit count) before the address select, as the key lock is. PORT sits in byte
+lane 0, so the merged value is the bus bit or the stored bit, and the check costs a 4-to-1
+select and a compare after the decode.
 
 Treelet writes
 --------------
@@ -70,7 +114,7 @@ mode flip-flops only ever hold the three key modes.
 Assertions
 ----------
 
-The table and context banks carry these checks in simulation:
+The register file and its banks carry these checks in simulation, among others:
 
 .. list-table::
    :header-rows: 1
@@ -91,9 +135,17 @@ The table and context banks carry these checks in simulation:
      - The mode and grid of a treelet-mode context that holds slots stay unchanged
    * - ``a_key_mode_legal``
      - No context's mode flip-flops ever hold 3
+   * - ``a_port_refused``
+     - A write that would change PORT of a context that is not DISABLED, holds slots or
+       holds hits ends with PSLVERR, and neither ``o_ctx_port`` nor ``o_bypass`` changes
+   * - ``a_port_taken``, ``a_port_from_write``
+     - PORT changes exactly when such a write finds its context idle
+   * - ``a_port_change_idle``
+     - The same, from the context bank's own lock
 
 Timing was checked only on ``ath_regs`` on its own, not with ``make synth``. It was
 mapped to ASAP7 at the slow corner, placed and repaired with OpenROAD under the block's
 SDC, and met the 2,604 ps period with 6 ps of slack. The longest path is the
 context bank's quota check, which runs from PADDR through the quota adder to the register
-enables. The table's refusal check is shorter.
+enables. The table's refusal check is shorter. The PORT lock and the second input's
+counters came later and have not been timed.

@@ -4,6 +4,7 @@ module tb_ath_batch;
 
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam int unsigned RUNGEN_CAP = 40;
+  localparam int unsigned WAIT_IDLE = 16;
 
   typedef enum int {
     BANK_FILL,
@@ -24,7 +25,7 @@ module tb_ath_batch;
   logic [15:0] timeout;
   logic [COUNT_W-1:0] watermark;
   logic [COUNT_W-1:0] free_count;
-  logic alloc_wait;
+  logic [N_CTX-1:0] ctx_wait;
   logic sort_valid;
   logic sort_ready;
   sort_elem_t sort_data;
@@ -56,7 +57,7 @@ module tb_ath_batch;
       .i_timeout         (timeout),
       .i_watermark       (watermark),
       .i_free_count      (free_count),
-      .i_alloc_wait      (alloc_wait),
+      .i_ctx_wait        (ctx_wait),
       .o_sort_valid      (sort_valid),
       .i_sort_ready      (sort_ready),
       .o_sort_data       (sort_data),
@@ -94,6 +95,7 @@ module tb_ath_batch;
   bit random_conditions;
   int unsigned collide_percent;
   logic [15:0] base_timeout;
+  int unsigned spacing;
   bit driving;
 
   // Stimulus
@@ -127,6 +129,21 @@ module tb_ath_batch;
   int unsigned cause_pairs[5][5];
   int unsigned empty_markers;
   int unsigned timeout_blocked_cycles;
+  int unsigned m_last_join;
+  int unsigned wait_closes;
+  bit m_filling_prev;
+  logic [N_CTX-1:0] m_wait_prev;
+
+  // Observations for the directed pressure cases
+  int unsigned closes_seen;
+  int unsigned close_seen_cycle;
+  int unsigned close_seen_join;
+  close_cause_e close_seen_cause;
+  int unsigned wait_change_cycle;
+  int unsigned fill_start_cycle;
+  int unsigned join_gap_min;
+  int unsigned join_gap_max;
+  bit check_wait_timing;
 
   // Runmem model
   sort_elem_t rungen_q[$];
@@ -195,7 +212,10 @@ module tb_ath_batch;
         free_count <= ($urandom_range(1) != 0) ? watermark - COUNT_W'($urandom_range(2)) :
             watermark + COUNT_W'($urandom_range(200, 1));
       end
-      alloc_wait <= ($urandom_range(99) < 2);
+      if ($urandom_range(99) < 4) begin
+        int unsigned ctx = $urandom_range(N_CTX - 1);
+        ctx_wait[ctx] <= !ctx_wait[ctx];
+      end
       if ($urandom_range(999) < 5) begin
         ctx_state[$urandom_range(N_CTX-1)] <= ctx_state_e'($urandom_range(3));
       end
@@ -306,6 +326,8 @@ module tb_ath_batch;
     bit is_sorted;
     bit filling;
     bit pressure;
+    bit joined;
+    bit wait_term;
     bit standing;
     bit fill;
     bit marker_close;
@@ -340,6 +362,8 @@ module tb_ath_batch;
       m_pass2_start = 0;
       m_ev_close = 0;
       m_byp_count = 0;
+      m_last_join = cycle;
+      m_filling_prev = 0;
       kg_valid <= 1'b0;
     end else begin
       // registered outputs against the model
@@ -348,6 +372,19 @@ module tb_ath_batch;
       end else if (m_ev_close && ev_close_cause !== m_ev_cause) begin
         fail($sformatf("close cause %s, expected %s", ev_close_cause.name(), m_ev_cause.name()));
       end
+      if (ev_close === 1'b1) begin
+        closes_seen++;
+        close_seen_cycle = cycle;
+        close_seen_join = m_last_join;
+        close_seen_cause = ev_close_cause;
+        // or later, when bank 0 was busy at the end of the 16 cycles
+        if (check_wait_timing && cycle != m_last_join + WAIT_IDLE + 1 &&
+            cycle != fill_start_cycle + 1) begin
+          fail($sformatf("close event %0d cycles after the last join", cycle - m_last_join));
+        end
+      end
+      if (ctx_wait !== m_wait_prev) wait_change_cycle = cycle;
+      m_wait_prev = ctx_wait;
       if (bank0_open !== (m_bank == BANK_FILL)) fail("bank0_open");
       if (pass1_start !== m_pass1_start) fail("pass1_start");
       if (pass2_start !== m_pass2_start) fail("pass2_start");
@@ -388,7 +425,11 @@ module tb_ath_batch;
       fill = accept && is_sorted && (count_after >= threshold);
       marker_close = accept && is_marker && (m_count != 0);
       standing = filling && (count_after != 0) && ((present_after & stopping) != 0);
-      pressure = filling && (count_after != 0) && ((free_count <= watermark) || alloc_wait);
+      joined = accept && is_sorted;
+      wait_term = !joined && (cycle - m_last_join >= WAIT_IDLE) && ((ctx_wait & m_present) != 0);
+      pressure = filling && (count_after != 0) && ((free_count <= watermark) || wait_term);
+      if (filling && !m_filling_prev) fill_start_cycle = cycle;
+      m_filling_prev = filling;
       timeout_close = filling && (m_count != 0) && (timeout != 0) && (m_timer + 1 >= timeout);
       if (accept && is_marker && m_count == 0) empty_markers++;
       // batches older than the timeout that must stay open because bank 0 is busy
@@ -403,6 +444,7 @@ module tb_ath_batch;
         m_ev_cause = fill ? CLOSE_FILL : marker_close ? CLOSE_MARKER :
             standing ? CLOSE_STANDING : pressure ? CLOSE_PRESSURE : CLOSE_TIMEOUT;
         close_by_cause[m_ev_cause]++;
+        if (m_ev_cause == CLOSE_PRESSURE && free_count > watermark) wait_closes++;
         if (causes > 1) multi_cause_closes++;
         for (int first = 0; first < 5; first++) begin
           for (int second = first + 1; second < 5; second++) begin
@@ -425,6 +467,13 @@ module tb_ath_batch;
         m_timer++;
       end
       m_age = (close || count_after == 0) ? 0 : m_age + 1;
+      if (joined) begin
+        if (m_count != 0) begin
+          if (cycle - m_last_join < join_gap_min) join_gap_min = cycle - m_last_join;
+          if (cycle - m_last_join > join_gap_max) join_gap_max = cycle - m_last_join;
+        end
+        m_last_join = cycle;
+      end
       m_count = close ? 0 : count_after;
       m_present = close ? '0 : present_after;
       m_pending = m_pending + close - bank0_written;
@@ -452,7 +501,8 @@ module tb_ath_batch;
       if (kg_valid && !kg_ready) begin
         next_valid = 1'b1;
         next = kg_data;
-      end else if (driving && drive_index < stim_q.size() && $urandom_range(
+      end else if (driving && drive_index < stim_q.size() &&
+                   (spacing == 0 || cycle + 1 >= m_last_join + spacing) && $urandom_range(
               99
           ) >= gap_percent) begin
         next_valid = 1'b1;
@@ -475,12 +525,17 @@ module tb_ath_batch;
     primary = (next_valid && next.marker && m_count != 0) ||
         (next_sorted && m_count + 1 >= threshold) ||
         (base_timeout != 0 && m_count != 0 && m_timer + 1 >= base_timeout);
-    alloc_wait <= 1'b0;
+    free_count <= 12'd1000;
+    ctx_wait <= '0;
     timeout <= base_timeout;
     for (int c = 0; c < N_CTX; c++) ctx_state[c] <= CTX_ACTIVE;
     if (primary && $urandom_range(99) < collide_percent) begin
       if ($urandom_range(1) != 0) begin
-        alloc_wait <= 1'b1;
+        free_count <= watermark;
+      end
+      // a slot wait only counts once the batch has been idle long enough
+      if ($urandom_range(1) != 0 && !next_sorted && cycle + 1 - m_last_join >= WAIT_IDLE) begin
+        ctx_wait <= m_present;
       end
       if ($urandom_range(1) != 0 && m_count != 0) begin
         timeout <= 16'(m_timer + 1);
@@ -508,7 +563,9 @@ module tb_ath_batch;
     timeout <= '0;
     watermark <= 12'd64;
     free_count <= 12'd1000;
-    alloc_wait <= 1'b0;
+    ctx_wait <= '0;
+    spacing = 0;
+    check_wait_timing = 0;
     bypass <= '0;
     for (int ctx = 0; ctx < N_CTX; ctx++) ctx_state[ctx] <= CTX_ACTIVE;
   endtask
@@ -521,6 +578,26 @@ module tb_ath_batch;
       @(posedge clk);
     end
     repeat (5) @(posedge clk);
+  endtask
+
+  task automatic wait_driven();
+    while (drive_index < stim_q.size()) @(posedge clk);
+  endtask
+
+  task automatic flush_open();
+    add_marker();
+    wait_drained();
+  endtask
+
+  // Exactly one close since the mark, by PRESSURE, with its event in the given cycle
+  task automatic expect_wait_close(int unsigned closes_before, int unsigned event_cycle,
+                                   string what);
+    if (closes_seen != closes_before + 1 || close_seen_cause != CLOSE_PRESSURE ||
+        close_seen_cycle != event_cycle) begin
+      fail($sformatf("%s: %0d closes, last by %s in cycle %0d, expected one by PRESSURE in %0d",
+                     what, closes_seen - closes_before, close_seen_cause.name(), close_seen_cycle,
+                     event_cycle));
+    end
   endtask
 
   task automatic end_case(string name);
@@ -545,6 +622,7 @@ module tb_ath_batch;
     int unsigned seed;
     int unsigned closes_before;
     int unsigned start_index;
+    int unsigned join_mark;
     // fixed seed unless +seed=N asks for another
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -638,13 +716,147 @@ module tb_ath_batch;
       fail($sformatf(
            "%0d pressure closes in one episode", close_by_cause[CLOSE_PRESSURE] - closes_before));
     end
-    alloc_wait <= 1'b1;
+    ctx_wait <= '1;
     free_count <= 12'd1000;
     repeat (400) @(posedge clk);
-    if (close_by_cause[CLOSE_PRESSURE] != closes_before + 1) fail("alloc_wait episode");
-    alloc_wait <= 1'b0;
+    if (close_by_cause[CLOSE_PRESSURE] != closes_before + 1) fail("slot wait episode");
+    ctx_wait <= '0;
     wait_drained();
     end_case("pressure_episode");
+
+    // Slot waits: a batch that keeps growing stays open
+    set_defaults();
+    threshold <= 11'd1024;
+    ctx_wait <= 4'b0001;
+    spacing = WAIT_IDLE;
+    join_gap_min = '1;
+    join_gap_max = 0;
+    closes_before = closes_seen;
+    add_rays(60, 4'b0001);
+    wait_driven();
+    join_mark = m_last_join;
+    if (join_gap_min != WAIT_IDLE || join_gap_max != WAIT_IDLE) begin
+      fail($sformatf("joins %0d to %0d cycles apart", join_gap_min, join_gap_max));
+    end
+    if (closes_seen != closes_before) fail("close of a growing batch");
+
+    // and closes 16 cycles after its last join
+    repeat (WAIT_IDLE + 8) @(posedge clk);
+    expect_wait_close(closes_before, join_mark + WAIT_IDLE + 1, "stopped batch");
+    flush_open();
+
+    // One cycle more between joins closes every batch that bank 0 can take
+    spacing = WAIT_IDLE + 1;
+    check_wait_timing = 1;
+    closes_before = closes_seen;
+    add_rays(40, 4'b0001);
+    wait_driven();
+    repeat (WAIT_IDLE + 8) @(posedge clk);
+    check_wait_timing = 0;
+    if (closes_seen - closes_before < 10) begin
+      fail($sformatf("%0d closes with joins 17 cycles apart", closes_seen - closes_before));
+    end
+    spacing = 0;
+    flush_open();
+
+    // A wait of a context without a ray in the batch closes nothing
+    closes_before = closes_seen;
+    add_rays(1, 4'b0010);
+    add_rays(19, 4'b1100);
+    wait_driven();
+    repeat (100) @(posedge clk);
+    if (closes_seen != closes_before) fail("close on the wait of an absent context");
+
+    // until one of its rays joins
+    add_rays(1, 4'b0001);
+    wait_driven();
+    join_mark = m_last_join;
+    repeat (WAIT_IDLE + 8) @(posedge clk);
+    expect_wait_close(closes_before, join_mark + WAIT_IDLE + 1, "late ray of the waiter");
+    flush_open();
+
+    // A wait that starts on an idle batch closes it at once
+    ctx_wait <= '0;
+    closes_before = closes_seen;
+    add_rays(5, 4'b0010);
+    wait_driven();
+    repeat (100) @(posedge clk);
+    if (closes_seen != closes_before) fail("close with no wait");
+    ctx_wait <= 4'b0010;
+    repeat (4) @(posedge clk);
+    expect_wait_close(closes_before, wait_change_cycle + 1, "wait on an idle batch");
+    flush_open();
+
+    // A wait withdrawn before 16 idle cycles closes nothing
+    ctx_wait <= 4'b0100;
+    closes_before = closes_seen;
+    add_rays(5, 4'b0100);
+    wait_driven();
+    repeat (8) @(posedge clk);
+    ctx_wait <= '0;
+    repeat (100) @(posedge clk);
+    if (closes_seen != closes_before) fail("close on a withdrawn wait");
+    ctx_wait <= 4'b1100;
+    repeat (4) @(posedge clk);
+    expect_wait_close(closes_before, wait_change_cycle + 1, "wait raised again");
+    flush_open();
+
+    // Bypass rays do not join the batch
+    bypass <= 4'b1000;
+    ctx_wait <= 4'b0001;
+    repeat (2) @(posedge clk);
+    closes_before = closes_seen;
+    add_rays(1, 4'b0001);
+    wait_driven();
+    join_mark = m_last_join;
+    for (int i = 0; i < 10; i++) begin
+      add_rays(1, 4'b1000);
+      repeat (3) @(posedge clk);
+    end
+    repeat (WAIT_IDLE) @(posedge clk);
+    expect_wait_close(closes_before, join_mark + WAIT_IDLE + 1, "bypass rays meanwhile");
+    flush_open();
+    bypass <= '0;
+
+    // The gate holds the close until bank 0 fills again
+    ctx_wait <= '0;
+    pass_delay_min = 1500;
+    pass_delay_max = 1500;
+    add_rays(10, 4'b0001);
+    add_marker();
+    wait_driven();
+    repeat (2) @(posedge clk);
+    ctx_wait <= 4'b0001;
+    closes_before = closes_seen;
+    add_rays(5, 4'b0001);
+    wait_driven();
+    repeat (300) @(posedge clk);
+    if (m_bank == BANK_FILL && m_pending == 0) fail("bank 0 not busy");
+    if (closes_seen != closes_before) fail("close while bank 0 is busy");
+    while (m_bank != BANK_FILL || m_pending != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    expect_wait_close(closes_before, fill_start_cycle + 1, "bank 0 filling again");
+    flush_open();
+
+    // The watermark term closes at once, as before
+    set_defaults();
+    threshold <= 11'd1024;
+    free_count <= 12'd64;
+    repeat (2) @(posedge clk);
+    closes_before = closes_seen;
+    add_rays(1, 4'b0100);
+    wait_driven();
+    join_mark = m_last_join;
+    repeat (4) @(posedge clk);
+    expect_wait_close(closes_before, join_mark + 1, "FREE_COUNT at WATERMARK");
+    flush_open();
+    free_count <= 12'd65;
+    closes_before = closes_seen;
+    add_rays(3, 4'b0100);
+    wait_driven();
+    repeat (100) @(posedge clk);
+    if (closes_seen != closes_before) fail("close with FREE_COUNT above WATERMARK");
+    end_case("slot_wait");
 
     // Standing cause: a stopping context closes only a batch that holds its rays
     set_defaults();
@@ -754,6 +966,8 @@ module tb_ath_batch;
       $display("closes by %s: %0d", close_cause_e'(cause), close_by_cause[cause]);
       if (close_by_cause[cause] == 0) fail("a close cause never seen");
     end
+    $display("pressure closes by a slot wait alone: %0d", wait_closes);
+    if (wait_closes == 0) fail("no pressure close by a slot wait");
     $display("closes with several causes: %0d", multi_cause_closes);
     for (int first = 0; first < 5; first++) begin
       for (int second = first + 1; second < 5; second++) begin

@@ -8,10 +8,10 @@ module tb_ath_regs #(
   localparam int unsigned RANDOM_ACCESSES = 6000;
   localparam int unsigned RANDOM_TABLE_ACCESSES = 4000;
   localparam int unsigned N_RAY_COUNTERS = 15;
-  localparam int unsigned N_COUNTERS = 26;
+  localparam int unsigned N_COUNTERS = 28;
 
-  // Release 1.4, and CONFIG with PAYLOAD_FP16 in bit 0 of the FP16 build
-  localparam logic [31:0] ID_RELEASE = 32'h4154_0104;
+  // Release 1.5, and CONFIG with PAYLOAD_FP16 in bit 0 of the FP16 build
+  localparam logic [31:0] ID_RELEASE = 32'h4154_0105;
   localparam logic [31:0] CONFIG_READ = PAYLOAD_FP16 ? 32'h0000_0001 : 32'h0000_0000;
 
   // Event inputs, driven as one vector
@@ -45,6 +45,9 @@ module tb_ath_regs #(
     logic hit_close;
     logic [2:0] hit_close_cause;
     logic hit_out_stall;
+    logic ray_in1;
+    logic in1_stall;
+    logic wrong_port;
   } events_t;
 
   logic clk;
@@ -65,6 +68,7 @@ module tb_ath_regs #(
 
   // Configuration and commands
   logic [N_CTX-1:0] bypass;
+  logic [N_CTX-1:0] ctx_port;
   logic [EXP_W-1:0] ctx_exp[N_CTX];
   logic [BASE_W-1:0] ctx_base[N_CTX][3];
   key_mode_e ctx_key_mode[N_CTX];
@@ -126,6 +130,7 @@ module tb_ath_regs #(
       .o_pslverr         (pslverr),
       .o_irq             (irq),
       .o_bypass          (bypass),
+      .o_ctx_port        (ctx_port),
       .o_ctx_exp         (ctx_exp),
       .o_ctx_base        (ctx_base),
       .o_ctx_key_mode    (ctx_key_mode),
@@ -157,15 +162,18 @@ module tb_ath_regs #(
       .i_pass1_busy      (pass1_busy),
       .i_pass2_busy      (pass2_busy),
       .i_ev_ray_in       (ev.ray_in),
+      .i_ev_ray_in1      (ev.ray_in1),
       .i_ev_ray_out      (ev.ray_out),
       .i_ev_packet       (ev.packet),
       .i_ev_full_packet  (ev.full_packet),
       .i_ev_drop_in      (ev.drop_in),
       .i_ev_drop_out     (ev.drop_out),
+      .i_ev_wrong_port   (ev.wrong_port),
       .i_ev_nan          (ev.nan),
       .i_ev_close        (ev.close),
       .i_ev_close_cause  (close_cause_e'(ev.close_cause)),
       .i_ev_in_stall     (ev.in_stall),
+      .i_ev_in1_stall    (ev.in1_stall),
       .i_ev_out_stall    (ev.out_stall),
       .i_ev_saved        (ev.saved),
       .i_ev_restored     (ev.restored),
@@ -363,7 +371,7 @@ module tb_ath_regs #(
       case (a % 'h20)
         'h00: begin
           value = m_ctx_cfg[c] | (32'(ctx_state[c]) << 4);
-          mask  = 32'h1;
+          mask  = 32'h3;
           return K_RW;
         end
         'h04: begin
@@ -397,7 +405,7 @@ module tb_ath_regs #(
       value = m_cnt[(a-'h200)/4] + late_pending((a - 'h200) / 4);
       return K_RO;
     end
-    if (a >= 'h240 && a <= 'h268 && a % 4 == 0) begin
+    if (a >= 'h240 && a <= 'h270 && a % 4 == 0) begin
       value = m_cnt[N_RAY_COUNTERS+(a-'h240)/4];
       return K_RO;
     end
@@ -488,12 +496,12 @@ module tb_ath_regs #(
       end
       'h044: begin
         value = m_irq_status;
-        mask  = 32'hFFFF;
+        mask  = 32'h1_FFFF;
         return K_W1C;
       end
       'h048: begin
         value = m_irq_enable;
-        mask  = 32'hFFFF;
+        mask  = 32'h1_FFFF;
         return K_RW;
       end
       'h04C: begin
@@ -544,6 +552,13 @@ module tb_ath_regs #(
         if (other != c) total += m_ctx_quota[other][11:0];
       end
       return new_min > new_max || new_max == 0 || new_max > 2048 || total > 1024;
+    end
+
+    // CTX_CFG: a new PORT only for a DISABLED context that holds no slot and no hit
+    if (a >= 'h100 && a < 'h180 && a % 'h20 == 'h00) begin
+      int c = (a - 'h100) / 'h20;
+      return stored[1] != m_ctx_cfg[c][1] &&
+          (ctx_state[c] != CTX_DISABLED || occupancy[c] != 0 || hits_held[c] != 0);
     end
 
     // CTX_KEY: MODE 0 to 2, DIR_BITS 1 to 5, and only for a DISABLED context that holds no
@@ -658,6 +673,7 @@ module tb_ath_regs #(
     model_check(32'(restore_count) === m_restore_count, "o_restore_count");
     for (int c = 0; c < N_CTX; c++) begin
       model_check(bypass[c] === m_ctx_cfg[c][0], $sformatf("o_bypass[%0d]", c));
+      model_check(ctx_port[c] === m_ctx_cfg[c][1], $sformatf("o_ctx_port[%0d]", c));
       model_check(32'(ctx_exp[c]) === m_ctx_exp[c], $sformatf("o_ctx_exp[%0d]", c));
       for (int a = 0; a < 3; a++) begin
         model_check(32'(ctx_base[c][a]) === m_ctx_base[c][a], $sformatf("o_ctx_base[%0d]", c));
@@ -747,6 +763,8 @@ module tb_ath_regs #(
           m_cnt[19+ev.hit_close_cause] += 1;
         end
         m_cnt[25] += 32'(ev.hit_out_stall);
+        m_cnt[26] += 32'(ev.ray_in1);
+        m_cnt[27] += 32'(ev.in1_stall);
         if (!m_clear_prev) begin
           m_cnt[1] += 32'(ev.ray_out);
           m_cnt[2] += 32'(ev.packet);
@@ -767,6 +785,7 @@ module tb_ath_regs #(
       set_bits[13] = ev.nan;
       set_bits[14] = ev.stray_b;
       set_bits[15] = ev.stray_r;
+      set_bits[16] = ev.wrong_port;
       m_irq_status |= set_bits;
       m_irq = irq_next;
     end
@@ -1000,6 +1019,7 @@ module tb_ath_regs #(
           "hit path outputs at reset");
     check(bypass == 0 && save_addr == 0 && restore_addr == 0 && restore_count == 0,
           "bypass and command outputs at reset");
+    check(ctx_port == 0, "o_ctx_port at reset");
     for (int c = 0; c < N_CTX; c++) begin
       check(ctx_exp[c] == 0 && ctx_base[c][0] == 0 && ctx_base[c][1] == 0 && ctx_base[c][2] == 0,
             "context configuration outputs at reset");
@@ -1053,8 +1073,10 @@ module tb_ath_regs #(
     apb_read(REG_RESTORE_COUNT, 32'hFF00);
     check(restore_count == 16'hFF00, "o_restore_count");
     apb_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
-    apb_read(REG_IRQ_ENABLE, 32'hFFFF);
+    apb_read(REG_IRQ_ENABLE, 32'h1_FFFF);
     apb_write(REG_IRQ_ENABLE, 32'h0, 4'b0010);
+    apb_read(REG_IRQ_ENABLE, 32'h1_00FF);
+    apb_write(REG_IRQ_ENABLE, 32'h0, 4'b0100);
     apb_read(REG_IRQ_ENABLE, 32'h00FF);
     apb_write(REG_IRQ_ENABLE, 32'h0);
     apb_read(REG_IRQ_ENABLE, 32'h0);
@@ -1373,7 +1395,8 @@ module tb_ath_regs #(
         12'h180,
         12'h1FC,
         12'h23C,
-        12'h26C,
+        12'h274,
+        12'h278,
         12'h27C,
         12'h280,
         12'h2FC,
@@ -1483,7 +1506,9 @@ module tb_ath_regs #(
         REG_CNT_RAYS_IN,
         REG_CNT_RAYS_RESTORED,
         REG_CNT_HITS_IN,
-        REG_CNT_HIT_OUT_STALL
+        REG_CNT_HIT_OUT_STALL,
+        REG_CNT_RAYS_IN1,
+        REG_CNT_IN1_STALL
     };
     int pulses_before = cmd_pulses;
     int flushes_before = hit_flush_pulses;
@@ -1694,6 +1719,14 @@ module tb_ath_regs #(
       e.hit_out_stall = 1;
       one.push_back(e);
       map.push_back(25);
+      e = '0;
+      e.ray_in1 = 1;
+      one.push_back(e);
+      map.push_back(26);
+      e = '0;
+      e.in1_stall = 1;
+      one.push_back(e);
+      map.push_back(27);
       foreach (one[i]) begin
         pulse(one[i]);
         expect_cnt[map[i]]++;
@@ -1769,6 +1802,9 @@ module tb_ath_regs #(
     e.hit_close = 1;
     e.hit_close_cause = 3'd5;
     e.hit_out_stall = 1;
+    e.ray_in1 = 1;
+    e.in1_stall = 1;
+    e.wrong_port = 1;
     return e;
   endfunction
 
@@ -1970,6 +2006,271 @@ module tb_ath_regs #(
     #1;
     check(irq == 1'b0, "o_irq low one cycle after the status clears");
     apb_write(REG_IRQ_ENABLE, 32'h0000_0000);
+  endtask
+
+  // WRONG_PORT in IRQ_STATUS bit 16, in byte lane 2 of IRQ_STATUS and IRQ_ENABLE
+  task automatic test_wrong_port();
+    events_t e;
+    apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    apb_write(REG_CTRL, 32'h1);
+    e = '0;
+    e.wrong_port = 1;
+    pulse(e);
+    apb_read(REG_IRQ_STATUS, 32'h0001_0000);
+
+    // The ingest raises the drop event beside it, so the bit alone counts nothing
+    for (int n = 0; n < N_COUNTERS; n++) apb_read(counter_addr(n), 32'd0);
+    check(irq == 1'b0, "no irq from a disabled WRONG_PORT");
+
+    // W1C only through lane 2
+    apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF, 4'b1011);
+    apb_read(REG_IRQ_STATUS, 32'h0001_0000);
+    apb_write(REG_IRQ_STATUS, 32'hFFFE_FFFF, 4'b0100);
+    apb_read(REG_IRQ_STATUS, 32'h0001_0000);
+    apb_write(REG_IRQ_STATUS, 32'h0001_0000, 4'b0100);
+    apb_read(REG_IRQ_STATUS, 32'h0000_0000);
+
+    // Enable, with the same lane
+    apb_write(REG_IRQ_ENABLE, 32'h0001_0000);
+    apb_read(REG_IRQ_ENABLE, 32'h0001_0000);
+    apb_write(REG_IRQ_ENABLE, 32'h0000_0000, 4'b1011);
+    apb_read(REG_IRQ_ENABLE, 32'h0001_0000);
+    apb_write(REG_IRQ_ENABLE, 32'h0000_FFFF, 4'b0011);
+    apb_read(REG_IRQ_ENABLE, 32'h0001_FFFF);
+    apb_write(REG_IRQ_ENABLE, 32'h0001_0000);
+    check(irq == 1'b0, "no irq before WRONG_PORT sets");
+
+    // o_irq one cycle after the bit
+    @(negedge clk);
+    ev = e;
+    @(posedge clk);
+    #1;
+    check(irq == 1'b0, "o_irq low in the cycle WRONG_PORT sets");
+    @(negedge clk);
+    ev = '0;
+    @(posedge clk);
+    #1;
+    check(irq == 1'b1, "o_irq high one cycle after WRONG_PORT");
+
+    // A set wins over a clear in the same cycle
+    access_events = e;
+    apb_write(REG_IRQ_STATUS, 32'h0001_0000);
+    apb_read(REG_IRQ_STATUS, 32'h0001_0000);
+    apb_write(REG_IRQ_STATUS, 32'h0001_0000);
+    check(last_irq == 1'b1, "o_irq still high in the cycle WRONG_PORT clears");
+    #1;
+    check(irq == 1'b0, "o_irq low one cycle after WRONG_PORT clears");
+
+    // A wrong-input discard as the ingest reports it
+    e.drop_in = 1;
+    pulse(e);
+    apb_read(REG_IRQ_STATUS, 32'h0001_1000);
+    apb_read(12'h210, 32'd1);
+    check(irq == 1'b1, "o_irq from WRONG_PORT beside RAY_DROPPED");
+    apb_write(REG_IRQ_ENABLE, 32'h0);
+    apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    apb_write(REG_CTRL, 32'h1);
+  endtask
+
+  // CNT_RAYS_IN1 and CNT_IN1_STALL beside their input-0 counterparts. An admission from
+  // input 1 raises both admission events.
+  task automatic test_second_input_counters();
+    events_t e;
+    apb_write(REG_CTRL, 32'h1);
+    e = '0;
+    e.ray_in = 1;
+    e.ray_in1 = 1;
+    repeat (3) pulse(e);
+    e = '0;
+    e.ray_in = 1;
+    e.in1_stall = 1;
+    repeat (2) pulse(e);
+    e = '0;
+    e.in_stall = 1;
+    pulse(e);
+    apb_read(12'h200, 32'd5);
+    apb_read(12'h26C, 32'd3);
+    apb_read(12'h22C, 32'd1);
+    apb_read(12'h270, 32'd2);
+
+    // Every cycle of a long run counts, up to a read decoded with an event
+    e = '0;
+    e.ray_in1 = 1;
+    e.in1_stall = 1;
+    @(negedge clk);
+    ev = e;
+    repeat (40) @(negedge clk);
+    ev = '0;
+    apb_read(12'h26C, 32'd43);
+    apb_read(12'h270, 32'd42);
+    access_events = e;
+    apb_read(12'h26C, 32'd43);
+    apb_read(12'h26C, 32'd44);
+
+    // Both refuse writes and clear with the others
+    apb_write(12'h26C, 32'h0, 4'hF, 1'b1);
+    apb_write(12'h270, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    apb_write(12'h270, 32'h0, 4'b0000, 1'b1);
+    apb_read(12'h270, 32'd43);
+    apb_write(REG_CTRL, 32'h1);
+    apb_read(12'h26C, 32'd0);
+    apb_read(12'h270, 32'd0);
+    apb_read(12'h200, 32'd0);
+  endtask
+
+  // Status of context c for a PORT write, set ahead of it
+  task automatic set_port_status(input int c, input ctx_state_e state,
+                                 input logic [COUNT_W-1:0] slots,
+                                 input logic [HIT_COUNT_W-1:0] hits);
+    ctx_state[c] <= state;
+    occupancy[c] <= slots;
+    hits_held[c] <= hits;
+    @(posedge clk);
+  endtask
+
+  function automatic logic [11:0] cfg_addr(input int c);
+    return CTX_BLOCK[c] + REG_CTX_CFG;
+  endfunction
+
+  // CTX_CFG as read: BYPASS, PORT and the live STATE
+  function automatic logic [31:0] cfg_word(input int c, input bit bypass_bit, input bit port);
+    return (32'(ctx_state[c]) << 4) | (32'(port) << 1) | 32'(bypass_bit);
+  endfunction
+
+  // A CTX_CFG write with context c's state, occupancy and held hits set for its setup cycle,
+  // changed in its decode cycle and again in its PREADY cycle. o_ctx_port must hold through the
+  // decode cycle and show an accepted PORT from the PREADY cycle on.
+  task automatic port_write_around_decode(
+      input int c, input logic [31:0] data, input ctx_state_e setup_state,
+      input logic [COUNT_W-1:0] setup_slots, input logic [HIT_COUNT_W-1:0] setup_hits,
+      input ctx_state_e decode_state, input logic [COUNT_W-1:0] decode_slots,
+      input logic [HIT_COUNT_W-1:0] decode_hits, input bit expect_error);
+    logic [N_CTX-1:0] port_before;
+    logic [N_CTX-1:0] port_after;
+    set_port_status(c, setup_state, setup_slots, setup_hits);
+    port_before = ctx_port;
+    port_after = port_before;
+    if (!expect_error) port_after[c] = data[1];
+    fork
+      apb_write(cfg_addr(c), data, 4'hF, expect_error);
+      begin
+        @(posedge clk iff (psel === 1'b1 && penable === 1'b0));
+        #1;
+        ctx_state[c] = decode_state;
+        occupancy[c] = decode_slots;
+        hits_held[c] = decode_hits;
+        check(ctx_port == port_before, $sformatf(
+              "context %0d: o_ctx_port unchanged in the decode cycle", c));
+        @(posedge clk);
+        #1;
+        ctx_state[c] = setup_state;
+        occupancy[c] = setup_slots;
+        hits_held[c] = setup_hits;
+        check(ctx_port == port_after, $sformatf(
+              "context %0d: o_ctx_port %b in the PREADY cycle, expected %b", c, ctx_port,
+              port_after));
+      end
+    join
+    drive_status_defaults();
+    @(posedge clk);
+  endtask
+
+  // CTX_CFG.PORT: taken while the context is DISABLED and holds no slot and no hit, refused
+  // with nothing changed otherwise, unless the merged PORT stays as it is
+  task automatic test_ctx_port();
+    ctx_state_e busy[3] = '{CTX_ACTIVE, CTX_ABORTING, CTX_SAVING};
+    drive_status_defaults();
+    @(posedge clk);
+
+    // Each context on its own, while idle
+    for (int c = 0; c < N_CTX; c++) begin
+      apb_write(cfg_addr(c), 32'h2);
+      apb_read(cfg_addr(c), 32'h2);
+      check(ctx_port == 4'(1 << c) && bypass == 0, $sformatf(
+            "o_ctx_port %b after context %0d's write", ctx_port, c));
+      apb_write(cfg_addr(c), 32'h3);
+      apb_read(cfg_addr(c), 32'h3);
+      apb_write(cfg_addr(c), 32'hFFFF_FFFC);
+      apb_read(cfg_addr(c), 32'h0);
+      check(ctx_port == 0 && bypass == 0, $sformatf("context %0d back to input 0", c));
+    end
+
+    // Every blocking condition alone, in both directions
+    for (int c = 0; c < N_CTX; c++) begin
+      for (int port = 0; port < 2; port++) begin
+        drive_status_defaults();
+        @(posedge clk);
+        apb_write(cfg_addr(c), 32'(port << 1));
+        for (int v = 0; v < 5; v++) begin
+          logic [N_CTX-1:0] kept_port;
+          logic [N_CTX-1:0] kept_bypass;
+          string what;
+          if (v < 3) begin
+            set_port_status(c, busy[v], 12'd0, 8'd0);
+            what = busy[v].name();
+          end else if (v == 3) begin
+            set_port_status(c, CTX_DISABLED, 12'($urandom_range(1, 2048)), 8'd0);
+            what = "DISABLED with slots";
+          end else begin
+            set_port_status(c, CTX_DISABLED, 12'd0, 8'($urandom_range(1, 224)));
+            what = "DISABLED with hits";
+          end
+          kept_port = ctx_port;
+          kept_bypass = bypass;
+
+          // A new PORT, with or without a new BYPASS, changes nothing
+          apb_write(cfg_addr(c), 32'((1 - port) << 1), 4'hF, 1'b1);
+          apb_write(cfg_addr(c), 32'((1 - port) << 1) | 32'h1, 4'hF, 1'b1);
+          apb_write(cfg_addr(c), 32'((1 - port) << 1) | 32'h1, 4'b0001, 1'b1);
+          apb_write(cfg_addr(c), 32'hFFFF_FFFF ^ 32'(port << 1), 4'b1111, 1'b1);
+          apb_read(cfg_addr(c), cfg_word(c, 1'b0, 1'(port)));
+          check(ctx_port == kept_port && bypass == kept_bypass, $sformatf(
+                "context %0d %s: outputs after refused PORT writes", c, what));
+
+          // Kept PORT: BYPASS moves as before
+          apb_write(cfg_addr(c), 32'(port << 1) | 32'h1);
+          apb_read(cfg_addr(c), cfg_word(c, 1'b1, 1'(port)));
+          check(bypass[c] == 1'b1 && ctx_port == kept_port, $sformatf(
+                "context %0d %s: BYPASS set with PORT kept", c, what));
+
+          // Without lane 0 the bus PORT is not merged
+          apb_write(cfg_addr(c), 32'((1 - port) << 1), 4'b1110);
+          apb_write(cfg_addr(c), 32'((1 - port) << 1), 4'b0000);
+          apb_read(cfg_addr(c), cfg_word(c, 1'b1, 1'(port)));
+          apb_write(cfg_addr(c), 32'(port << 1), 4'b0001);
+          apb_read(cfg_addr(c), cfg_word(c, 1'b0, 1'(port)));
+          check(ctx_port == kept_port && bypass == kept_bypass, $sformatf(
+                "context %0d %s: outputs after writes that keep PORT", c, what));
+        end
+
+        // Every other context busy, with slots and hits, does not matter
+        for (int other = 0; other < N_CTX; other++) begin
+          ctx_state[other] <= (other == c) ? CTX_DISABLED : busy[other%3];
+          occupancy[other] <= (other == c) ? 12'd0 : 12'(20 + other);
+          hits_held[other] <= (other == c) ? 8'd0 : 8'(3 + other);
+        end
+        @(posedge clk);
+        apb_write(cfg_addr(c), 32'((1 - port) << 1) | 32'h1);
+        apb_read(cfg_addr(c), cfg_word(c, 1'b1, 1'(1 - port)));
+        check(ctx_port[c] == 1'(1 - port) && bypass[c] == 1'b1, $sformatf(
+              "context %0d: PORT taken beside busy contexts", c));
+        apb_write(cfg_addr(c), 32'h0);
+        check(ctx_port == 0 && bypass == 0, "every context back to input 0");
+      end
+    end
+
+    // The decode cycle decides
+    port_write_around_decode(2, 32'h2, CTX_ACTIVE, 12'd5, 8'd7, CTX_DISABLED, 12'd0, 8'd0, 1'b0);
+    port_write_around_decode(2, 32'h0, CTX_DISABLED, 12'd0, 8'd0, CTX_ACTIVE, 12'd0, 8'd0, 1'b1);
+    port_write_around_decode(2, 32'h0, CTX_DISABLED, 12'd0, 8'd0, CTX_DISABLED, 12'd1, 8'd0,
+                             1'b1);
+    port_write_around_decode(2, 32'h0, CTX_DISABLED, 12'd0, 8'd0, CTX_DISABLED, 12'd0, 8'd1,
+                             1'b1);
+    port_write_around_decode(2, 32'h0, CTX_DISABLED, 12'd0, 8'd9, CTX_DISABLED, 12'd0, 8'd0,
+                             1'b0);
+    port_write_around_decode(2, 32'h3, CTX_SAVING, 12'd0, 8'd0, CTX_ABORTING, 12'd0, 8'd0, 1'b1);
+    apb_read(cfg_addr(2), 32'h0);
+    check(ctx_port == 0 && bypass == 0, "PORT and BYPASS after the decode-cycle writes");
   endtask
 
   task automatic test_commands();
@@ -2632,7 +2933,7 @@ module tb_ath_regs #(
         12'h052,
         12'h23C,
         12'h241,
-        12'h26C,
+        12'h274,
         12'h1FC,
         12'h003
     };
@@ -2788,6 +3089,9 @@ module tb_ath_regs #(
     test_live_status();
     test_counters();
     test_irq();
+    test_wrong_port();
+    test_second_input_counters();
+    test_ctx_port();
     test_commands();
     test_command_readback();
     test_wait_state();
