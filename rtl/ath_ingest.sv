@@ -1,122 +1,121 @@
-// Ray stream slave and the only writer of payload slots. Stream rays, restored rays and close
-// markers take turns into a two-entry input buffer, so the input readies never see a ready
-// from further down. At the head of the buffer a ray of a context that does not admit is
-// discarded, and any other ray waits in order for its context's quota and a free slot. It then
-// moves to one output stage that writes the payload to the store and offers keygen the key
-// fields no earlier than the cycle in which the store takes the write. In the FP16 build the
-// eight floats are rounded to binary16 on the way into the output stage, which keeps the halves,
-// and keygen gets them widened back to singles after it.
+// Ray input side and the only writer of payload slots. Each ray input has its own two-entry
+// buffer, restored rays wait in a one-record head and close markers in a one-marker head, and
+// an arbiter moves one of the four heads per cycle. A ray that its context does not admit on
+// that input is discarded, an admitted ray takes a slot and passes one output stage that writes
+// the store and feeds keygen, and a marker moves once the entries it follows have moved. In the
+// FP16 build every ray is rounded to binary16 before it enters a buffer or the restore head.
 module ath_ingest
   import ath_pkg::*;
 #(
     parameter bit PAYLOAD_FP16 = 1'b0
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    // ray stream
-    input  logic                      i_ray_valid,
-    output logic                      o_ray_ready,
-    input  payload_t                  i_ray_data,
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    // ray input 0
+    input  logic                                        i_ray_valid,
+    output logic                                        o_ray_ready,
+    input  payload_t                                    i_ray_data,
+    // ray input 1
+    input  logic                                        i_ray1_valid,
+    output logic                                        o_ray1_ready,
+    input  payload_t                                    i_ray1_data,
     // restored rays
-    input  logic                      i_restore_valid,
-    output logic                      o_restore_ready,
-    input  payload_t                  i_restore_data,
+    input  logic                                        i_restore_valid,
+    output logic                                        o_restore_ready,
+    input  payload_t                                    i_restore_data,
     // close markers
-    input  logic                      i_mark_valid,
-    output logic                      o_mark_ready,
-    input  mark_cause_e               i_mark_cause,
-    input  logic        [  CTX_W-1:0] i_mark_ctx,
-    // context state and quotas
-    input  ctx_state_e                i_ctx_state     [N_CTX],
-    input  logic        [COUNT_W-1:0] i_quota_min     [N_CTX],
-    input  logic        [COUNT_W-1:0] i_quota_max     [N_CTX],
+    input  logic                                        i_mark_valid,
+    output logic                                        o_mark_ready,
+    input  mark_cause_e                                 i_mark_cause,
+    input  logic        [                    CTX_W-1:0] i_mark_ctx,
+    // context state, owner and quotas
+    input  ctx_state_e                                  i_ctx_state     [N_CTX],
+    input  logic        [                    N_CTX-1:0] i_ctx_port,
+    input  logic        [                  COUNT_W-1:0] i_quota_min     [N_CTX],
+    input  logic        [                  COUNT_W-1:0] i_quota_max     [N_CTX],
     // slot frees
-    input  logic                      i_free_valid,
-    input  slot_t                     i_free_slot,
-    input  logic        [  CTX_W-1:0] i_free_ctx,
+    input  logic                                        i_free_valid,
+    input  slot_t                                       i_free_slot,
+    input  logic        [                    CTX_W-1:0] i_free_ctx,
     // payload write
-    output logic                      o_store_wr_valid,
-    input  logic                      i_store_wr_ready,
-    output slot_t                     o_store_wr_slot,
-    output logic [store_width(PAYLOAD_FP16)-1:0] o_store_wr_data,
+    output logic                                        o_store_wr_valid,
+    input  logic                                        i_store_wr_ready,
+    output slot_t                                       o_store_wr_slot,
+    output logic        [store_width(PAYLOAD_FP16)-1:0] o_store_wr_data,
     // key fields
-    output logic                      o_kg_valid,
-    input  logic                      i_kg_ready,
-    output kg_in_t                    o_kg_data,
+    output logic                                        o_kg_valid,
+    input  logic                                        i_kg_ready,
+    output kg_in_t                                      o_kg_data,
     // status
-    output logic        [COUNT_W-1:0] o_free_count,
-    output logic        [COUNT_W-1:0] o_occupancy     [N_CTX],
-    output logic                      o_alloc_wait,
+    output logic        [                  COUNT_W-1:0] o_free_count,
+    output logic        [                  COUNT_W-1:0] o_occupancy     [N_CTX],
+    output logic        [                    N_CTX-1:0] o_ctx_wait,
     // events
-    output logic                      o_ev_ray_in,
-    output logic                      o_ev_restored,
-    output logic                      o_ev_drop,
-    output logic                      o_ev_nan,
-    output logic                      o_ev_in_stall,
-    output logic        [  N_CTX-1:0] o_admit
+    output logic                                        o_ev_ray_in,
+    output logic                                        o_ev_ray_in1,
+    output logic                                        o_ev_restored,
+    output logic                                        o_ev_drop,
+    output logic                                        o_ev_wrong_port,
+    output logic                                        o_ev_nan,
+    output logic                                        o_ev_in_stall,
+    output logic                                        o_ev_in1_stall,
+    output logic        [                    N_CTX-1:0] o_admit
 );
 
-  localparam int unsigned FLOAT_EXP_LSB = 23;
-  localparam int unsigned FLOAT_FRAC_W = 23;
-  localparam int unsigned FLOAT_SIGN = FLOAT_W - 1;
+  // Entry: the NaN flag above the ray as the build stores it
+  localparam int unsigned STORE_W = store_width(PAYLOAD_FP16);
+  localparam int unsigned ENTRY_W = STORE_W + 1;
+  localparam int unsigned NAN_BIT = STORE_W;
+  localparam int unsigned CTX_LSB = STORE_W - TUSER_W + TUSER_CTX_LSB;
+
+  localparam int unsigned BUFFER_DEPTH = 2;
+  localparam int unsigned HEAD = 0;
+  localparam int unsigned SECOND = 1;
+  localparam int unsigned RAY_HEADS = N_RAY_INPUTS + 1;
+  localparam int unsigned ENTRIES = RAY_HEADS + N_RAY_INPUTS;
+  localparam int unsigned RESTORE = int'(HEAD_RESTORE);
 
   // Keygen reads the origin and direction, lanes 0 to 5
   localparam int unsigned KEY_LANES = LANE_DIR_Z + 1;
 
-  typedef struct packed {
-    logic marker;
-    logic restored;
-    mark_cause_e cause;
-    payload_t payload;
-  } entry_t;
-
-  localparam int unsigned ENTRY_W = $bits(entry_t);
-
-  typedef enum logic [1:0] {
-    SRC_STREAM  = 2'd0,
-    SRC_RESTORE = 2'd1,
-    SRC_MARK    = 2'd2
-  } source_e;
+  typedef logic [ENTRY_W-1:0] entry_t;
 
   function automatic logic admits(ctx_state_e state);
     return (state == CTX_ACTIVE) || (state == CTX_SAVING);
   endfunction
 
-  function automatic logic [FLOAT_W-1:0] lane(logic [TDATA_W-1:0] data, int unsigned index);
-    return data[index*FLOAT_W+:FLOAT_W];
-  endfunction
+  // Ray inputs
+  logic [N_RAY_INPUTS-1:0] ray_valid;
+  logic [N_RAY_INPUTS-1:0] ray_ready;
+  payload_t ray_data[N_RAY_INPUTS];
+  logic [BUFFER_DEPTH-1:0] buffer_valid[N_RAY_INPUTS];
+  logic [CTX_W-1:0] buffer_ctx[N_RAY_INPUTS][BUFFER_DEPTH];
+  logic [BUFFER_DEPTH-1:0] buffer_follow[N_RAY_INPUTS];
+  logic [BUFFER_DEPTH-1:0] buffer_follow_set[N_RAY_INPUTS];
+  entry_t buffer_head[N_RAY_INPUTS];
 
-  // Sign bit left out, a NaN of either sign counts
-  function automatic logic is_nan(logic [FLOAT_SIGN-1:0] magnitude);
-    return (magnitude[FLOAT_EXP_LSB+:FLOAT_EXP_W] == '1) && (magnitude[FLOAT_FRAC_W-1:0] != '0);
-  endfunction
+  // Restore head
+  entry_t restore_entry;
+  logic restore_valid_r;
+  logic restore_follow_r;
+  entry_t restore_head_r;
+  logic restore_take;
 
   // Arbiter
-  source_e last_src_r;
-  logic buffer_ready;
-  logic room;
-  logic ray_turn;
-  logic restore_turn;
-  logic mark_turn;
-  logic ray_take;
-  logic restore_take;
-  logic mark_take;
-  logic push;
-  entry_t push_entry;
-
-  // Head of the input buffer
-  logic head_valid;
-  logic [ENTRY_W-1:0] head_bits;
-  entry_t head;
-  logic [CTX_W-1:0] head_ctx;
-  logic head_ray;
-  logic head_admit;
-  logic head_drop;
-  logic head_nan;
-  logic slot_ok;
+  logic [ENTRIES-1:0] entry_valid;
+  logic [CTX_W-1:0] entry_ctx[ENTRIES];
+  logic [ENTRIES-1:0] entry_follow;
+  logic [ENTRIES-1:0] follow_set;
+  entry_t head_entry[RAY_HEADS];
+  logic [N_CTX-1:0] ctx_admits;
+  logic [N_INGEST_HEADS-1:0] move;
   logic alloc;
-  logic s1_load;
-  logic head_pop;
+  logic drop;
+  logic wrong_port;
+  logic [CTX_W-1:0] move_ctx;
+  mark_cause_e mark_cause;
+  logic [CTX_W-1:0] mark_ctx;
+  entry_t move_entry;
 
   // Quota and free list
   logic [N_CTX-1:0] grant;
@@ -128,115 +127,144 @@ module ath_ingest
   logic s1_written_r;
   logic s1_marker_r;
   mark_cause_e s1_cause_r;
+  logic [CTX_W-1:0] s1_ctx_r;
   logic s1_nan_r;
   slot_t s1_slot_r;
-  // Declared outside g_single so that the FP32 netlist keeps the name s1_payload_r. The FP16
-  // build keeps its payload in g_half and leaves this register unread, so synthesis removes it
-  // and lint is told so here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  payload_t s1_payload_r;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [STORE_W-1:0] s1_ray_r;
+  logic [FLOAT_W-1:0] key_float[KEY_LANES];
+  logic s1_load;
   logic s1_room;
   logic store_take;
   logic kg_take;
 
-  // The source after the last winner goes first
-  always_comb begin
-    unique case (last_src_r)
-      SRC_STREAM: begin
-        restore_turn = 1'b1;
-        mark_turn = !i_restore_valid;
-        ray_turn = !i_restore_valid && !i_mark_valid;
-      end
-      SRC_RESTORE: begin
-        mark_turn = 1'b1;
-        ray_turn = !i_mark_valid;
-        restore_turn = !i_mark_valid && !i_ray_valid;
-      end
-      default: begin
-        ray_turn = 1'b1;
-        restore_turn = !i_ray_valid;
-        mark_turn = !i_ray_valid && !i_restore_valid;
-      end
-    endcase
+  // Input buffers
+  assign ray_valid = {i_ray1_valid, i_ray_valid};
+  assign ray_data[0] = i_ray_data;
+  assign ray_data[1] = i_ray1_data;
+  assign o_ray_ready = ray_ready[0];
+  assign o_ray1_ready = ray_ready[1];
+
+  for (genvar port = 0; port < N_RAY_INPUTS; port++) begin : g_input
+    entry_t ray_entry;
+
+    ath_ingest_entry #(
+        .PAYLOAD_FP16(PAYLOAD_FP16)
+    ) u_entry (
+        .i_payload(ray_data[port]),
+        .o_entry  (ray_entry)
+    );
+
+    ath_ingest_buffer #(
+        .WIDTH  (ENTRY_W),
+        .CTX_LSB(CTX_LSB)
+    ) u_buffer (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_valid     (ray_valid[port]),
+        .o_ready     (ray_ready[port]),
+        .i_data      (ray_entry),
+        .o_valid     (buffer_valid[port]),
+        .o_ctx       (buffer_ctx[port]),
+        .o_follow    (buffer_follow[port]),
+        .o_head_data (buffer_head[port]),
+        .i_pop       (move[port]),
+        .i_follow_set(buffer_follow_set[port])
+    );
   end
 
-  assign room = i_rst_n && buffer_ready;
-  assign o_ray_ready = room && ray_turn;
-  assign o_restore_ready = room && restore_turn;
-  assign o_mark_ready = room && mark_turn;
+  // Restore head
+  // A record is judged from the cycle after its handshake, so a state that an abort sets at
+  // the end of the handshake cycle already applies to it.
+  ath_ingest_entry #(
+      .PAYLOAD_FP16(PAYLOAD_FP16)
+  ) u_restore_entry (
+      .i_payload(i_restore_data),
+      .o_entry  (restore_entry)
+  );
 
-  assign ray_take = i_ray_valid && o_ray_ready;
+  assign o_restore_ready = i_rst_n && !restore_valid_r;
   assign restore_take = i_restore_valid && o_restore_ready;
-  assign mark_take = i_mark_valid && o_mark_ready;
 
-  assign push = ray_take || restore_take || mark_take;
-
-  always_comb begin
-    push_entry = '0;
-    if (mark_take) begin
-      push_entry.marker = 1'b1;
-      push_entry.cause = i_mark_cause;
-      push_entry.payload.user.ctx = i_mark_ctx;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restore_valid_r  <= 1'b0;
+      restore_follow_r <= 1'b0;
     end else if (restore_take) begin
-      push_entry.restored = 1'b1;
-      push_entry.payload  = i_restore_data;
+      restore_valid_r  <= 1'b1;
+      restore_follow_r <= 1'b0;
+    end else if (move[HEAD_RESTORE]) begin
+      restore_valid_r  <= 1'b0;
+      restore_follow_r <= 1'b0;
     end else begin
-      push_entry.payload = i_ray_data;
+      restore_follow_r <= restore_follow_r || follow_set[RESTORE];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_src_r <= SRC_MARK;
-    end else if (ray_take) begin
-      last_src_r <= SRC_STREAM;
-    end else if (restore_take) begin
-      last_src_r <= SRC_RESTORE;
-    end else if (mark_take) begin
-      last_src_r <= SRC_MARK;
+    if (restore_take) begin
+      restore_head_r <= restore_entry;
     end
   end
 
-  // Input buffer
-  ath_reg_slice #(
-      .WIDTH(ENTRY_W)
-  ) u_buffer (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(push),
-      .o_ready(buffer_ready),
-      .i_data (push_entry),
-      .o_valid(head_valid),
-      .i_ready(head_pop),
-      .o_data (head_bits)
+  // Entries as the arbiter sees them
+  always_comb begin
+    for (int port = 0; port < N_RAY_INPUTS; port++) begin
+      entry_valid[port] = buffer_valid[port][HEAD];
+      entry_ctx[port] = buffer_ctx[port][HEAD];
+      entry_follow[port] = buffer_follow[port][HEAD];
+      entry_valid[RAY_HEADS+port] = buffer_valid[port][SECOND];
+      entry_ctx[RAY_HEADS+port] = buffer_ctx[port][SECOND];
+      entry_follow[RAY_HEADS+port] = buffer_follow[port][SECOND];
+      buffer_follow_set[port][HEAD] = follow_set[port];
+      buffer_follow_set[port][SECOND] = follow_set[RAY_HEADS+port];
+      head_entry[port] = buffer_head[port];
+    end
+    entry_valid[RESTORE] = i_rst_n && restore_valid_r;
+    entry_ctx[RESTORE] = restore_head_r[CTX_LSB+:CTX_W];
+    entry_follow[RESTORE] = i_rst_n && restore_follow_r;
+    head_entry[RESTORE] = restore_head_r;
+  end
+
+  always_comb begin
+    for (int ctx = 0; ctx < N_CTX; ctx++) begin
+      ctx_admits[ctx] = admits(i_ctx_state[ctx]);
+    end
+  end
+
+  // Arbiter
+  ath_ingest_arbiter u_arbiter (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_entry_valid (entry_valid),
+      .i_entry_ctx   (entry_ctx),
+      .i_entry_follow(entry_follow),
+      .o_follow_set  (follow_set),
+      .i_mark_valid  (i_mark_valid),
+      .o_mark_ready  (o_mark_ready),
+      .i_mark_cause  (i_mark_cause),
+      .i_mark_ctx    (i_mark_ctx),
+      .o_mark_cause  (mark_cause),
+      .o_mark_ctx    (mark_ctx),
+      .i_ctx_admits  (ctx_admits),
+      .i_ctx_port    (i_ctx_port),
+      .i_grant       (grant),
+      .i_slot_valid  (fl_valid),
+      .i_room        (s1_room),
+      .o_move        (move),
+      .o_admit       (alloc),
+      .o_drop        (drop),
+      .o_wrong_port  (wrong_port),
+      .o_move_ctx    (move_ctx),
+      .o_ctx_wait    (o_ctx_wait)
   );
 
-  // Slot grant
-  // Rounding keeps every NaN a NaN and makes none, so in the FP16 build the NaN flag is taken
-  // from the unrounded head, beside the rounding rather than behind it.
+  // The select is one-hot, so the payload mux is an AND-OR
   always_comb begin
-    head = entry_t'(head_bits);
-    head_ctx = head.payload.user.ctx;
-    head_ray = head_valid && !head.marker;
-    head_nan = 1'b0;
-    for (int index = 0; index < N_LANES; index++) begin
-      head_nan = head_nan || is_nan(lane(head.payload.data, index) [FLOAT_SIGN-1:0]);
+    move_entry = '0;
+    for (int head = 0; head < RAY_HEADS; head++) begin
+      move_entry = move_entry | (move[head] ? head_entry[head] : '0);
     end
   end
-
-  // Context check
-  // The state is looked at again in every cycle that a ray waits, so an abort or a disable
-  // discards a ray that has no slot yet.
-  assign head_admit = admits(i_ctx_state[head_ctx]);
-  assign head_drop = head_ray && !head_admit;
-
-  assign slot_ok = grant[head_ctx] && fl_valid;
-  assign s1_room = !s1_valid_r || kg_take;
-  assign alloc = head_ray && head_admit && slot_ok && s1_room;
-  assign s1_load = alloc || (head_valid && head.marker && s1_room);
-  assign head_pop = head_drop || s1_load;
-  assign o_alloc_wait = head_ray && head_admit && !slot_ok;
 
   ath_ingest_quota u_quota (
       .i_clk       (i_clk),
@@ -246,7 +274,7 @@ module ath_ingest
       .i_quota_max (i_quota_max),
       .i_free_count(o_free_count),
       .i_alloc     (alloc),
-      .i_alloc_ctx (head_ctx),
+      .i_alloc_ctx (move_ctx),
       .i_free      (i_free_valid),
       .i_free_ctx  (i_free_ctx),
       .o_grant     (grant),
@@ -267,6 +295,8 @@ module ath_ingest
   // Output stage
   // Keygen may take the item in the cycle the store takes the write, never earlier, because
   // dispatch can read the slot a few cycles after keygen.
+  assign s1_room = !s1_valid_r || kg_take;
+  assign s1_load = alloc || move[HEAD_MARK];
   assign o_store_wr_valid = s1_valid_r && !s1_marker_r && !s1_written_r;
   assign o_kg_valid = s1_valid_r && (s1_marker_r || s1_written_r || i_store_wr_ready);
   assign store_take = o_store_wr_valid && i_store_wr_ready;
@@ -280,7 +310,7 @@ module ath_ingest
     end else if (s1_load) begin
       s1_valid_r   <= 1'b1;
       s1_written_r <= 1'b0;
-      s1_marker_r  <= head.marker;
+      s1_marker_r  <= move[HEAD_MARK];
     end else if (kg_take) begin
       s1_valid_r <= 1'b0;
     end else if (store_take) begin
@@ -290,97 +320,72 @@ module ath_ingest
 
   always_ff @(posedge i_clk) begin
     if (s1_load) begin
-      s1_cause_r <= head.cause;
-      s1_nan_r <= head_nan;
-      s1_slot_r <= fl_slot;
-      s1_payload_r <= head.payload;
+      s1_cause_r <= move[HEAD_MARK] ? mark_cause : MARK_FLUSH;
+      s1_ctx_r   <= move[HEAD_MARK] ? mark_ctx : move_ctx;
+      s1_nan_r   <= move_entry[NAN_BIT];
+      s1_slot_r  <= fl_slot;
+      s1_ray_r   <= move_entry[STORE_W-1:0];
     end
   end
 
   assign o_store_wr_slot = s1_slot_r;
+  assign o_store_wr_data = s1_ray_r;
 
-  // Payload and key fields
-  // The FP16 stage keeps the halves and widens the six key floats behind it, so the rounding
-  // is the only logic between the head and the stage. The widening then shares a cycle with
-  // keygen's first stage.
+  // Key fields
+  // The FP16 stage keeps the halves and widens the six key floats behind it, so the widening
+  // shares a cycle with keygen's first stage
   if (PAYLOAD_FP16) begin : g_half
-    half_payload_t head_half;
-    half_payload_t s1_half_r;
-    logic [FLOAT_W-1:0] key_float[KEY_LANES];
-
-    assign head_half.user = head.payload.user;
-    for (genvar index = 0; index < N_LANES; index++) begin : g_round
-      ath_fp16_round u_round (
-          .i_value(float_t'(lane(head.payload.data, index))),
-          .o_value(head_half.data[index*HALF_W+:HALF_W])
-      );
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (s1_load) begin
-        s1_half_r <= head_half;
-      end
-    end
-
-    assign o_store_wr_data = s1_half_r;
-
     for (genvar index = 0; index < KEY_LANES; index++) begin : g_widen
       ath_fp16_widen u_widen (
-          .i_value(half_t'(s1_half_r.data[index*HALF_W+:HALF_W])),
+          .i_value(half_t'(s1_ray_r[index*HALF_W+:HALF_W])),
           .o_value(key_float[index])
       );
     end
-
-    always_comb begin
-      o_kg_data = '0;
-      o_kg_data.marker = s1_marker_r;
-      o_kg_data.cause = s1_cause_r;
-      o_kg_data.ctx = s1_half_r.user.ctx;
-      o_kg_data.slot = s1_slot_r;
-      o_kg_data.nan = s1_nan_r;
-      o_kg_data.dir_x = key_float[LANE_DIR_X];
-      o_kg_data.dir_y = key_float[LANE_DIR_Y];
-      o_kg_data.dir_z = key_float[LANE_DIR_Z];
-      o_kg_data.origin_x = key_float[LANE_ORIGIN_X];
-      o_kg_data.origin_y = key_float[LANE_ORIGIN_Y];
-      o_kg_data.origin_z = key_float[LANE_ORIGIN_Z];
-    end
   end else begin : g_single
-    assign o_store_wr_data = s1_payload_r;
-
-    always_comb begin
-      o_kg_data = '0;
-      o_kg_data.marker = s1_marker_r;
-      o_kg_data.cause = s1_cause_r;
-      o_kg_data.ctx = s1_payload_r.user.ctx;
-      o_kg_data.slot = s1_slot_r;
-      o_kg_data.nan = s1_nan_r;
-      o_kg_data.dir_x = lane(s1_payload_r.data, LANE_DIR_X);
-      o_kg_data.dir_y = lane(s1_payload_r.data, LANE_DIR_Y);
-      o_kg_data.dir_z = lane(s1_payload_r.data, LANE_DIR_Z);
-      o_kg_data.origin_x = lane(s1_payload_r.data, LANE_ORIGIN_X);
-      o_kg_data.origin_y = lane(s1_payload_r.data, LANE_ORIGIN_Y);
-      o_kg_data.origin_z = lane(s1_payload_r.data, LANE_ORIGIN_Z);
+    for (genvar index = 0; index < KEY_LANES; index++) begin : g_lane
+      assign key_float[index] = s1_ray_r[index*FLOAT_W+:FLOAT_W];
     end
+  end
+
+  always_comb begin
+    o_kg_data = '0;
+    o_kg_data.marker = s1_marker_r;
+    o_kg_data.cause = s1_cause_r;
+    o_kg_data.ctx = s1_ctx_r;
+    o_kg_data.slot = s1_slot_r;
+    o_kg_data.nan = s1_nan_r;
+    o_kg_data.dir_x = key_float[LANE_DIR_X];
+    o_kg_data.dir_y = key_float[LANE_DIR_Y];
+    o_kg_data.dir_z = key_float[LANE_DIR_Z];
+    o_kg_data.origin_x = key_float[LANE_ORIGIN_X];
+    o_kg_data.origin_y = key_float[LANE_ORIGIN_Y];
+    o_kg_data.origin_z = key_float[LANE_ORIGIN_Z];
   end
 
   // Events
   assign o_ev_ray_in = alloc;
-  assign o_ev_restored = alloc && head.restored;
-  assign o_ev_nan = alloc && head_nan;
-  assign o_ev_drop = head_drop;
+  assign o_ev_ray_in1 = alloc && move[HEAD_RAY1];
+  assign o_ev_restored = alloc && move[HEAD_RESTORE];
+  assign o_ev_nan = alloc && move_entry[NAN_BIT];
+  assign o_ev_drop = drop;
+  assign o_ev_wrong_port = wrong_port;
   assign o_ev_in_stall = i_rst_n && i_ray_valid && !o_ray_ready;
+  assign o_ev_in1_stall = i_rst_n && i_ray1_valid && !o_ray1_ready;
 
   // Admission per context, so a save never completes in the cycle one of its rays takes a slot
   always_comb begin
     o_admit = '0;
-    o_admit[head_ctx] = alloc;
+    o_admit[move_ctx] = alloc;
   end
 
 `ifndef SYNTHESIS
 
   logic [N_SLOTS-1:0] sim_busy_r;
   int sim_occ_sum;
+  int sim_rays_r;
+  int sim_entries;
+  int sim_takes;
+  int sim_ray_moves;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -402,6 +407,25 @@ module ath_ingest
     end
   end
 
+  // Rays held in the buffers and the restore head, against those taken less those moved
+  always_comb begin
+    sim_entries = 0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      sim_entries += int'(entry_valid[entry]);
+    end
+    sim_takes = int'(i_ray_valid && o_ray_ready) + int'(i_ray1_valid && o_ray1_ready)
+        + int'(restore_take);
+    sim_ray_moves = int'(alloc) + int'(drop);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sim_rays_r <= 0;
+    end else begin
+      sim_rays_r <= sim_rays_r + sim_takes - sim_ray_moves;
+    end
+  end
+
   a_conservation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       sim_occ_sum + int'(o_free_count) == N_SLOTS);
@@ -412,6 +436,16 @@ module ath_ingest
   a_no_alloc_and_free_same_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(alloc && i_free_valid && (fl_slot == i_free_slot)));
+  a_no_ray_lost_or_duplicated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sim_entries == sim_rays_r);
+  a_one_move_per_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_ev_ray_in, o_ev_drop, move[HEAD_MARK]}
+  ));
+  a_marker_after_followed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) move[HEAD_MARK] |-> entry_follow == '0);
+  a_restore_follow_on_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restore_follow_r |-> restore_valid_r);
   a_store_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_store_wr_valid && !i_store_wr_ready |=>
@@ -428,64 +462,50 @@ module ath_ingest
   a_kg_after_store :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       kg_take && !s1_marker_r |-> s1_written_r || store_take);
-  a_ray_in_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ray_valid && !o_ray_ready |=> i_ray_valid && $stable(
-      i_ray_data
-  ));
   // The reader withdraws a record on offer when its restore is stopped, but never changes it
   a_restore_in_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_restore_valid && !o_restore_ready |=> !i_restore_valid || $stable(
       i_restore_data
   ));
-  a_mark_in_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_mark_valid && !o_mark_ready |=> i_mark_valid && $stable(
-      {i_mark_cause, i_mark_ctx}
-  ));
-  a_one_take_per_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {ray_take, restore_take, mark_take}
-  ));
+  a_tready_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_ray_ready && !o_ray1_ready);
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n && $past(
       !i_rst_n
-  ) |-> !o_ray_ready && !o_restore_ready && !o_mark_ready && !o_store_wr_valid && !o_kg_valid);
+  ) |-> !o_restore_ready && !o_mark_ready && !o_store_wr_valid && !o_kg_valid && !o_ev_ray_in &&
+      !o_ev_drop);
 
   // Store word of the build
-  if ($bits(o_store_wr_data) != (PAYLOAD_FP16 ? 154 : 282)
-      || $bits(o_store_wr_data) != (PAYLOAD_FP16 ? $bits(half_payload_t) : $bits(payload_t)))
-  begin : g_width_error
-    $error("store write port of %0d bits in a build of %0d", $bits(o_store_wr_data),
-           PAYLOAD_FP16 ? 154 : 282);
+  if ($bits(
+          o_store_wr_data
+      ) != (PAYLOAD_FP16 ? HALF_PAYLOAD_W : PAYLOAD_W) || $bits(
+          o_store_wr_data
+      ) != (PAYLOAD_FP16 ? $bits(
+          half_payload_t
+      ) : $bits(
+          payload_t
+      ))) begin : g_width_error
+    $error(
+        "store write port of %0d bits in a build of %0d",
+        $bits(
+            o_store_wr_data
+        ),
+        PAYLOAD_FP16 ? HALF_PAYLOAD_W : PAYLOAD_W
+    );
   end
 
   if (PAYLOAD_FP16) begin : g_half_checks
-    logic [N_LANES-1:0] head_sign;
-    logic [N_LANES-1:0] half_sign;
-    logic [N_LANES-1:0] half_nan;
     logic [KEY_LANES-1:0] stored_sign;
     logic [KEY_LANES-1:0] key_sign;
 
     always_comb begin
-      for (int index = 0; index < N_LANES; index++) begin
-        half_t value;
-        value = half_t'(g_half.head_half.data[index*HALF_W+:HALF_W]);
-        head_sign[index] = head.payload.data[index*FLOAT_W+FLOAT_SIGN];
-        half_sign[index] = value.sign;
-        half_nan[index] = (value.exponent == '1) && (value.mantissa != '0);
-      end
       for (int index = 0; index < KEY_LANES; index++) begin
-        stored_sign[index] = g_half.s1_half_r.data[index*HALF_W+HALF_W-1];
-        key_sign[index] = g_half.key_float[index][FLOAT_SIGN];
+        stored_sign[index] = s1_ray_r[index*HALF_W+HALF_W-1];
+        key_sign[index] = key_float[index][FLOAT_W-1];
       end
     end
 
-    a_round_keeps_sign :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) head_ray |-> half_sign == head_sign);
-    a_round_keeps_nan :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) head_ray |-> head_nan == (|half_nan));
     a_widen_keeps_sign :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> key_sign == stored_sign);
   end

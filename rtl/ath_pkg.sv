@@ -172,6 +172,16 @@ package ath_pkg;
     CMD_RESTORE = 3'd5
   } cmd_e;
 
+  // Ingest heads, in round-robin order
+  localparam int unsigned N_INGEST_HEADS = 4;
+
+  typedef enum logic [1:0] {
+    HEAD_RAY0    = 2'd0,
+    HEAD_RAY1    = 2'd1,
+    HEAD_RESTORE = 2'd2,
+    HEAD_MARK    = 2'd3
+  } ingest_head_e;
+
   // Ingest to keygen: a ray's key inputs, or a close marker
   typedef struct packed {
     logic marker;

@@ -13,6 +13,9 @@ rtl/ath_freelist.sv
 rtl/ath_ingest_quota.sv
 rtl/ath_fp16_round.sv
 rtl/ath_fp16_widen.sv
+rtl/ath_ingest_entry.sv
+rtl/ath_ingest_buffer.sv
+rtl/ath_ingest_arbiter.sv
 rtl/ath_ingest.sv
 rtl/ath_keygen.sv
 rtl/ath_store.sv

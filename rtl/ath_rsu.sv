@@ -11,12 +11,18 @@ module ath_rsu
     output logic                  o_ray_tready,
     input  logic [   TDATA_W-1:0] i_ray_tdata,
     input  logic [   TUSER_W-1:0] i_ray_tuser,
+    // second ray input, AXI4-Stream
+    input  logic                  i_ray1_tvalid,
+    output logic                  o_ray1_tready,
+    input  logic [   TDATA_W-1:0] i_ray1_tdata,
+    input  logic [   TUSER_W-1:0] i_ray1_tuser,
     // packet output, AXI4-Stream
     output logic                  o_pkt_tvalid,
     input  logic                  i_pkt_tready,
     output logic [   TDATA_W-1:0] o_pkt_tdata,
     output logic [   TUSER_W-1:0] o_pkt_tuser,
     output logic                  o_pkt_tlast,
+    output logic                  o_pkt_tdest,
     // hit input, AXI4-Stream
     input  logic                  i_hit_tvalid,
     output logic                  o_hit_tready,
@@ -28,6 +34,7 @@ module ath_rsu
     output logic [HIT_DATA_W-1:0] o_hitpkt_tdata,
     output logic [HIT_USER_W-1:0] o_hitpkt_tuser,
     output logic                  o_hitpkt_tlast,
+    output logic                  o_hitpkt_tdest,
     // configuration, APB4
     input  logic                  i_apb_psel,
     input  logic                  i_apb_penable,
@@ -78,6 +85,7 @@ module ath_rsu
 
   // Configuration
   logic [N_CTX-1:0] cfg_bypass;
+  logic [N_CTX-1:0] ctx_port;
   logic [EXP_W-1:0] cfg_ctx_exp[N_CTX];
   logic [BASE_W-1:0] cfg_ctx_base[N_CTX][3];
   key_mode_e cfg_ctx_key_mode[N_CTX];
@@ -118,6 +126,7 @@ module ath_rsu
 
   // Ingest
   payload_t ray_in_data;
+  payload_t ray1_in_data;
   logic free_valid;
   slot_t free_slot;
   logic [CTX_W-1:0] free_ctx;
@@ -130,7 +139,7 @@ module ath_rsu
   kg_in_t kg_in_data;
   logic [COUNT_W-1:0] free_count;
   logic [COUNT_W-1:0] occupancy[N_CTX];
-  logic alloc_wait;
+  logic [N_CTX-1:0] ctx_wait;
 
   // Keygen to batch
   logic kg_out_valid;
@@ -181,10 +190,13 @@ module ath_rsu
 
   // Events
   logic ev_ray_in;
+  logic ev_ray_in1;
   logic ev_restored;
   logic ev_drop_in;
+  logic ev_wrong_port;
   logic ev_nan;
   logic ev_in_stall;
+  logic ev_in1_stall;
   logic ev_close;
   close_cause_e ev_close_cause;
   logic ev_ray_out;
@@ -243,8 +255,10 @@ module ath_rsu
   // Port handshakes held off in reset
   logic rst_n_r;
   logic ray_ready;
+  logic ray1_ready;
   logic pkt_valid;
   logic pkt_last;
+  logic pkt_dest;
   logic apb_ready;
   logic apb_error;
   logic irq;
@@ -256,6 +270,7 @@ module ath_rsu
   logic hit_ready;
   logic hitpkt_valid;
   logic hitpkt_last;
+  logic hitpkt_dest;
 
   // i_rst_n goes into this one flip-flop only, so no output port follows an input port
   // combinationally. The units take their reset from it too, one cycle after the port, and
@@ -266,6 +281,7 @@ module ath_rsu
   end
 
   assign o_ray_tready    = rst_n_r && ray_ready;
+  assign o_ray1_tready   = rst_n_r && ray1_ready;
   assign o_pkt_tvalid    = rst_n_r && pkt_valid;
   assign o_pkt_tlast     = rst_n_r && pkt_last;
   assign o_apb_pready    = rst_n_r && apb_ready;
@@ -282,6 +298,9 @@ module ath_rsu
 
   // Stream packing
   assign ray_in_data     = payload_t'({i_ray_tuser, i_ray_tdata});
+  assign ray1_in_data    = payload_t'({i_ray1_tuser, i_ray1_tdata});
+  assign o_pkt_tdest     = pkt_dest;
+  assign o_hitpkt_tdest  = hitpkt_dest;
   assign o_pkt_tdata     = pkt_data.data;
   assign o_pkt_tuser     = pkt_data.user;
   assign hit_in_data     = hit_rec_t'({i_hit_tuser, i_hit_tdata});
@@ -305,6 +324,7 @@ module ath_rsu
       .o_pslverr           (apb_error),
       .o_irq               (irq),
       .o_bypass            (cfg_bypass),
+      .o_ctx_port          (ctx_port),
       .o_ctx_exp           (cfg_ctx_exp),
       .o_ctx_base          (cfg_ctx_base),
       .o_ctx_key_mode      (cfg_ctx_key_mode),
@@ -336,15 +356,18 @@ module ath_rsu
       .i_pass1_busy        (pass1_busy),
       .i_pass2_busy        (pass2_busy),
       .i_ev_ray_in         (ev_ray_in),
+      .i_ev_ray_in1        (ev_ray_in1),
       .i_ev_ray_out        (ev_ray_out),
       .i_ev_packet         (ev_packet),
       .i_ev_full_packet    (ev_full_packet),
       .i_ev_drop_in        (ev_drop_in),
+      .i_ev_wrong_port     (ev_wrong_port),
       .i_ev_drop_out       (ev_drop_out),
       .i_ev_nan            (ev_nan),
       .i_ev_close          (ev_close),
       .i_ev_close_cause    (ev_close_cause),
       .i_ev_in_stall       (ev_in_stall),
+      .i_ev_in1_stall      (ev_in1_stall),
       .i_ev_out_stall      (ev_out_stall),
       .i_ev_saved          (ev_saved),
       .i_ev_restored       (ev_restored),
@@ -458,6 +481,9 @@ module ath_rsu
       .i_ray_valid     (i_ray_tvalid),
       .o_ray_ready     (ray_ready),
       .i_ray_data      (ray_in_data),
+      .i_ray1_valid    (i_ray1_tvalid),
+      .o_ray1_ready    (ray1_ready),
+      .i_ray1_data     (ray1_in_data),
       .i_restore_valid (restore_valid),
       .o_restore_ready (restore_ready),
       .i_restore_data  (restore_data),
@@ -466,6 +492,7 @@ module ath_rsu
       .i_mark_cause    (mark_cause),
       .i_mark_ctx      (mark_ctx),
       .i_ctx_state     (ctx_state),
+      .i_ctx_port      (ctx_port),
       .i_quota_min     (cfg_quota_min),
       .i_quota_max     (cfg_quota_max),
       .i_free_valid    (free_valid),
@@ -480,12 +507,15 @@ module ath_rsu
       .o_kg_data       (kg_in_data),
       .o_free_count    (free_count),
       .o_occupancy     (occupancy),
-      .o_alloc_wait    (alloc_wait),
+      .o_ctx_wait      (ctx_wait),
       .o_ev_ray_in     (ev_ray_in),
+      .o_ev_ray_in1    (ev_ray_in1),
       .o_ev_restored   (ev_restored),
       .o_ev_drop       (ev_drop_in),
+      .o_ev_wrong_port (ev_wrong_port),
       .o_ev_nan        (ev_nan),
       .o_ev_in_stall   (ev_in_stall),
+      .o_ev_in1_stall  (ev_in1_stall),
       .o_admit         (ray_admit)
   );
 
@@ -532,7 +562,7 @@ module ath_rsu
       .i_timeout         (cfg_timeout),
       .i_watermark       (cfg_watermark),
       .i_free_count      (free_count),
-      .i_alloc_wait      (alloc_wait),
+      .i_ctx_wait        (ctx_wait),
       .o_sort_valid      (batch_sort_valid),
       .i_sort_ready      (batch_sort_ready),
       .o_sort_data       (batch_sort_data),
@@ -628,6 +658,7 @@ module ath_rsu
       .o_byp_ready     (byp_ready),
       .i_byp_data      (byp_data),
       .i_ctx_state     (ctx_state),
+      .i_ctx_port      (ctx_port),
       .i_prefix_len    (cfg_prefix_len),
       .o_store_rd_valid(store_rd_valid),
       .o_store_rd_slot (store_rd_slot),
@@ -640,6 +671,7 @@ module ath_rsu
       .i_pkt_ready     (i_pkt_tready),
       .o_pkt_data      (pkt_data),
       .o_pkt_last      (pkt_last),
+      .o_pkt_dest      (pkt_dest),
       .o_save_valid    (save_valid),
       .i_save_ready    (save_ready),
       .o_save_data     (save_data),
@@ -711,12 +743,14 @@ module ath_rsu
       .i_rd_data     (hit_rd_data),
       .i_rd_link     (hit_rd_link),
       .i_ctx_state   (ctx_state),
+      .i_ctx_port    (ctx_port),
       .o_free_valid  (hit_free_valid),
       .o_free_entry  (hit_free_entry),
       .o_pkt_valid   (hitpkt_valid),
       .i_pkt_ready   (i_hitpkt_tready),
       .o_pkt_data    (hitpkt_data),
       .o_pkt_last    (hitpkt_last),
+      .o_pkt_dest    (hitpkt_dest),
       .o_busy        (hit_drain_busy),
       .o_entries     (hit_drain_entries),
       .o_ev_hit_out  (ev_hit_out),
@@ -748,10 +782,10 @@ module ath_rsu
       HIT_ENTRIES);
 
   a_ports_quiet_in_reset :
-  assert property (@(posedge i_clk) !rst_n_r |-> !o_ray_tready && !o_pkt_tvalid &&
-      !o_pkt_tlast && !o_apb_pready && !o_apb_pslverr && !o_irq && !o_axi_awvalid && !o_axi_wvalid &&
-      !o_axi_bready && !o_axi_arvalid && !o_axi_rready && !o_hit_tready && !o_hitpkt_tvalid &&
-      !o_hitpkt_tlast);
+  assert property (@(posedge i_clk) !rst_n_r |-> !o_ray_tready && !o_ray1_tready &&
+      !o_pkt_tvalid && !o_pkt_tlast && !o_apb_pready && !o_apb_pslverr && !o_irq &&
+      !o_axi_awvalid && !o_axi_wvalid && !o_axi_bready && !o_axi_arvalid && !o_axi_rready &&
+      !o_hit_tready && !o_hitpkt_tvalid && !o_hitpkt_tlast);
 `endif
 
 endmodule

@@ -1,63 +1,147 @@
 Ray input and slot allocation (ath_ingest)
 ==========================================
 
-``ath_ingest`` takes rays from the AXI4-Stream input and from the restore engine, gives
-each admitted ray a slot, writes its payload to the store and hands its key fields to
-keygen. It is the only unit that writes slots. Close markers from the context unit join
-the same stream, so they stay in order with the rays. The unit is split into three files:
-``ath_ingest`` (arbiter, input buffer, output stage), ``ath_ingest_quota`` (occupancy
-and grant flags) and ``ath_freelist``.
+``ath_ingest`` takes rays from the two AXI4-Stream ray inputs and from the restore
+engine, gives each admitted ray a slot, writes its payload to the store and hands its
+key fields to keygen. It is the only unit that writes slots. Close markers from the
+context unit pass the same output stage, so keygen sees them in place among the rays.
+The unit is split into these files.
 
-Ray path
---------
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
 
-The stream, restore and marker inputs share a round-robin arbiter that takes at most one
-item per cycle into a two-entry input buffer (``ath_reg_slice``). The source after the
-last winner has priority. The input readies depend only on the buffer's skid entry, the
-reset and the other two sources' valids, so no ready from the store or keygen reaches
-``o_ray_ready``. During reset every ready is low, and in the first cycle after reset the
-buffer is empty and the stream can be accepted.
+   * - Module
+     - Contents
+   * - ``ath_ingest``
+     - Restore head, output stage, key fields, events and the instances below
+   * - ``ath_ingest_entry``
+     - NaN flag and, in the FP16 build, binary16 rounding of a ray on its way in (three
+       instances, one per input and one for the restore port)
+   * - ``ath_ingest_buffer``
+     - Two-entry buffer of one ray input with a follow bit per entry (two instances)
+   * - ``ath_ingest_arbiter``
+     - Marker head, the heads' decisions, follow bits to set, round robin and wait bits
+   * - ``ath_ingest_quota``
+     - Occupancy and grant flags
+   * - ``ath_freelist``
+     - Free slot list
 
-The head of the buffer is where a ray is judged. In the same cycle we
+Heads
+-----
 
-* look up the ray's context state, and discard the ray if the context is DISABLED or
-  ABORTING,
-* otherwise check the context's grant flag and that the free list has a slot,
-* and if both hold and the output stage has room, pop a slot and move the ray on.
+There are four heads. Each ray input has its own two-entry buffer, whose first entry is
+that input's head. Restored rays wait in a one-record restore head and close markers in
+a one-marker head.
 
-A ray that is admitted but refused by its quota, or that finds the free list empty,
-stays at the head and holds everything behind it. ``o_alloc_wait`` is high in every such
-cycle. The state is looked up again in every cycle that the ray waits, so an abort or
-a disable of its context discards it, while SAVE leaves it waiting (a saving context
-still admits). A ray reaches the head one cycle after it is accepted at the earliest, so
-a state change in that cycle already applies to it.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
 
-The output stage is one register that holds the payload, the slot and a ``written`` bit.
-It offers the store write first. Keygen sees the item as valid only when the write has
-been taken in an earlier cycle or is being taken in this cycle, which gives the ordering
-that dispatch relies on. For example, with both sides ready a ray accepted in cycle t is
-at the head in t+1, gets its slot in t+1, and its store write and keygen item both go in
-t+2. ``o_kg_valid`` therefore depends on ``i_store_wr_ready`` in the same cycle, but never
-on ``i_kg_ready``, and it never drops before keygen takes the item.
+   * - Head
+     - Loaded from
+     - Ready
+   * - Input 0
+     - ``i_ray_valid``, ``i_ray_data``
+     - ``o_ray_ready``, high while the buffer's second entry is empty
+   * - Input 1
+     - ``i_ray1_valid``, ``i_ray1_data``
+     - ``o_ray1_ready``, high while the buffer's second entry is empty
+   * - Restore
+     - ``i_restore_valid``, ``i_restore_data``
+     - ``o_restore_ready``, high while the head is empty
+   * - Marker
+     - ``i_mark_valid``, ``i_mark_cause``, ``i_mark_ctx``
+     - ``o_mark_ready``, high while the head is empty
+
+Every ready is low while ``i_rst_n`` is low and depends on nothing but its own
+registers, so no decision further down reaches an input. In the first cycle after reset
+both buffers are empty and both inputs can take a ray. A ray taken in cycle t sits in
+its buffer from cycle t+1, and a record or marker loaded in cycle t is judged from
+cycle t+1. The restore and marker heads only reload the cycle after they empty, so each
+takes at most one item every second cycle. The restore engine offers a record every
+three cycles at most, and the context unit sends markers one command at a time, so
+neither notices.
+
+Judging a restored record only from the cycle after its handshake keeps the
+specification's rule for an abort during a restore. The context unit decides the ABORT in some cycle and the
+new state shows from the next. A record loaded in the decision cycle is judged against
+the new state and discarded at the restore head.
+
+Arbiter
+-------
+
+In every cycle each head decides on its own whether it can move, from registered flags.
+
+* A ray to discard can always move. That is a ray whose context is DISABLED or ABORTING,
+  or, at an input head, a ray whose context belongs to the other input (``i_ctx_port``).
+  A discard never waits for a slot, a quota, a marker or output room. Restored rays come
+  from no input, so they are never wrong-input discards.
+* An admitted ray (context ACTIVE or SAVING, right input) can move when its context's
+  grant flag is set, the free list has a slot and the output stage has room.
+* The marker can move when no follow bit is left on any entry and the output stage has
+  room.
+
+A round robin then picks one of the heads that can move. The order is input 0, input 1,
+restore, marker, and the head after the last winner has first priority. After reset the
+last winner is the marker, so input 0 goes first. One head moves per cycle, so there is
+still at most one slot allocation, one quota update, one discard and one store write per
+cycle. A head that can move in every cycle is passed over at most three times, because
+each other head can win at most once before it. With input 1 idle and no restore, the
+order after an input-0 win is marker, then input 0, which is the order of the unit before
+the second input.
+
+A head that waits for its grant or a slot holds only its own input. The other input,
+restored rays and markers that do not follow it go past. For example, with context 1 on
+input 0 at its maximum and input 1 sending at full rate, input 1 moves in every cycle and
+never sees its ready drop.
+
+``o_ctx_wait[c]`` is high in a cycle in which an input head or the restore head holds an
+admitted ray of context c that lacks its grant or a free slot. Output room does not
+count, and a discard never waits. The batch unit uses the bits for its PRESSURE rule.
 
 Close markers
 -------------
 
-A marker is an entry of the input buffer like a ray, with the marker's cause and
-context. It needs no slot and no store write, and it goes to keygen with ``marker`` set.
-Because the arbiter takes one item per cycle and the buffer and output stage keep their
-order, a marker accepted in cycle t follows every ray accepted in t or earlier and comes
-ahead of every later ray. When a marker and a ray are offered together, the arbiter
-takes one of them and the other waits at most two cycles.
+A marker loaded in cycle t sets a follow bit, in cycle t, on the entries that it must
+follow. These are the entries held in either input buffer or the restore head in cycle
+t that do not move in cycle t. A FLUSH sets the bit on all of them, and an ABORT or SAVE
+only on those of its own context. Rays taken in cycle t or later never get the bit. The
+bits travel with their entries from the second place of a buffer to the head and clear
+as the entries move, and the marker moves only once none is left.
+
+Later rays may go ahead of a waiting marker, since a marker holds back only what it
+follows. An ABORT or SAVE of an input-1 context therefore goes within a few cycles even
+while input 0's head waits for its quota. A FLUSH, however, waits for that ray, and the
+markers of later commands wait behind it in the context unit, because the marker head
+holds one marker. The context unit's FLUSH merge window ends at the marker handshake, so
+a FLUSH decoded while a flush marker waits in the head sends a marker of its own.
+
+Output stage
+------------
+
+The output stage is one register that holds the payload, the slot and a ``written``
+bit. It offers the store write first. Keygen sees the item as valid only when the write
+has been taken in an earlier cycle or is being taken in this cycle, which gives the
+ordering that dispatch relies on. For example, with both sides ready a ray taken at input
+0 in cycle t is at the head in t+1, gets its slot in t+1 if it wins, and its store write
+and keygen item both go in t+2. ``o_kg_valid`` therefore depends on
+``i_store_wr_ready`` in the same cycle, but never on ``i_kg_ready``, and it never drops
+before keygen takes the item. A marker needs no slot and no store write and goes to
+keygen with ``marker`` set.
+
+The winner's entry reaches the stage through an AND-OR mux of the three ray heads, which
+the round robin's one-hot select drives. The marker's cause and context are loaded
+beside it.
 
 FP16 build
 ----------
 
-With ``PAYLOAD_FP16 = 1`` the unit keeps every ray as eight binary16 values. Eight
-``ath_fp16_round`` instances sit between the head of the input buffer and the output stage,
-and the stage holds a ``half_payload_t`` of 154 bits instead of a ``payload_t`` of 282. The
-rounding adds no cycle, so every timing rule above holds as written. Stream rays and restored
-rays pass the same head, so both are rounded.
+With ``PAYLOAD_FP16 = 1`` the unit keeps every ray as eight binary16 values. Each of the
+three ``ath_ingest_entry`` instances rounds the eight floats with ``ath_fp16_round`` on
+the way into its buffer or the restore head, so the buffers, the restore head and the
+output stage hold ``half_payload_t`` rays of 154 bits instead of ``payload_t`` rays of 282.
+The rounding adds no cycle, so every timing rule above holds in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -66,52 +150,56 @@ rays pass the same head, so both are rounded.
    * - Item
      - FP32 build
      - FP16 build
+   * - Entry of a buffer or the restore head
+     - NaN flag and ``payload_t``, 283 bits
+     - NaN flag and ``half_payload_t``, 155 bits
    * - ``o_store_wr_data``
      - ``payload_t``, 282 bits
      - ``half_payload_t``, 154 bits
-   * - Output stage payload
-     - The ray as accepted
-     - The ray rounded to binary16
    * - ``o_kg_data`` floats
      - The stage's singles
      - The stage's halves, widened by six ``ath_fp16_widen``
-   * - NaN flag and ``o_ev_nan``
-     - From the head
-     - From the head
 
-Keygen's inputs stay singles. We keep the halves in the stage and widen the six key floats
-(origin and direction) behind it, so no stage has a rounding and a widening in series. The
-widening then shares a cycle with keygen's first stage. Taken to floorplan on its own with
-the flow's settings (WC corner, ideal clocks), the FP16 unit gives these figures.
+Rounding keeps every NaN a NaN and never makes one, so the NaN flag is taken from the
+singles beside the rounding and kept as one bit per entry, in both builds. Assertions
+in ``ath_ingest_entry`` check that the rounding keeps the flag and every sign bit, and one
+in ``ath_ingest`` that the widening keeps the signs.
+
+Timing
+------
+
+The late signal of the unit is the round robin's select. It starts at the registered
+flags (the heads' context fields, the context states and owners, the grant flags, the
+free list's valid and the stage's valid) and at ``i_kg_ready``, and it ends at the enable
+of the 283 stage flip-flops and in the quota, the free list and the events. Along it we
+count about 18 levels of logic.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 60 40
 
-   * - Path
-     - Arrival (ps)
-     - Slack (ps)
-   * - Input buffer head through the rounding into the stage
-     - 715
-     - 1,880
-   * - Stage through the widening to ``o_kg_data`` (port budget 1,745 ps)
-     - 556
-     - 1,189
-   * - Worst path of the unit (slot grant to ``o_ev_restored``, as in the FP32 build)
-     - 1,379
-     - 366
+   * - Step
+     - Levels (approx.)
+   * - Grant flag, from the quota's registers and the admitting-set compare
+     - 6
+   * - Context lookup of state, owner and grant at each head
+     - 2
+   * - Can-move of each head
+     - 2
+   * - Round robin from the last winner
+     - 3
+   * - Buffering of the select to 283 bits
+     - 3
+   * - AND-OR mux into the stage
+     - 2
 
-Keygen's dominant-axis compares need about 940 ps of its first stage, so the widening and
-the compares together come to about 1.5 ns of the 2,604 ps cycle before wires.
-
-Rounding keeps every NaN a NaN and never makes one, so the NaN flag is taken from the
-unrounded head in both builds. An assertion compares it with the rounded lanes, and others
-check that the rounding and the widening keep every sign bit.
-
-The FP32 build's stage register (``s1_payload_r``) is declared outside the generate blocks,
-and the FP32 code is unchanged apart from its place in a generate block. This keeps the FP32
-build's elaboration, and therefore its netlist, identical to the release without the option.
-The FP16 build leaves that register unread and synthesis removes it.
+These are estimates from the netlist structure. The unit has not yet been synthesized
+in this form. In the FP16 build the rounding is not on this path (the earlier unit, which
+rounded between its buffer head and the stage, gave that path an arrival of 715 ps at
+the slow corner). It sits between the input ports and the buffer
+registers, which leaves it the period less the third that the port budget gives outside
+the block, and between the context unit's restore register and the restore head.
+Rounding each head behind the mux would have put it after the select instead.
 
 Quota flags
 -----------
@@ -224,59 +312,84 @@ Events
    * - Event
      - Pulsed in the cycle that
    * - ``o_ev_ray_in``
-     - a ray gets its slot
+     - a ray gets its slot, from any head
+   * - ``o_ev_ray_in1``
+     - a ray from input 1 gets its slot
    * - ``o_ev_restored``
      - a restored ray gets its slot
    * - ``o_ev_nan``
      - a ray with a NaN in any of its eight floats gets its slot
    * - ``o_ev_drop``
-     - a ray is discarded at the head
+     - a ray is discarded at a head
+   * - ``o_ev_wrong_port``
+     - a ray is discarded because its context belongs to the other input
    * - ``o_ev_in_stall``
      - ``i_ray_valid`` is high and ``o_ray_ready`` is low
+   * - ``o_ev_in1_stall``
+     - ``i_ray1_valid`` is high and ``o_ray1_ready`` is low
 
-At most one ray leaves the head per cycle, so each pulse counts one ray. ``o_admit`` is
-``o_ev_ray_in`` split by context, one-hot with the context of the ray that gets its slot.
-The context unit holds a save back with it, because the occupancy counts the ray only
-from the next cycle.
+One head moves per cycle, so at most one of ``o_ev_ray_in`` and ``o_ev_drop`` is high and
+each pulse counts one ray. ``o_admit`` is ``o_ev_ray_in`` split by context. The context
+unit holds a save back with it, because the occupancy counts the ray only from the next
+cycle.
 
 Flip-flops
 ----------
 
-A generic Yosys synthesis of the unit (macros as black boxes) gives 1,308 flip-flops,
-against a guide of about 1,200. Most of them are in the payload registers. The FP16 build
-has 1,180, because its output stage holds 154 payload bits instead of 282.
+The unit has not been synthesized in this form. The entries dominate the count.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
-     - Flip-flops (approx.)
-   * - Input buffer, two entries of 286 bits
-     - 574
-   * - Output stage (FP32 build, 172 in the FP16 build)
-     - 300
+     - FP32 build
+     - FP16 build
+   * - Two input buffers, two entries each with follow bits
+     - 1,140
+     - 628
+   * - Restore head
+     - 285
+     - 157
+   * - Marker head and round robin
+     - 7
+     - 7
+   * - Output stage
+     - 301
+     - 173
    * - Occupancy, grant flags and headroom pipeline
      - 180
+     - 180
    * - Free list (seed, counters, caches, macro inputs)
+     - 250
      - 250
 
 Verification
 ------------
 
 The unit testbench (``dv/unit/ath_ingest``) takes ``PAYLOAD_FP16`` and runs in both builds
-(``make test-ath_ingest`` and ``make test-ath_ingest_fp16``). It drives all three inputs and
-random ready on
-the store and keygen sides. It models dispatch as a list of slots that it frees after
-random delays, at most one per cycle. It predicts from the specification the order of
-rays and markers, the keygen fields of each ray, the slots handed out after reset, the
-context check at each admission and discard, and the occupancy bounds. In every cycle it
-checks conservation, that no slot is handed out twice, and ``o_admit`` against the oldest
-waiting ray and the slot that its context takes by the next cycle.
+(``make test-ath_ingest`` and ``make test-ath_ingest_fp16``). It drives both ray inputs,
+the restore port and the marker port, and random ready on the store and keygen sides. It
+models dispatch as a list of slots that it frees after random delays, at most one per
+cycle.
 
-The assertion ``a_grant_within_rule`` in ``ath_ingest_quota`` checks every allocation
-against the quota rule. It takes each quota from the cycle after it shows and each state
-from the cycle it shows, and in the cycle after a minimum moves it accepts a grant only
-below the context's own minimum.
+Its model keeps a queue per input buffer, the restore head and the marker head, and
+follow bits of its own. It reads each cycle's ports one cycle later, when the marker
+ready shows whether the marker moved. From the admission and discard events and its own
+round robin it works out which head moved, and it checks that the head was allowed to
+move, that no head it knows could move was passed over, and that no head it knows could
+move waits four cycles. It knows that a discard and a marker with no follow bit and room
+can move. In the cases marked below it also takes an admitted ray at default quotas with
+more than 16 free slots as able to move. It checks every ready against its own fill,
+the store and keygen order against the order of the moves, the fields of every ray, the
+wait bits, the slots handed out after reset, conservation and the quota bounds.
+
+Assertions cover one move per cycle, a marker never moving while a follow bit is set,
+every ready low in reset, no entry lost or duplicated in a buffer or between the
+handshakes and the moves, held offers, and the earlier checks of the grant rule and the
+slots. The arbiter's properties are plain expressions at each clock edge, with registers
+for the previous cycle, so that a proof can take the module and its properties as they
+stand. ``a_mark_in_held`` and ``a_follow_only_with_marker`` speak about the arbiter's
+inputs and become assumptions of such a proof.
 
 .. list-table::
    :header-rows: 1
@@ -285,74 +398,74 @@ below the context's own minimum.
    * - Case
      - What it checks
    * - first_cycle_after_reset
-     - Outputs quiet in reset, a ray taken in the first cycle after it, slot 0 first
+     - A ray on each input in the first cycle after reset, slot 0 first, then wrong-input
+       rays on both inputs after a reset, with input 0 first
    * - random_traffic
-     - 25,000 cycles of mixed traffic with fixed quotas, quota invariants every cycle,
-       every slot handed out
+     - 25,000 cycles of both inputs, restored rays and markers with fixed quotas, quota
+       invariants every cycle, every slot handed out
    * - full_rate_alloc_free
-     - No input stall over 7,000 cycles at one allocation and one free per cycle, every
-       slot reused
+     - No input-0 stall over 7,000 cycles at one allocation and one free per cycle
    * - keygen_fields
-     - A NaN alone in each of the eight floats, infinities, signed zeros in every octant
+     - A NaN alone in each of the eight floats, infinities, signed zeros in every octant,
+       on both inputs
    * - discard_disabled_aborting
-     - Discards in DISABLED and ABORTING, admits in SAVING, with state changes
-   * - quota_maximum
-     - A context stops at its maximum and continues when it is raised
-   * - maximal_reservations
-     - Minimums {0, 340, 340, 344} with one busy context, the others active and then
-       disabled (1,024 then 2,048, and 1,300, 1,368, 1,708 for context 3)
-   * - headroom
-     - Grants below the minimum with no headroom left, then headroom freed by a disable
-   * - reservation_change_settling
-     - Context 1's minimum is raised to 1,024 while context 0 holds 1,100 slots and 948
-       are free. Context 0 gets at most one slot, in the cycle the new minimum shows,
-       and none after
-   * - reservation_by_state
-     - The same reservation made by context 1 turning ACTIVE with minimum 1,024.
-       Context 0 gets no slot from the cycle the new state shows
+     - Discards in DISABLED and ABORTING and on the wrong input, admits in SAVING
+   * - quota_maximum, quota_lowered_below_occupancy, maximal_reservations, headroom,
+       reservation_change_settling, reservation_by_state
+     - The quota rules, as before the second input, with context 3 on input 1 in
+       maximal_reservations
    * - waiting_ray_save_and_abort
      - A ray waiting for a slot stays through SAVE and is discarded by an abort
    * - round_robin_arbitration
-     - Restored rays alone at full rate, an even share with the stream, restored rays
-       among markers
-   * - single_free_slots
-     - With every slot held, each single free reaches the waiting ray
+     - The restore head takes a record every second cycle, and shares the moves evenly
+       with input 0 (rays at default quotas taken as able to move)
+   * - round_robin_four_heads
+     - All four heads busy, every head moves within four cycles (default quotas)
+   * - two_inputs_full_rate
+     - Both inputs at full rate with random contexts of their own, 7,990 or more
+       admissions in 8,000 cycles and each input at least 45% of them (default quotas)
+   * - wrong_input_discards
+     - Wrong-input rays on both inputs, with owners changing under traffic
+   * - marker_follow
+     - Context 0 on input 0 held at its maximum and input 1 at full rate. A SAVE and an
+       ABORT of input 1's contexts reach keygen within eight cycles, a FLUSH waits for
+       the held rays while 400 or more later rays pass it, and input 1 stalls only for
+       the markers' own moves
    * - marker_ordering
-     - Markers offered in 40% of cycles among rays and restored rays
+     - Markers offered in 40% of cycles among rays of both inputs and restored rays
+   * - restore_abort_in_take_cycle
+     - The record loaded in the cycle an abort is decided is discarded at the restore head
+   * - context_wait_bits
+     - No wait for output room alone, quota waits on both inputs, a restored ray going
+       past them, and a free-list wait of every sending context
+   * - quota_held_other_input
+     - Context 1 on input 0 held at its maximum, input 1 takes a ray in every one of 3,000
+       cycles and only context 1 waits
    * - quota_and_state_changes
-     - Random legal quotas and states while traffic runs
+     - Random legal quotas, states and owners while traffic runs
    * - reset_in_traffic
-     - Eight resets of one to three cycles in mid-traffic, each followed by a ray in
-       the first cycle
+     - Eight resets of one to three cycles in mid-traffic, each followed by a ray on each
+       input in the first cycle
    * - no_added_cycle
-     - Stream, restored rays and markers at full rate with both outputs ready. Every item
-       reaches the store and keygen two cycles after it was accepted
+     - Input 0, input 1, restored rays and markers each alone reach keygen two cycles
+       after their handshake, and all together one cycle after they move
    * - reference_rounding (FP16 build)
      - The testbench's own rounding and widening against values from the specification
-       (NaN quieting, 65,520, 2^-25, single subnormals, signed zeros)
    * - rounding_at_ports (FP16 build)
-     - Rounding corners on the stream and the restore port with held store writes and
-       keygen items: ties, just below and above them, overflow, the zero boundary,
-       subnormal results and signalling NaNs, and signed zeros in every octant
+     - Rounding corners on both inputs and the restore port with held store writes and
+       keygen items
 
-In the FP16 build the testbench rounds every accepted ray with a rounding function of its
-own, written on the integer significand rather than after the RTL. It expects the rounded
-halves at the store port and the rounded ray, widened, at keygen. Rays of both sources take
-rounding corners in a fifth of their floats (three fifths in rounding_at_ports). In both
-builds it checks that an offer to the store or keygen that is not taken stays unchanged.
+In the FP16 build the testbench rounds every accepted ray with its own rounding function,
+written on the integer significand rather than after the RTL. Rays of every source take
+rounding corners in a fifth of their floats (three fifths in rounding_at_ports).
 
-All 18 cases pass in the FP32 build (``ath_ingest: 18 passed, 0 failed``) and all 20 in the
-FP16 build, in about 25 seconds each with the build. To check the testbench, we
-built copies of the RTL with one planted fault each, with assertions off. The faults
-were no settling hold, no allocation-history correction, a word write that ignores a
-read on its macro, a pop-cache overfill, early keygen valid, a marker taken together with
-a ray, a skipped seed slot, a discarded ray loaded into the output stage, an admitted
-aborting context, no bypass, a restore starved or passed over, and wrong event sources.
-The testbench's own checks caught every one. A copy without the grant's state-change
-check fails reservation_by_state with the assertion removed and ``a_grant_within_rule``
-with it in, and a copy without the settling hold fails ``a_grant_within_rule`` (seed 1).
-For the FP16 build we planted faults in copies of the converters and of the unit, with the
-RTL assertions compiled out: ties rounded down, no carry into infinity at 65,520, signalling
-NaNs not quieted, the sign of a widened zero dropped, two key floats swapped, a user field
-changed on restored rays and keygen valid one cycle late. The testbench's checks caught
-every one. These copies are not part of the repository.
+All 24 cases pass in the FP32 build (``ath_ingest: 24 passed, 0 failed``) and all 26 in the
+FP16 build, on seeds 1 to 5. To check the testbench we built copies of the RTL with one
+planted fault each and the assertions off (``--no-assert``). The faults were an ABORT
+marker following every context, a FLUSH following only one context, no follow bit on a
+buffer's second entry, a follow bit on a ray taken in the load cycle, a marker that
+ignores its follow bits, a fixed priority, the wrong last winner after reset, no
+wrong-input discard, a restored ray taken as a wrong-input ray, a wait that counts
+output room, a restore ready while the head empties, the input-1 event on a restored
+ray, the wrong-input event on every discard and a marker with the ray's context. The
+testbench's own checks caught every one. These copies are not part of the repository.

@@ -1,6 +1,6 @@
 `timescale 1ns / 1ps
 
-// Unit testbench of the ingest unit, self-checking against its own model of the stream
+// Unit testbench of the ingest unit, self-checking against its own model of the heads
 module tb_ath_ingest
   import ath_pkg::*;
 #(
@@ -9,7 +9,7 @@ module tb_ath_ingest
 
   localparam int unsigned STORE_W = store_width(PAYLOAD_FP16);
 
-  localparam longint CYCLE_LIMIT = 600000;
+  localparam longint CYCLE_LIMIT = 1500000;
   localparam int unsigned PROGRESS_LIMIT = 6000;
   localparam int unsigned SETTLE_CYCLES = 64;
   localparam int unsigned SETTLE_LIMIT = 20000;
@@ -17,17 +17,31 @@ module tb_ath_ingest
   localparam int unsigned ERROR_LIMIT = 20;
   localparam int unsigned FREE_SCAN = 8;
   localparam int unsigned SUM_MIN_MAX = 1024;
+  localparam int unsigned INPUTS = N_RAY_INPUTS;
+  localparam int unsigned RAY_HEADS = N_RAY_INPUTS + 1;
+  localparam int unsigned HEADS = N_INGEST_HEADS;
+  localparam int unsigned RESTORE = int'(HEAD_RESTORE);
+  localparam int unsigned MARK = int'(HEAD_MARK);
+  localparam int unsigned BUFFER_DEPTH = 2;
+  // Free slots above which a context at default quotas is sure of its grant
+  localparam int unsigned GRANT_MARGIN = 16;
+  localparam int unsigned FAIR_BOUND = 4;
 
+  // One ray or marker from its handshake until keygen takes it
   typedef struct {
     bit marker;
-    bit restored;
-    bit admitted;
+    int source;
     mark_cause_e cause;
     logic [CTX_W-1:0] ctx;
     payload_t payload;
-    longint group;
+    bit follow;
     longint accepted;
-  } expect_t;
+    longint moved;
+    int behind_marker;
+    bit written;
+    slot_t slot;
+    longint write_cycle;
+  } item_t;
 
   typedef struct {
     slot_t slot;
@@ -35,15 +49,48 @@ module tb_ath_ingest
     longint due;
   } held_t;
 
+  typedef struct {
+    mark_cause_e cause;
+    logic [CTX_W-1:0] ctx;
+  } mark_t;
+
+  // The unit's ports in one cycle, as the model reads them a cycle later
+  typedef struct {
+    bit valid;
+    longint cycle;
+    logic [INPUTS-1:0] ray_valid;
+    logic [INPUTS-1:0] ray_ready;
+    payload_t [INPUTS-1:0] ray_data;
+    logic restore_valid;
+    logic restore_ready;
+    payload_t restore_data;
+    logic mark_valid;
+    logic mark_ready;
+    mark_cause_e mark_cause;
+    logic [CTX_W-1:0] mark_ctx;
+    ctx_state_e [N_CTX-1:0] state;
+    logic [N_CTX-1:0] port;
+    logic ev_ray_in;
+    logic ev_ray_in1;
+    logic ev_restored;
+    logic ev_drop;
+    logic ev_wrong_port;
+    logic ev_nan;
+    logic [N_CTX-1:0] admit;
+    logic [N_CTX-1:0] ctx_wait;
+    bit room;
+    int free_count;
+  } snap_t;
+
   // Clock and reset
   logic clk = 1'b0;
   logic rst_n;
   always #1 clk = ~clk;
 
   // Unit ports
-  logic ray_valid;
-  logic ray_ready;
-  payload_t ray_data;
+  logic [INPUTS-1:0] ray_valid;
+  logic [INPUTS-1:0] ray_ready;
+  payload_t ray_data[INPUTS];
   logic restore_valid;
   logic restore_ready;
   payload_t restore_data;
@@ -52,6 +99,7 @@ module tb_ath_ingest
   mark_cause_e mark_cause;
   logic [CTX_W-1:0] mark_ctx;
   ctx_state_e ctx_state[N_CTX];
+  logic [N_CTX-1:0] ctx_port;
   logic [COUNT_W-1:0] quota_min[N_CTX];
   logic [COUNT_W-1:0] quota_max[N_CTX];
   logic free_valid;
@@ -66,12 +114,15 @@ module tb_ath_ingest
   kg_in_t kg_data;
   logic [COUNT_W-1:0] free_count;
   logic [COUNT_W-1:0] occupancy[N_CTX];
-  logic alloc_wait;
+  logic [N_CTX-1:0] ctx_wait;
   logic ev_ray_in;
+  logic ev_ray_in1;
   logic ev_restored;
   logic ev_drop;
+  logic ev_wrong_port;
   logic ev_nan;
   logic ev_in_stall;
+  logic ev_in1_stall;
   logic [N_CTX-1:0] admit;
 
   ath_ingest #(
@@ -79,9 +130,12 @@ module tb_ath_ingest
   ) u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
-      .i_ray_valid     (ray_valid),
-      .o_ray_ready     (ray_ready),
-      .i_ray_data      (ray_data),
+      .i_ray_valid     (ray_valid[0]),
+      .o_ray_ready     (ray_ready[0]),
+      .i_ray_data      (ray_data[0]),
+      .i_ray1_valid    (ray_valid[1]),
+      .o_ray1_ready    (ray_ready[1]),
+      .i_ray1_data     (ray_data[1]),
       .i_restore_valid (restore_valid),
       .o_restore_ready (restore_ready),
       .i_restore_data  (restore_data),
@@ -90,6 +144,7 @@ module tb_ath_ingest
       .i_mark_cause    (mark_cause),
       .i_mark_ctx      (mark_ctx),
       .i_ctx_state     (ctx_state),
+      .i_ctx_port      (ctx_port),
       .i_quota_min     (quota_min),
       .i_quota_max     (quota_max),
       .i_free_valid    (free_valid),
@@ -104,17 +159,21 @@ module tb_ath_ingest
       .o_kg_data       (kg_data),
       .o_free_count    (free_count),
       .o_occupancy     (occupancy),
-      .o_alloc_wait    (alloc_wait),
+      .o_ctx_wait      (ctx_wait),
       .o_ev_ray_in     (ev_ray_in),
+      .o_ev_ray_in1    (ev_ray_in1),
       .o_ev_restored   (ev_restored),
       .o_ev_drop       (ev_drop),
+      .o_ev_wrong_port (ev_wrong_port),
       .o_ev_nan        (ev_nan),
       .o_ev_in_stall   (ev_in_stall),
+      .o_ev_in1_stall  (ev_in1_stall),
       .o_admit         (admit)
   );
 
   // Stimulus knobs
-  int unsigned ray_pct;
+  int unsigned ray_pct[INPUTS];
+  int unsigned wrong_pct;
   int unsigned restore_pct;
   int unsigned mark_pct;
   int unsigned store_pct;
@@ -122,25 +181,34 @@ module tb_ath_ingest
   int unsigned special_pct;
   int unsigned corner_pct;
   bit latency_check;
+  bit latency_strict;
   int unsigned free_delay_min;
   int unsigned free_delay_max;
   bit free_hold;
   int unsigned free_budget;
+  logic [N_CTX-1:0] free_keep;
   bit state_churn;
   bit quota_churn;
+  bit port_churn;
   bit quota_check;
+  bit grant_known;
   bit first_access_check;
-  logic [N_CTX-1:0] ray_ctx_mask;
+  bit abort_on_restore_take;
+  logic [N_CTX-1:0] ray_ctx_mask[INPUTS];
   logic [N_CTX-1:0] restore_ctx_mask;
-  payload_t ray_script[$];
+  payload_t ray_script[INPUTS][$];
+  mark_t mark_script[$];
 
   // Model state
-  expect_t exp_q[$];
+  item_t in_q[INPUTS][$];
+  item_t restore_q[$];
+  item_t mark_q[$];
+  item_t stage_q[$];
+  ingest_head_e last_winner;
+  int marker_seq;
+  snap_t prev;
   held_t held_q[$];
   bit busy[N_SLOTS];
-  bit written[N_SLOTS];
-  logic [STORE_W-1:0] stored[N_SLOTS];
-  longint write_cycle[N_SLOTS];
   int unsigned use_count[N_SLOTS];
   int taken_rays[N_CTX];
   int freed_rays[N_CTX];
@@ -149,41 +217,52 @@ module tb_ath_ingest
   longint last_progress;
   bit rst_prev;
   logic [RAY_ID_W-1:0] next_ray_id;
+  int streak[HEADS];
+  logic [RAY_ID_W-1:0] aborted_record_id;
+  bit aborted_record_armed;
 
   // Previous cycle, for the slot taken by an admission
   bit step_valid;
   logic [N_CTX-1:0] admit_prev;
   logic [COUNT_W-1:0] occupancy_prev[N_CTX];
-  logic [COUNT_W-1:0] free_count_prev;
   bit free_prev;
   logic [CTX_W-1:0] free_ctx_prev;
-  int head_ctx_prev;
 
   // Counters
   int errors;
-  int cnt_accepted;
-  int cnt_dropped;
+  int cnt_accepted[HEADS];
+  int cnt_moved[HEADS];
+  int cnt_admitted[RAY_HEADS];
+  int cnt_dropped[RAY_HEADS];
+  int cnt_wrong_port[INPUTS];
   int cnt_kg_rays;
-  int cnt_kg_restored;
+  int cnt_kg_source[RAY_HEADS];
   int cnt_kg_nan;
   int cnt_kg_marks;
   int cnt_ev_ray_in;
+  int cnt_ev_ray_in1;
   int cnt_ev_restored;
   int cnt_ev_nan;
-  int cnt_stall;
-  int cnt_ray_takes;
-  int cnt_restore_takes;
+  int cnt_ev_drop;
+  int cnt_ev_wrong_port;
+  int cnt_stall[INPUTS];
   int cnt_restore_stall;
+  int cnt_passed_marker;
+  int cnt_followed;
+  int cnt_aborted_record;
+  int cnt_wait_cycles[N_CTX];
+  int max_streak[HEADS];
   int cnt_admit[N_CTX];
   int unsigned nan_lane_seen[N_LANES];
   logic [7:0] octant_seen;
   int cnt_latency_checked;
   int cnt_store_held;
   int cnt_kg_held;
+  longint mark_latency_q[$];
+  mark_cause_e mark_done_cause_q[$];
 
   // Rounding seen at the ports, FP16 build
-  int cnt_rounded_stream;
-  int cnt_rounded_restored;
+  int cnt_rounded[HEADS];
   int cnt_lane_to_infinity;
   int cnt_lane_to_zero;
   int cnt_lane_subnormal;
@@ -218,6 +297,15 @@ module tb_ath_ingest
 
   function automatic bit admits(ctx_state_e state);
     return (state == CTX_ACTIVE) || (state == CTX_SAVING);
+  endfunction
+
+  function automatic string head_name(int head);
+    unique case (head)
+      0: return "input 0";
+      1: return "input 1";
+      2: return "restore";
+      default: return "marker";
+    endcase
   endfunction
 
   `include "fp16_reference.svh"
@@ -315,12 +403,22 @@ module tb_ath_ingest
   function automatic logic [CTX_W-1:0] pick_ctx(logic [N_CTX-1:0] mask);
     logic [CTX_W-1:0] ctx;
     if (mask == '0) begin
-      return '0;
+      return CTX_W'($urandom_range(N_CTX - 1));
     end
     do begin
       ctx = CTX_W'($urandom_range(N_CTX - 1));
     end while (!mask[ctx]);
     return ctx;
+  endfunction
+
+  // Contexts that an input owns, or a context of the other input for a wrong-input ray
+  function automatic logic [CTX_W-1:0] pick_input_ctx(int port);
+    logic [N_CTX-1:0] owned;
+    owned = port ? ctx_port : ~ctx_port;
+    if (wrong_pct != 0 && $urandom_range(99) < wrong_pct && owned != '1) begin
+      return pick_ctx(~owned);
+    end
+    return pick_ctx(ray_ctx_mask[port] & owned);
   endfunction
 
   function automatic kg_in_t expect_kg(payload_t payload, slot_t slot);
@@ -347,14 +445,56 @@ module tb_ath_ingest
     end
   endfunction
 
+  function automatic void clear_counters();
+    for (int head = 0; head < HEADS; head++) begin
+      cnt_accepted[head] = 0;
+      cnt_moved[head] = 0;
+      streak[head] = 0;
+      max_streak[head] = 0;
+      cnt_rounded[head] = 0;
+    end
+    for (int head = 0; head < RAY_HEADS; head++) begin
+      cnt_admitted[head] = 0;
+      cnt_dropped[head] = 0;
+      cnt_kg_source[head] = 0;
+    end
+    for (int port = 0; port < INPUTS; port++) begin
+      cnt_wrong_port[port] = 0;
+      cnt_stall[port] = 0;
+    end
+    for (int ctx = 0; ctx < N_CTX; ctx++) begin
+      cnt_wait_cycles[ctx] = 0;
+    end
+    cnt_kg_rays = 0;
+    cnt_kg_nan = 0;
+    cnt_kg_marks = 0;
+    cnt_ev_ray_in = 0;
+    cnt_ev_ray_in1 = 0;
+    cnt_ev_restored = 0;
+    cnt_ev_nan = 0;
+    cnt_ev_drop = 0;
+    cnt_ev_wrong_port = 0;
+    cnt_restore_stall = 0;
+    cnt_passed_marker = 0;
+    cnt_followed = 0;
+    cnt_aborted_record = 0;
+    mark_latency_q.delete();
+    mark_done_cause_q.delete();
+  endfunction
+
   function automatic void model_clear();
-    exp_q.delete();
+    for (int port = 0; port < INPUTS; port++) begin
+      in_q[port].delete();
+    end
+    restore_q.delete();
+    mark_q.delete();
+    stage_q.delete();
     held_q.delete();
+    last_winner = HEAD_MARK;
+    prev.valid = 1'b0;
     for (int slot = 0; slot < N_SLOTS; slot++) begin
       busy[slot] = 1'b0;
-      written[slot] = 1'b0;
       use_count[slot] = 0;
-      write_cycle[slot] = -1;
     end
     store_held = 1'b0;
     kg_held = 1'b0;
@@ -365,19 +505,8 @@ module tb_ath_ingest
     end
     step_valid = 1'b0;
     seed_index = 0;
-    cnt_accepted = 0;
-    cnt_dropped = 0;
-    cnt_kg_rays = 0;
-    cnt_kg_restored = 0;
-    cnt_kg_nan = 0;
-    cnt_kg_marks = 0;
-    cnt_ev_ray_in = 0;
-    cnt_ev_restored = 0;
-    cnt_ev_nan = 0;
-    cnt_stall = 0;
-    cnt_ray_takes = 0;
-    cnt_restore_takes = 0;
-    cnt_restore_stall = 0;
+    aborted_record_armed = 1'b0;
+    clear_counters();
     last_progress = cycle;
   endfunction
 
@@ -434,18 +563,7 @@ module tb_ath_ingest
     end
   endtask
 
-  // With both sides ready and slots to spare, an item accepted in cycle t goes to the store
-  // and keygen in t+2
-  function automatic void check_latency(string what, longint accepted, longint now);
-    if (latency_check) begin
-      cnt_latency_checked++;
-      if (now - accepted != 2) begin
-        fail($sformatf("%s accepted in cycle %0d reached keygen in %0d", what, accepted, now));
-      end
-    end
-  endfunction
-
-  function automatic void count_rounding(payload_t payload, bit restored);
+  function automatic void count_rounding(payload_t payload, int source);
     bit changed = 1'b0;
     if (!PAYLOAD_FP16) return;
     for (int index = 0; index < N_LANES; index++) begin
@@ -460,12 +578,426 @@ module tb_ath_ingest
       cnt_lane_quieted += int'(float_is_nan(value) && !value[22]);
       cnt_lane_tie += int'(value[30:23] >= 8'd113 && value[30:23] < 8'd143 && value[12:0] == 13'h1000);
     end
-    if (changed && restored) cnt_rounded_restored++;
-    if (changed && !restored) cnt_rounded_stream++;
+    cnt_rounded[source] += int'(changed);
+  endfunction
+
+  function automatic snap_t sample();
+    snap_t now;
+    now.valid = 1'b1;
+    now.cycle = cycle;
+    now.ray_valid = ray_valid;
+    now.ray_ready = ray_ready;
+    for (int port = 0; port < INPUTS; port++) begin
+      now.ray_data[port] = ray_data[port];
+    end
+    now.restore_valid = restore_valid;
+    now.restore_ready = restore_ready;
+    now.restore_data = restore_data;
+    now.mark_valid = mark_valid;
+    now.mark_ready = mark_ready;
+    now.mark_cause = mark_cause;
+    now.mark_ctx = mark_ctx;
+    for (int ctx = 0; ctx < N_CTX; ctx++) begin
+      now.state[ctx] = ctx_state[ctx];
+    end
+    now.port = ctx_port;
+    now.ev_ray_in = ev_ray_in;
+    now.ev_ray_in1 = ev_ray_in1;
+    now.ev_restored = ev_restored;
+    now.ev_drop = ev_drop;
+    now.ev_wrong_port = ev_wrong_port;
+    now.ev_nan = ev_nan;
+    now.admit = admit;
+    now.ctx_wait = ctx_wait;
+    // The output stage holds an item exactly when it offers the store or keygen
+    now.room = !(store_valid || kg_valid) || (kg_valid && kg_ready);
+    now.free_count = int'(free_count);
+    return now;
+  endfunction
+
+  function automatic bit head_present(int head);
+    if (head < INPUTS) return in_q[head].size() != 0;
+    return restore_q.size() != 0;
+  endfunction
+
+  function automatic item_t head_item(int head);
+    if (head < INPUTS) return in_q[head][0];
+    return restore_q[0];
+  endfunction
+
+  function automatic bit follow_left();
+    for (int port = 0; port < INPUTS; port++) begin
+      foreach (in_q[port][i]) begin
+        if (in_q[port][i].follow) return 1'b1;
+      end
+    end
+    return restore_q.size() != 0 && restore_q[0].follow;
+  endfunction
+
+  // Decisions of one cycle, from its ports and the marker ready of the cycle after. The
+  // marker is the one head that moves without an event, and its head reads empty the cycle
+  // after it moves.
+  function automatic void decide(snap_t s, logic mark_ready_next);
+    bit present[RAY_HEADS];
+    bit discard[RAY_HEADS];
+    bit wrong[RAY_HEADS];
+    bit known[HEADS];
+    bit can_wait[N_CTX];
+    bit marker_present;
+    bit followed;
+    int winner;
+
+    marker_present = mark_q.size() != 0;
+    followed = follow_left();
+    for (int ctx = 0; ctx < N_CTX; ctx++) begin
+      can_wait[ctx] = 1'b0;
+    end
+    for (int head = 0; head < RAY_HEADS; head++) begin
+      present[head] = head_present(head);
+      discard[head] = 1'b0;
+      wrong[head] = 1'b0;
+      known[head] = 1'b0;
+      if (present[head]) begin
+        logic [CTX_W-1:0] ctx;
+        ctx = head_item(head).ctx;
+        wrong[head] = (head < INPUTS) && (s.port[ctx] != 1'(head));
+        discard[head] = !admits(s.state[ctx]) || wrong[head];
+        known[head] = discard[head] || (grant_known && s.room && s.free_count > GRANT_MARGIN);
+        if (!discard[head]) can_wait[ctx] = 1'b1;
+      end
+    end
+    known[MARK] = marker_present && !followed && s.room;
+
+    // Which head moved
+    winner = -1;
+    if (s.ev_ray_in && s.ev_drop) begin
+      fail("admission and discard in one cycle");
+    end
+    if (s.ev_ray_in) begin
+      int source;
+      if (s.ev_ray_in1 && s.ev_restored) begin
+        fail("admission from input 1 and from the restore head in one cycle");
+      end
+      source = s.ev_ray_in1 ? 1 : (s.ev_restored ? RESTORE : 0);
+      if (!present[source]) begin
+        fail($sformatf("admission from %s with no ray at its head", head_name(source)));
+      end else if (discard[source]) begin
+        fail($sformatf("%s admitted a ray of context %0d that it must discard", head_name(source),
+                       head_item(source).ctx));
+      end else begin
+        winner = source;
+      end
+    end else begin
+      if (s.ev_ray_in1 || s.ev_restored || s.ev_nan || s.admit != '0) begin
+        fail("admission event or admit bit without an admission");
+      end
+      if (s.ev_drop) begin
+        // Discards always can move, so the first one in round-robin order is the one
+        for (int step = 1; step <= HEADS; step++) begin
+          int head = (int'(last_winner) + step) % HEADS;
+          if (head < RAY_HEADS && present[head] && discard[head]) begin
+            winner = head;
+            break;
+          end
+        end
+        if (winner < 0) begin
+          fail("discard event with no ray to discard at a head");
+        end
+      end
+    end
+    if (s.ev_wrong_port && !s.ev_drop) begin
+      fail("wrong-input event without a discard");
+    end
+    if (marker_present && mark_ready_next) begin
+      if (s.ev_ray_in || s.ev_drop) begin
+        fail("marker and ray moved in one cycle");
+      end else begin
+        winner = MARK;
+      end
+    end
+
+    // Round robin from the head after the last winner
+    if (winner >= 0) begin
+      for (int step = 1; step <= HEADS; step++) begin
+        int head = (int'(last_winner) + step) % HEADS;
+        if (head == winner) break;
+        if (known[head]) begin
+          fail($sformatf("%s could move and was passed over for %s", head_name(head),
+                         head_name(winner)));
+        end
+      end
+    end else begin
+      for (int head = 0; head < HEADS; head++) begin
+        if (known[head]) begin
+          fail($sformatf("%s could move and nothing moved", head_name(head)));
+        end
+      end
+    end
+    for (int head = 0; head < HEADS; head++) begin
+      if (known[head] && head != winner) begin
+        streak[head]++;
+        if (streak[head] > max_streak[head]) max_streak[head] = streak[head];
+        if (streak[head] >= FAIR_BOUND) begin
+          fail($sformatf("%s could move for %0d cycles and did not", head_name(head), streak[head]));
+        end
+      end else begin
+        streak[head] = 0;
+      end
+    end
+
+    // Waits: only for a ray that waits at a head, never in the cycle its context takes a slot,
+    // and never for output room alone
+    for (int ctx = 0; ctx < N_CTX; ctx++) begin
+      if (s.ctx_wait[ctx] && !can_wait[ctx]) begin
+        fail($sformatf("wait of context %0d with no admitted ray of it at a head", ctx));
+      end
+      if (s.ctx_wait[ctx] && grant_known && s.free_count > GRANT_MARGIN) begin
+        fail($sformatf("wait of context %0d with its grant and free slots", ctx));
+      end
+      cnt_wait_cycles[ctx] += int'(s.ctx_wait[ctx]);
+    end
+
+    // The move
+    if (winner == MARK) begin
+      item_t item;
+      item = mark_q.pop_front();
+      if (followed) begin
+        fail($sformatf("marker (cause %s, context %0d) moved ahead of an entry it follows",
+                       item.cause.name(), item.ctx));
+      end
+      if (!s.room) begin
+        fail("marker moved with no room in the output stage");
+      end
+      item.moved = s.cycle;
+      stage_q.push_back(item);
+      cnt_moved[MARK]++;
+    end else if (winner >= 0) begin
+      item_t item;
+      if (winner < INPUTS) item = in_q[winner].pop_front();
+      else item = restore_q.pop_front();
+      item.moved = s.cycle;
+      cnt_moved[winner]++;
+      if (item.follow) cnt_followed++;
+      if (item.behind_marker >= 0 && mark_q.size() != 0 && mark_q[0].behind_marker == item.behind_marker) begin
+        cnt_passed_marker++;
+      end
+      if (s.ev_ray_in) begin
+        if (!s.room) begin
+          fail("ray admitted with no room in the output stage");
+        end
+        if (s.free_count == 0) begin
+          fail("ray admitted with no free slot");
+        end
+        if (s.ev_nan != ray_has_nan(item.payload)) begin
+          fail("NaN event disagrees with the ray");
+        end
+        if (s.admit != (N_CTX'(1) << item.ctx)) begin
+          fail($sformatf("admit %b for a ray of context %0d", s.admit, item.ctx));
+        end
+        if (s.ctx_wait[item.ctx]) begin
+          fail($sformatf("context %0d waits in the cycle it takes a slot", item.ctx));
+        end
+        cnt_admitted[winner]++;
+        stage_q.push_back(item);
+      end else begin
+        if (s.ev_wrong_port != wrong[winner]) begin
+          fail($sformatf("wrong-input event %0b for a discard at %s, expected %0b", s.ev_wrong_port,
+                         head_name(winner), wrong[winner]));
+        end
+        cnt_dropped[winner]++;
+        if (wrong[winner]) cnt_wrong_port[winner]++;
+        if (winner == RESTORE && aborted_record_armed
+            && item.payload.user.ray_id == aborted_record_id) begin
+          cnt_aborted_record++;
+        end
+      end
+      if (winner == RESTORE && aborted_record_armed
+          && item.payload.user.ray_id == aborted_record_id) begin
+        aborted_record_armed = 1'b0;
+      end
+    end
+    if (winner >= 0) begin
+      last_winner = ingest_head_e'(winner);
+    end
+    cnt_ev_ray_in += int'(s.ev_ray_in);
+    cnt_ev_ray_in1 += int'(s.ev_ray_in1);
+    cnt_ev_restored += int'(s.ev_restored);
+    cnt_ev_nan += int'(s.ev_nan);
+    cnt_ev_drop += int'(s.ev_drop);
+    cnt_ev_wrong_port += int'(s.ev_wrong_port);
+
+    // A marker loaded in this cycle follows the entries that stay, of every context for a
+    // FLUSH and of its own for an ABORT or SAVE
+    if (s.mark_valid && s.mark_ready) begin
+      item_t item;
+      if (mark_q.size() != 0) begin
+        fail("marker taken while the marker head is full");
+      end
+      for (int port = 0; port < INPUTS; port++) begin
+        foreach (in_q[port][i]) begin
+          if (s.mark_cause == MARK_FLUSH || in_q[port][i].ctx == s.mark_ctx) begin
+            in_q[port][i].follow = 1'b1;
+          end
+        end
+      end
+      foreach (restore_q[i]) begin
+        if (s.mark_cause == MARK_FLUSH || restore_q[i].ctx == s.mark_ctx) begin
+          restore_q[i].follow = 1'b1;
+        end
+      end
+      item = '{marker: 1'b1, source: MARK, cause: s.mark_cause, ctx: s.mark_ctx, payload: '0,
+               follow: 1'b0, accepted: s.cycle, moved: -1, behind_marker: marker_seq, written: 1'b0,
+               slot: '0, write_cycle: -1};
+      marker_seq++;
+      mark_q.push_back(item);
+      cnt_accepted[MARK]++;
+    end
+
+    // Rays taken in this cycle get no bit
+    for (int port = 0; port < INPUTS; port++) begin
+      if (s.ray_valid[port] && s.ray_ready[port]) begin
+        item_t item;
+        item = '{marker: 1'b0, source: port, cause: MARK_FLUSH, ctx: s.ray_data[port].user.ctx,
+                 payload: s.ray_data[port], follow: 1'b0, accepted: s.cycle, moved: -1,
+                 behind_marker: (mark_q.size() != 0) ? mark_q[0].behind_marker : -1,
+                 written: 1'b0, slot: '0, write_cycle: -1};
+        in_q[port].push_back(item);
+        cnt_accepted[port]++;
+        if (in_q[port].size() > BUFFER_DEPTH) begin
+          fail($sformatf("input %0d took a ray with %0d in its buffer", port, BUFFER_DEPTH));
+        end
+      end
+    end
+    if (s.restore_valid && s.restore_ready) begin
+      item_t item;
+      item = '{marker: 1'b0, source: RESTORE, cause: MARK_FLUSH, ctx: s.restore_data.user.ctx,
+               payload: s.restore_data, follow: 1'b0, accepted: s.cycle, moved: -1,
+               behind_marker: (mark_q.size() != 0) ? mark_q[0].behind_marker : -1,
+               written: 1'b0, slot: '0, write_cycle: -1};
+      if (restore_q.size() != 0) begin
+        fail("record taken while the restore head is full");
+      end
+      restore_q.push_back(item);
+      cnt_accepted[RESTORE]++;
+    end
+  endfunction
+
+  // Store writes and keygen items, in the order the heads moved
+  function automatic void check_stage();
+    if ((store_valid || kg_valid) && stage_q.size() == 0) begin
+      fail("output stage offers an item that no head moved");
+      return;
+    end
+    if (store_valid && (stage_q[0].marker || stage_q[0].written)) begin
+      fail("store write offered for a marker or a second time");
+    end
+
+    if (store_valid && store_ready) begin
+      if (busy[store_slot]) begin
+        fail($sformatf("slot %0d handed out while still in use", store_slot));
+      end
+      if (seed_index < N_SLOTS) begin
+        if (int'(store_slot) != seed_index) begin
+          fail($sformatf("slot %0d handed out after reset, expected %0d", store_slot, seed_index));
+        end
+        seed_index++;
+      end
+      if (store_data != store_image(stage_q[0].payload)) begin
+        fail($sformatf("store data of ray %0h from %s differs from the ray accepted",
+                       stage_q[0].payload.user.ray_id, head_name(stage_q[0].source)));
+      end
+      busy[store_slot] = 1'b1;
+      use_count[store_slot]++;
+      stage_q[0].written = 1'b1;
+      stage_q[0].slot = store_slot;
+      stage_q[0].write_cycle = cycle;
+    end
+
+    if (kg_valid && !stage_q[0].marker && !stage_q[0].written) begin
+      fail("keygen item offered ahead of its store write");
+    end
+    if (kg_valid && kg_ready) begin
+      item_t item;
+      item = stage_q.pop_front();
+      last_progress = cycle;
+      if (latency_check && cycle != item.moved + 1) begin
+        fail($sformatf("%s item moved in cycle %0d reached keygen in %0d", head_name(item.source),
+                       item.moved, cycle));
+      end
+      if (latency_strict && cycle != item.accepted + 2) begin
+        fail($sformatf("%s item accepted in cycle %0d reached keygen in %0d",
+                       head_name(item.source), item.accepted, cycle));
+      end
+      cnt_latency_checked += int'(latency_check || latency_strict);
+      if (kg_data.marker != item.marker) begin
+        fail($sformatf("keygen item with marker %0b where the %s item was expected", kg_data.marker,
+                       head_name(item.source)));
+      end else if (item.marker) begin
+        if (kg_data.cause != item.cause || kg_data.ctx != item.ctx) begin
+          fail($sformatf("marker %s of context %0d at keygen, expected %s of context %0d",
+                         kg_data.cause.name(), kg_data.ctx, item.cause.name(), item.ctx));
+        end
+        mark_latency_q.push_back(cycle - item.accepted);
+        mark_done_cause_q.push_back(item.cause);
+        cnt_kg_marks++;
+      end else begin
+        payload_t payload;
+        kg_in_t expected;
+        payload = model_ray(item.payload);
+        expected = expect_kg(payload, item.slot);
+        if (kg_data.ctx != expected.ctx || kg_data.slot != expected.slot
+            || kg_data.nan != expected.nan || kg_data.dir_x != expected.dir_x
+            || kg_data.dir_y != expected.dir_y || kg_data.dir_z != expected.dir_z
+            || kg_data.origin_x != expected.origin_x || kg_data.origin_y != expected.origin_y
+            || kg_data.origin_z != expected.origin_z) begin
+          fail($sformatf("keygen fields %p, expected %p", kg_data, expected));
+        end
+        count_rounding(item.payload, item.source);
+        cnt_kg_rays++;
+        cnt_kg_source[item.source]++;
+        if (expected.nan) begin
+          int nan_lanes = 0;
+          int last_lane = 0;
+          cnt_kg_nan++;
+          for (int index = 0; index < N_LANES; index++) begin
+            if (float_is_nan(lane_of(payload, index))) begin
+              nan_lanes++;
+              last_lane = index;
+            end
+          end
+          if (nan_lanes == 1) begin
+            nan_lane_seen[last_lane]++;
+          end
+        end
+        octant_seen[{expected.dir_x[FLOAT_W-1], expected.dir_y[FLOAT_W-1], expected.dir_z[FLOAT_W-1]}] = 1'b1;
+        taken_rays[item.ctx]++;
+        held_q.push_back('{slot: item.slot, ctx: item.ctx,
+                         due: cycle + longint'($urandom_range(free_delay_min, free_delay_max))});
+      end
+    end
   endfunction
 
   // Monitor
   function automatic void monitor();
+
+    if (prev.valid) begin
+      decide(prev, mark_ready);
+    end
+
+    // Readies from the model's fill: two entries per input, one record, one marker
+    for (int port = 0; port < INPUTS; port++) begin
+      if (ray_ready[port] != (in_q[port].size() < BUFFER_DEPTH)) begin
+        fail($sformatf("input %0d ready %0b with %0d rays in its buffer", port, ray_ready[port],
+                       in_q[port].size()));
+      end
+    end
+    if (restore_ready != (restore_q.size() == 0)) begin
+      fail($sformatf("restore ready %0b with %0d records in its head", restore_ready,
+                     restore_q.size()));
+    end
+    if (mark_ready != (mark_q.size() == 0)) begin
+      fail($sformatf("marker ready %0b with %0d markers in its head", mark_ready, mark_q.size()));
+    end
 
     // An offer that was not taken stays as it was
     if (store_held && !(store_valid && store_slot == store_slot_held
@@ -483,20 +1015,21 @@ module tb_ath_ingest
     kg_held = kg_valid && !kg_ready;
     kg_data_held = kg_data;
 
-    if (ev_in_stall !== (ray_valid && !ray_ready)) begin
-      fail("input stall event disagrees with the handshake");
+    if (ev_in_stall !== (ray_valid[0] && !ray_ready[0])) begin
+      fail("input 0 stall event disagrees with the handshake");
     end
-    if (ray_valid && !ray_ready) begin
-      cnt_stall++;
+    if (ev_in1_stall !== (ray_valid[1] && !ray_ready[1])) begin
+      fail("input 1 stall event disagrees with the handshake");
     end
-    if (restore_valid && !restore_ready) begin
-      cnt_restore_stall++;
+    for (int port = 0; port < INPUTS; port++) begin
+      cnt_stall[port] += int'(ray_valid[port] && !ray_ready[port]);
     end
-    cnt_ray_takes += int'(ray_valid && ray_ready);
-    cnt_restore_takes += int'(restore_valid && restore_ready);
+    cnt_restore_stall += int'(restore_valid && !restore_ready);
     if (first_access_check && !rst_prev) begin
-      if (!(ray_valid && ray_ready)) begin
-        fail("ray not accepted in the first cycle after reset");
+      for (int port = 0; port < INPUTS; port++) begin
+        if (!(ray_valid[port] && ray_ready[port])) begin
+          fail($sformatf("input %0d did not take its ray in the first cycle after reset", port));
+        end
       end
     end
 
@@ -504,126 +1037,16 @@ module tb_ath_ingest
     if (quota_check) begin
       check_quota();
     end
-
     if (free_valid) begin
       freed_rays[free_ctx]++;
     end
 
-    // Store writes
-    if (store_valid && store_ready) begin
-      if (busy[store_slot]) begin
-        fail($sformatf("slot %0d handed out while still in use", store_slot));
-      end
-      if (seed_index < N_SLOTS) begin
-        if (int'(store_slot) != seed_index) begin
-          fail($sformatf("slot %0d handed out after reset, expected %0d", store_slot, seed_index));
-        end
-        seed_index++;
-      end
-      busy[store_slot] = 1'b1;
-      written[store_slot] = 1'b1;
-      stored[store_slot] = store_data;
-      write_cycle[store_slot] = cycle;
-      use_count[store_slot]++;
-    end
+    check_stage();
 
-    // Keygen items, after the store write of the same cycle
-    if (kg_valid && kg_ready) begin
-      last_progress = cycle;
-      if (kg_data.marker) begin
-        if (exp_q.size() == 0 || !exp_q[0].marker) begin
-          fail("close marker ahead of a ray accepted before it, or not expected");
-        end else begin
-          if (kg_data.cause != exp_q[0].cause || kg_data.ctx != exp_q[0].ctx) begin
-            fail("close marker with wrong cause or context");
-          end
-          check_latency("close marker", exp_q[0].accepted, cycle);
-          void'(exp_q.pop_front());
-          cnt_kg_marks++;
-        end
-      end else if (!written[kg_data.slot]) begin
-        fail($sformatf("keygen item for slot %0d ahead of its store write", kg_data.slot));
-      end else begin
-        logic [STORE_W-1:0] image;
-        tuser_t user;
-        payload_t payload;
-        int found;
-        kg_in_t expected;
-        image = stored[kg_data.slot];
-        user = tuser_t'(image[STORE_W-1-:TUSER_W]);
-        written[kg_data.slot] = 1'b0;
-        found = -1;
-        for (int i = 0; i < exp_q.size() && exp_q[i].group == exp_q[0].group; i++) begin
-          if (!exp_q[i].marker && exp_q[i].admitted && store_image(exp_q[i].payload) == image) begin
-            found = i;
-            break;
-          end
-        end
-        if (found < 0) begin
-          fail($sformatf("ray %0h out of order, lost or corrupted", user.ray_id));
-        end else begin
-          payload_t accepted;
-          accepted = exp_q[found].payload;
-          payload = model_ray(accepted);
-          if (exp_q[found].restored) begin
-            cnt_kg_restored++;
-          end
-          if (write_cycle[kg_data.slot] != cycle && latency_check) begin
-            fail($sformatf("store write of slot %0d in cycle %0d, keygen item in %0d", kg_data.slot,
-                           write_cycle[kg_data.slot], cycle));
-          end
-          check_latency("ray", exp_q[found].accepted, cycle);
-          count_rounding(accepted, exp_q[found].restored);
-          exp_q.delete(found);
-          expected = expect_kg(payload, kg_data.slot);
-          if (kg_data.ctx != expected.ctx || kg_data.slot != expected.slot
-              || kg_data.nan != expected.nan || kg_data.dir_x != expected.dir_x
-              || kg_data.dir_y != expected.dir_y || kg_data.dir_z != expected.dir_z
-              || kg_data.origin_x != expected.origin_x || kg_data.origin_y != expected.origin_y
-              || kg_data.origin_z != expected.origin_z) begin
-            fail($sformatf("keygen fields %p, expected %p", kg_data, expected));
-          end
-          cnt_kg_rays++;
-          if (expected.nan) begin
-            int nan_lanes = 0;
-            int last_lane = 0;
-            cnt_kg_nan++;
-            for (int index = 0; index < N_LANES; index++) begin
-              if (float_is_nan(lane_of(payload, index))) begin
-                nan_lanes++;
-                last_lane = index;
-              end
-            end
-            if (nan_lanes == 1) begin
-              nan_lane_seen[last_lane]++;
-            end
-          end
-          octant_seen[{expected.dir_x[FLOAT_W-1], expected.dir_y[FLOAT_W-1], expected.dir_z[FLOAT_W-1]}] = 1'b1;
-        end
-        taken_rays[user.ctx]++;
-        held_q.push_back('{slot: kg_data.slot, ctx: user.ctx,
-                         due: cycle + longint'($urandom_range(free_delay_min, free_delay_max))});
-      end
-    end
-
-    // Admission per context
-    // A slot was taken in the last cycle when the free count fell by one against that cycle's
-    // free. The admission then names the oldest undecided ray's context, and else none.
+    // Occupancy moves by last cycle's admission and free
     if (step_valid) begin
-      logic [N_CTX-1:0] expected;
-      expected = '0;
-      if (int'(free_count) == int'(free_count_prev) + int'(free_prev) - 1) begin
-        if (head_ctx_prev < 0) begin
-          fail("slot taken with no ray waiting");
-        end else begin
-          expected[head_ctx_prev] = 1'b1;
-        end
-      end
-      if (admit_prev !== expected) begin
-        fail($sformatf("admission %b, expected %b", admit_prev, expected));
-      end
       for (int ctx = 0; ctx < N_CTX; ctx++) begin
-        int step = int'(expected[ctx]) - int'(free_prev && free_ctx_prev == CTX_W'(ctx));
+        int step = int'(admit_prev[ctx]) - int'(free_prev && free_ctx_prev == CTX_W'(ctx));
         if (int'(occupancy[ctx]) != int'(occupancy_prev[ctx]) + step) begin
           fail($sformatf(
                "context %0d went from %0d to %0d slots with admission %b",
@@ -633,91 +1056,19 @@ module tb_ath_ingest
                admit_prev
                ));
         end
-        cnt_admit[ctx] += int'(expected[ctx]);
+        cnt_admit[ctx] += int'(admit_prev[ctx]);
       end
-    end
-
-    head_ctx_prev = -1;
-    for (int i = 0; i < exp_q.size(); i++) begin
-      if (!exp_q[i].marker && !exp_q[i].admitted) begin
-        head_ctx_prev = int'(exp_q[i].ctx);
-        break;
-      end
-    end
-    if (admit !== '0 && (head_ctx_prev < 0 || admit !== N_CTX'(1) << head_ctx_prev)) begin
-      fail($sformatf("admission %b, oldest waiting ray of context %0d", admit, head_ctx_prev));
     end
     step_valid = 1'b1;
     admit_prev = admit;
     occupancy_prev = occupancy;
-    free_count_prev = free_count;
     free_prev = free_valid;
     free_ctx_prev = free_ctx;
 
-    // Admission or discard of the oldest undecided ray, judged on this cycle's context state
-    if (ev_drop || ev_ray_in) begin
-      int oldest = -1;
-      for (int i = 0; i < exp_q.size(); i++) begin
-        if (!exp_q[i].marker && !exp_q[i].admitted) begin
-          oldest = i;
-          break;
-        end
-      end
-      if (ev_drop && ev_ray_in) begin
-        fail("one ray both admitted and discarded");
-      end else if (oldest < 0) begin
-        fail("admission or discard event with no ray waiting");
-      end else if (ev_drop) begin
-        if (admits(ctx_state[exp_q[oldest].ctx])) begin
-          fail($sformatf("ray of admitting context %0d discarded", exp_q[oldest].ctx));
-        end
-        exp_q.delete(oldest);
-        cnt_dropped++;
-      end else begin
-        if (!admits(ctx_state[exp_q[oldest].ctx])) begin
-          fail($sformatf(
-               "ray of context %0d admitted in state %s",
-               exp_q[oldest].ctx,
-               ctx_state[exp_q[oldest].ctx].name()
-               ));
-        end
-        if (ev_restored != exp_q[oldest].restored) begin
-          fail("restored event disagrees with the ray's source");
-        end
-        if (ev_nan != ray_has_nan(model_ray(exp_q[oldest].payload))) begin
-          fail("NaN event disagrees with the ray");
-        end
-        exp_q[oldest].admitted = 1'b1;
-      end
-    end
-    if (!ev_ray_in && (ev_restored || ev_nan)) begin
-      fail("restored or NaN event without an admitted ray");
-    end
-    cnt_ev_ray_in += int'(ev_ray_in);
-    cnt_ev_restored += int'(ev_restored);
-    cnt_ev_nan += int'(ev_nan);
-    if (cnt_ev_ray_in < cnt_kg_rays || cnt_ev_ray_in > cnt_kg_rays + 1) begin
-      fail($sformatf("%0d ray-in events for %0d rays at keygen", cnt_ev_ray_in, cnt_kg_rays));
-    end
+    prev = sample();
 
-    // Acceptances, rays of one cycle ahead of that cycle's marker
-    if (ray_valid && ray_ready) begin
-      cnt_accepted++;
-      exp_q.push_back('{marker: 1'b0, restored: 1'b0, admitted: 1'b0, cause: MARK_FLUSH,
-                      ctx: ray_data.user.ctx, payload: ray_data, group: cycle, accepted: cycle});
-    end
-    if (restore_valid && restore_ready) begin
-      cnt_accepted++;
-      exp_q.push_back('{marker: 1'b0, restored: 1'b1, admitted: 1'b0, cause: MARK_FLUSH,
-                      ctx: restore_data.user.ctx, payload: restore_data, group: cycle,
-                      accepted: cycle});
-    end
-    if (mark_valid && mark_ready) begin
-      exp_q.push_back('{marker: 1'b1, restored: 1'b0, admitted: 1'b0, cause: mark_cause,
-                      ctx: mark_ctx, payload: '0, group: cycle, accepted: cycle});
-    end
-
-    if (exp_q.size() == 0) begin
+    if (stage_q.size() == 0 && mark_q.size() == 0 && restore_q.size() == 0
+        && in_q[0].size() == 0 && in_q[1].size() == 0) begin
       last_progress = cycle;
     end
     if (!free_hold && (cycle - last_progress > PROGRESS_LIMIT)) begin
@@ -731,15 +1082,17 @@ module tb_ath_ingest
     store_ready <= ($urandom_range(99) < store_pct);
     kg_ready <= ($urandom_range(99) < kg_pct);
 
-    if (!ray_valid || ray_ready) begin
-      if (ray_script.size() != 0) begin
-        ray_valid <= 1'b1;
-        ray_data  <= ray_script.pop_front();
-      end else if ($urandom_range(99) < ray_pct) begin
-        ray_valid <= 1'b1;
-        ray_data  <= make_ray(pick_ctx(ray_ctx_mask));
-      end else begin
-        ray_valid <= 1'b0;
+    for (int port = 0; port < INPUTS; port++) begin
+      if (!ray_valid[port] || ray_ready[port]) begin
+        if (ray_script[port].size() != 0) begin
+          ray_valid[port] <= 1'b1;
+          ray_data[port]  <= ray_script[port].pop_front();
+        end else if ($urandom_range(99) < ray_pct[port]) begin
+          ray_valid[port] <= 1'b1;
+          ray_data[port]  <= make_ray(pick_input_ctx(port));
+        end else begin
+          ray_valid[port] <= 1'b0;
+        end
       end
     end
 
@@ -752,8 +1105,25 @@ module tb_ath_ingest
       end
     end
 
+    // An abort decided in the cycle the restore head takes a record: the state shows from the
+    // next cycle and the reader offers nothing more
+    if (abort_on_restore_take && restore_valid && restore_ready) begin
+      ctx_state[restore_data.user.ctx] <= CTX_ABORTING;
+      restore_valid <= 1'b0;
+      restore_pct = 0;
+      abort_on_restore_take = 1'b0;
+      aborted_record_id = restore_data.user.ray_id;
+      aborted_record_armed = 1'b1;
+    end
+
     if (!mark_valid || mark_ready) begin
-      if ($urandom_range(99) < mark_pct) begin
+      if (mark_script.size() != 0) begin
+        mark_t next;
+        next = mark_script.pop_front();
+        mark_valid <= 1'b1;
+        mark_cause <= next.cause;
+        mark_ctx <= next.ctx;
+      end else if ($urandom_range(99) < mark_pct) begin
         mark_valid <= 1'b1;
         mark_cause <= mark_cause_e'($urandom_range(2));
         mark_ctx   <= CTX_W'($urandom);
@@ -765,7 +1135,10 @@ module tb_ath_ingest
     // Dispatch frees at most one slot a cycle
     free_valid <= 1'b0;
     if (!free_hold || free_budget != 0) begin
-      for (int i = 0; i < held_q.size() && i < FREE_SCAN; i++) begin
+      int scanned = 0;
+      for (int i = 0; i < held_q.size() && scanned < FREE_SCAN; i++) begin
+        if (free_keep[held_q[i].ctx]) continue;
+        scanned++;
         if (held_q[i].due <= cycle) begin
           free_valid <= 1'b1;
           free_slot  <= held_q[i].slot;
@@ -783,6 +1156,9 @@ module tb_ath_ingest
     if (state_churn && $urandom_range(63) == 0) begin
       ctx_state[$urandom_range(N_CTX-1)] <= ctx_state_e'($urandom_range(3));
     end
+    if (port_churn && $urandom_range(63) == 0) begin
+      ctx_port[$urandom_range(N_CTX-1)] <= 1'($urandom);
+    end
     if (quota_churn && $urandom_range(127) == 0) begin
       random_quotas();
     end
@@ -796,9 +1172,13 @@ module tb_ath_ingest
     end
     if (!rst_n) begin
       if (!rst_prev) begin
-        if (ray_ready || restore_ready || mark_ready || store_valid || kg_valid || admit != '0) begin
+        if (ray_ready != '0 || restore_ready || mark_ready || store_valid || kg_valid
+            || admit != '0) begin
           fail("ready, valid or admission output high in reset");
         end
+      end
+      if (ray_ready != '0) begin
+        fail("ray input ready in reset");
       end
       model_clear();
       restore_valid <= 1'b0;
@@ -822,7 +1202,8 @@ module tb_ath_ingest
   endtask
 
   task automatic defaults();
-    ray_pct = 0;
+    ray_pct = '{0, 0};
+    wrong_pct = 0;
     restore_pct = 0;
     mark_pct = 0;
     store_pct = 100;
@@ -830,17 +1211,26 @@ module tb_ath_ingest
     special_pct = 5;
     corner_pct = PAYLOAD_FP16 ? 20 : 0;
     latency_check = 1'b0;
+    latency_strict = 1'b0;
     free_delay_min = 0;
     free_delay_max = 50;
     free_hold = 1'b0;
     free_budget = 0;
+    free_keep = '0;
     state_churn = 1'b0;
     quota_churn = 1'b0;
+    port_churn = 1'b0;
     quota_check = 1'b0;
+    grant_known = 1'b0;
     first_access_check = 1'b0;
-    ray_ctx_mask = '1;
+    abort_on_restore_take = 1'b0;
+    ray_ctx_mask = '{'1, '1};
     restore_ctx_mask = '1;
-    ray_script.delete();
+    ctx_port = '0;
+    for (int port = 0; port < INPUTS; port++) begin
+      ray_script[port].delete();
+    end
+    mark_script.delete();
     for (int ctx = 0; ctx < N_CTX; ctx++) begin
       ctx_state[ctx] = CTX_ACTIVE;
       quota_min[ctx] = QUOTA_MIN_RESET;
@@ -851,7 +1241,7 @@ module tb_ath_ingest
   task automatic start_case();
     @(negedge clk);
     defaults();
-    ray_valid = 1'b0;
+    ray_valid = '0;
     apply_reset(3);
   endtask
 
@@ -883,9 +1273,15 @@ module tb_ath_ingest
     end
   endtask
 
-  task automatic expect_waiting(string step);
-    if (!alloc_wait) begin
-      fail($sformatf("%s: no allocation wait with the head ray refused", step));
+  task automatic expect_waiting(int ctx, string step);
+    if (!ctx_wait[ctx]) begin
+      fail($sformatf("%s: no wait of context %0d with its head ray refused", step, ctx));
+    end
+  endtask
+
+  task automatic expect_wait_bits(logic [N_CTX-1:0] expected, string step);
+    if (ctx_wait !== expected) begin
+      fail($sformatf("%s: wait bits %b, expected %b", step, ctx_wait, expected));
     end
   endtask
 
@@ -893,7 +1289,7 @@ module tb_ath_ingest
   task automatic release_script();
     int waited = 0;
     free_hold = 1'b0;
-    while (ray_script.size() != 0 && waited < DRAIN_LIMIT) begin
+    while ((ray_script[0].size() != 0 || ray_script[1].size() != 0) && waited < DRAIN_LIMIT) begin
       @(negedge clk);
       waited++;
     end
@@ -905,20 +1301,28 @@ module tb_ath_ingest
   task automatic drain();
     int waited = 0;
     int quiet = 0;
-    ray_pct = 0;
+    ray_pct = '{0, 0};
     restore_pct = 0;
     mark_pct = 0;
-    ray_script.delete();
+    for (int port = 0; port < INPUTS; port++) begin
+      ray_script[port].delete();
+    end
+    mark_script.delete();
     state_churn = 1'b0;
     quota_churn = 1'b0;
-    free_hold   = 1'b0;
+    port_churn = 1'b0;
+    grant_known = 1'b0;
+    free_hold = 1'b0;
+    free_keep = '0;
     if (store_pct == 0) store_pct = 50;
     if (kg_pct == 0) kg_pct = 50;
     while (quiet < 8 && waited < DRAIN_LIMIT) begin
       @(negedge clk);
       waited++;
-      if (exp_q.size() == 0 && held_q.size() == 0 && !ray_valid && !restore_valid && !mark_valid
-          && !store_valid && !kg_valid && !free_valid) begin
+      if (stage_q.size() == 0 && mark_q.size() == 0 && restore_q.size() == 0
+          && in_q[0].size() == 0 && in_q[1].size() == 0 && held_q.size() == 0
+          && ray_valid == '0 && !restore_valid && !mark_valid && !store_valid && !kg_valid
+          && !free_valid) begin
         quiet++;
       end else begin
         quiet = 0;
@@ -926,7 +1330,9 @@ module tb_ath_ingest
     end
     if (waited >= DRAIN_LIMIT) begin
       fail($sformatf(
-           "drain timed out with %0d items expected and %0d slots held", exp_q.size(), held_q.size()
+           "drain timed out with %0d items in the output stage queue and %0d slots held",
+           stage_q.size(),
+           held_q.size()
            ));
     end
     if (int'(free_count) != N_SLOTS) begin
@@ -938,17 +1344,29 @@ module tb_ath_ingest
     if (cnt_admit.sum() != cnt_kg_rays) begin
       fail($sformatf("%0d admissions for %0d rays at keygen", cnt_admit.sum(), cnt_kg_rays));
     end
-    if (cnt_ev_ray_in != cnt_kg_rays || cnt_ev_restored != cnt_kg_restored
-        || cnt_ev_nan != cnt_kg_nan) begin
+    if (cnt_ev_ray_in != cnt_kg_rays || cnt_ev_ray_in1 != cnt_kg_source[1]
+        || cnt_ev_restored != cnt_kg_source[RESTORE] || cnt_ev_nan != cnt_kg_nan) begin
       fail($sformatf(
-           "events in %0d, restored %0d, NaN %0d; rays %0d, %0d, %0d",
+           "events in %0d, in1 %0d, restored %0d, NaN %0d; rays %0d, %0d, %0d, %0d",
            cnt_ev_ray_in,
+           cnt_ev_ray_in1,
            cnt_ev_restored,
            cnt_ev_nan,
            cnt_kg_rays,
-           cnt_kg_restored,
+           cnt_kg_source[1],
+           cnt_kg_source[RESTORE],
            cnt_kg_nan
            ));
+    end
+    if (cnt_ev_drop != cnt_dropped.sum() || cnt_ev_wrong_port != cnt_wrong_port.sum()) begin
+      fail($sformatf("%0d discard and %0d wrong-input events, model %0d and %0d", cnt_ev_drop,
+                     cnt_ev_wrong_port, cnt_dropped.sum(), cnt_wrong_port.sum()));
+    end
+    for (int head = 0; head < HEADS; head++) begin
+      if (cnt_accepted[head] != cnt_moved[head]) begin
+        fail($sformatf("%s took %0d items and moved %0d", head_name(head), cnt_accepted[head],
+                       cnt_moved[head]));
+      end
     end
   endtask
 
@@ -962,597 +1380,7 @@ module tb_ath_ingest
     end
   endtask
 
-  // Cases
-  task automatic case_first_cycle();
-    int errors_start = errors;
-    start_case();
-    // A ray waits through reset and must go in the first cycle after it
-    rst_n = 1'b0;
-    ray_valid = 1'b1;
-    ray_data = make_ray(2'd1);
-    first_access_check = 1'b1;
-    run(4);
-    rst_n = 1'b1;
-    run(2);
-    first_access_check = 1'b0;
-    drain();
-    if (cnt_kg_rays != 1) begin
-      fail($sformatf("%0d rays after the first-cycle access", cnt_kg_rays));
-    end
-    end_case("first_cycle_after_reset", errors_start);
-  endtask
-
-  task automatic case_random_traffic();
-    int errors_start = errors;
-    start_case();
-    quota_min = '{60, 200, 0, 120};
-    quota_max = '{1500, 2048, 700, 900};
-    quota_check = 1'b1;
-    ray_pct = 90;
-    restore_pct = 25;
-    mark_pct = 3;
-    store_pct = 70;
-    kg_pct = 70;
-    free_delay_max = 400;
-    run(25000);
-    drain();
-    for (int slot = 0; slot < N_SLOTS; slot++) begin
-      if (use_count[slot] == 0) begin
-        fail($sformatf("slot %0d never handed out", slot));
-        break;
-      end
-    end
-    for (int ctx = 0; ctx < N_CTX; ctx++) begin
-      if (cnt_admit[ctx] == 0) begin
-        fail($sformatf("no admission of context %0d checked", ctx));
-      end
-    end
-    end_case("random_traffic", errors_start);
-  endtask
-
-  task automatic case_full_rate();
-    int errors_start = errors;
-    start_case();
-    ray_pct = 100;
-    free_delay_min = 40;
-    free_delay_max = 40;
-    run(3000);
-    cnt_stall = 0;
-    run(7000);
-    if (cnt_stall != 0) begin
-      fail($sformatf("%0d stall cycles at full rate", cnt_stall));
-    end
-    drain();
-    for (int slot = 0; slot < N_SLOTS; slot++) begin
-      if (use_count[slot] < 2) begin
-        fail($sformatf("slot %0d handed out %0d times", slot, use_count[slot]));
-        break;
-      end
-    end
-    end_case("full_rate_alloc_free", errors_start);
-  endtask
-
-  task automatic case_fields();
-    int errors_start = errors;
-    start_case();
-    store_pct = 60;
-    kg_pct = 60;
-    // NaN in each float alone, infinity in each float alone
-    for (int index = 0; index < N_LANES; index++) begin
-      payload_t payload;
-      special_pct = 0;
-      payload = make_ray(CTX_W'(index));
-      payload.data[index*FLOAT_W+:FLOAT_W] = {1'($urandom), 8'hFF, 23'($urandom_range(1, 100))};
-      ray_script.push_back(payload);
-      payload = make_ray(CTX_W'(index));
-      payload.data[index*FLOAT_W+:FLOAT_W] = {1'($urandom), 8'hFF, 23'd0};
-      ray_script.push_back(payload);
-    end
-    // Signed zeros in every octant
-    for (int octant = 0; octant < 8; octant++) begin
-      payload_t payload;
-      payload = make_ray(2'd0);
-      payload.data[LANE_DIR_X*FLOAT_W+:FLOAT_W] = {octant[2], 31'd0};
-      payload.data[LANE_DIR_Y*FLOAT_W+:FLOAT_W] = {octant[1], 31'd0};
-      payload.data[LANE_DIR_Z*FLOAT_W+:FLOAT_W] = {octant[0], 8'hFF, 23'd0};
-      ray_script.push_back(payload);
-    end
-    run(200);
-    special_pct = 30;
-    ray_pct = 80;
-    run(3000);
-    drain();
-    for (int index = 0; index < N_LANES; index++) begin
-      if (nan_lane_seen[index] == 0) begin
-        fail($sformatf("no ray with a NaN in float %0d alone", index));
-      end
-    end
-    if (octant_seen != 8'hFF) begin
-      fail($sformatf("octants seen %b", octant_seen));
-    end
-    end_case("keygen_fields", errors_start);
-  endtask
-
-  task automatic case_drops();
-    int errors_start = errors;
-    start_case();
-    ctx_state = '{CTX_ACTIVE, CTX_SAVING, CTX_DISABLED, CTX_ABORTING};
-    ray_pct = 85;
-    restore_pct = 30;
-    mark_pct = 2;
-    store_pct = 60;
-    kg_pct = 60;
-    run(3000);
-    if (cnt_dropped == 0) begin
-      fail("no ray discarded");
-    end
-    state_churn = 1'b1;
-    run(8000);
-    drain();
-    end_case("discard_disabled_aborting", errors_start);
-  endtask
-
-  task automatic case_quota_max();
-    int errors_start = errors;
-    start_case();
-    quota_max[0] = 12'd37;
-    quota_check = 1'b1;
-    free_hold = 1'b1;
-    for (int i = 0; i < 60; i++) begin
-      ray_script.push_back(make_ray(2'd0));
-    end
-    settle();
-    expect_occupancy(0, 37, "maximum reached");
-    expect_waiting("maximum reached");
-    quota_max[0] = 12'd45;
-    settle();
-    expect_occupancy(0, 45, "maximum raised");
-    expect_waiting("maximum raised");
-    release_script();
-    drain();
-    if (cnt_kg_rays != 60) begin
-      fail($sformatf("%0d of 60 rays went through", cnt_kg_rays));
-    end
-    end_case("quota_maximum", errors_start);
-  endtask
-
-  // A maximum lowered below the occupancy takes no slot away. The waiting rays of context 0
-  // get a slot only once single frees bring it strictly below the new maximum.
-  task automatic case_quota_lowered();
-    int errors_start = errors;
-    int through;
-    start_case();
-    quota_max[0] = 12'd20;
-    free_hold = 1'b1;
-    free_delay_max = 0;
-    for (int i = 0; i < 30; i++) begin
-      ray_script.push_back(make_ray(2'd0));
-    end
-    settle();
-    expect_occupancy(0, 20, "maximum reached");
-    quota_max[0] = 12'd16;
-    settle();
-    expect_occupancy(0, 20, "maximum lowered to 16");
-    expect_waiting("maximum lowered to 16");
-
-    // Down to the new maximum, no grant
-    for (int occ = 19; occ >= 16; occ--) begin
-      free_budget = 1;
-      run(60);
-      expect_occupancy(0, occ, "single free above the maximum");
-      expect_waiting($sformatf("context 0 at %0d of 16", occ));
-      if (cnt_kg_rays != 20) begin
-        fail($sformatf("%0d rays through at occupancy %0d, maximum 16", cnt_kg_rays, occ));
-      end
-    end
-
-    // Below it, one ray for each slot freed
-    through = 20;
-    for (int frees = 1; frees <= 3; frees++) begin
-      free_budget = frees;
-      run(60);
-      through += frees;
-      expect_occupancy(0, 16, $sformatf("after %0d frees below the maximum", frees));
-      expect_waiting($sformatf("after %0d frees below the maximum", frees));
-      if (cnt_kg_rays != through) begin
-        fail($sformatf("%0d rays through after %0d frees, expected %0d", cnt_kg_rays, frees,
-                       through));
-      end
-    end
-    release_script();
-    drain();
-    if (cnt_kg_rays != 30) begin
-      fail($sformatf("%0d of 30 rays went through", cnt_kg_rays));
-    end
-    end_case("quota_lowered_below_occupancy", errors_start);
-  endtask
-
-  // Minimums {0, 340, 340, 344}, one busy context, the others active and idle, then disabled
-  task automatic case_reservations();
-    int errors_start = errors;
-    start_case();
-    quota_min   = '{0, 340, 340, 344};
-    quota_check = 1'b1;
-    free_hold   = 1'b1;
-    for (int i = 0; i < 2100; i++) begin
-      ray_script.push_back(make_ray(2'd0));
-    end
-    settle();
-    expect_occupancy(0, 1024, "busy context 0, others reserving");
-    expect_waiting("busy context 0, others reserving");
-    quota_check  = 1'b0;
-    ctx_state[1] = CTX_DISABLED;
-    ctx_state[2] = CTX_DISABLED;
-    ctx_state[3] = CTX_DISABLED;
-    settle();
-    expect_occupancy(0, 2048, "busy context 0, others disabled");
-    release_script();
-    drain();
-    if (cnt_kg_rays != 2100) begin
-      fail($sformatf("%0d of 2100 rays went through", cnt_kg_rays));
-    end
-
-    start_case();
-    quota_min = '{0, 340, 340, 344};
-    quota_max[3] = 12'd1300;
-    quota_check = 1'b1;
-    free_hold = 1'b1;
-    for (int i = 0; i < 2100; i++) begin
-      ray_script.push_back(make_ray(2'd3));
-    end
-    settle();
-    expect_occupancy(3, 1300, "busy context 3 at its maximum");
-    quota_max[3] = 12'd2048;
-    settle();
-    expect_occupancy(3, 1368, "busy context 3, others reserving");
-    expect_waiting("busy context 3, others reserving");
-    quota_check  = 1'b0;
-    ctx_state[1] = CTX_DISABLED;
-    settle();
-    expect_occupancy(3, 1708, "busy context 3, context 1 disabled");
-    drain();
-    end_case("maximal_reservations", errors_start);
-  endtask
-
-  // Below-minimum grants against a full headroom, then headroom released by a disable
-  task automatic case_headroom();
-    int errors_start = errors;
-    start_case();
-    quota_min   = '{0, 340, 340, 344};
-    quota_check = 1'b1;
-    free_hold   = 1'b1;
-    for (int i = 0; i < 1024; i++) begin
-      ray_script.push_back(make_ray(2'd0));
-    end
-    for (int i = 0; i < 800; i++) begin
-      ray_script.push_back(make_ray(2'd1));
-    end
-    settle();
-    expect_occupancy(0, 1024, "context 0 up to the headroom");
-    expect_occupancy(1, 340, "context 1 up to its minimum");
-    if (int'(free_count) != 684) begin
-      fail($sformatf("free count %0d, expected 684", free_count));
-    end
-    expect_waiting("context 1 at its minimum");
-    quota_check  = 1'b0;
-    ctx_state[2] = CTX_DISABLED;
-    settle();
-    expect_occupancy(1, 680, "context 1 with context 2 disabled");
-    if (int'(free_count) != 344) begin
-      fail($sformatf("free count %0d, expected 344", free_count));
-    end
-    drain();
-    end_case("headroom", errors_start);
-  endtask
-
-  // A reservation that appears while context 0 is already past it must stop context 0. A new
-  // state counts in its own cycle. A new minimum counts from the cycle after it shows, so one
-  // grant is allowed in the cycle of the write and none after.
-  task automatic settle_after(bit by_state);
-    int waited = 0;
-    int occ_before;
-    int occ_first;
-    start_case();
-    free_hold = 1'b1;
-    ray_ctx_mask = 4'b0001;
-    ray_pct = 100;
-    if (by_state) begin
-      ctx_state[1] = CTX_DISABLED;
-      quota_min[1] = 12'd1024;
-    end
-    while (occupancy[0] < 1100 && waited < SETTLE_LIMIT) begin
-      @(negedge clk);
-      waited++;
-    end
-    occ_before = int'(occupancy[0]);
-    if (int'(free_count) > 1024) begin
-      fail($sformatf("testbench: %0d free slots before the reservation", free_count));
-    end
-    if (by_state) begin
-      ctx_state[1] = CTX_ACTIVE;
-    end else begin
-      quota_min[1] = 12'd1024;
-    end
-
-    @(negedge clk);
-    occ_first = int'(occupancy[0]);
-    if (occ_first > occ_before + (by_state ? 0 : 1)) begin
-      fail($sformatf(
-           "context 0 grew from %0d to %0d in the cycle context 1 reserved 1024 slots by %s",
-           occ_before,
-           occ_first,
-           by_state ? "state" : "quota"
-           ));
-    end
-
-    settle();
-    if (int'(occupancy[0]) != occ_first) begin
-      fail($sformatf(
-           "context 0 grew from %0d to %0d after context 1 reserved 1024 slots by %s",
-           occ_first,
-           occupancy[0],
-           by_state ? "state" : "quota"
-           ));
-    end
-    expect_waiting("reservation raised");
-    drain();
-  endtask
-
-  task automatic case_settling();
-    int errors_start = errors;
-    settle_after(1'b0);
-    end_case("reservation_change_settling", errors_start);
-  endtask
-
-  // A context that turns ACTIVE reserves its minimum from the first cycle it shows ACTIVE, so
-  // the busy context, already past the free slots left above that reservation, must not take
-  // a slot in that cycle either
-  task automatic case_reservation_by_state();
-    int errors_start = errors;
-    settle_after(1'b1);
-    end_case("reservation_by_state", errors_start);
-  endtask
-
-  // A ray that waits for a slot stays through SAVE and is discarded by an abort
-  task automatic case_waiting_ray();
-    int errors_start = errors;
-    start_case();
-    free_hold = 1'b1;
-    for (int i = 0; i < N_SLOTS; i++) begin
-      ray_script.push_back(make_ray(2'd0));
-    end
-    settle();
-    expect_occupancy(0, N_SLOTS, "context 0 holds every slot");
-    ray_script.push_back(make_ray(2'd1));
-    run(20);
-    expect_waiting("context 1 ray with no free slot");
-    ctx_state[1] = CTX_SAVING;
-    run(20);
-    expect_waiting("context 1 saving");
-    ctx_state[1] = CTX_ABORTING;
-    run(5);
-    if (alloc_wait || cnt_dropped != 1) begin
-      fail($sformatf("waiting ray not discarded on abort, %0d discarded", cnt_dropped));
-    end
-    ctx_state[1] = CTX_ACTIVE;
-    ray_script.push_back(make_ray(2'd1));
-    run(20);
-    expect_waiting("context 1 active again");
-    release_script();
-    drain();
-    if (cnt_kg_rays != N_SLOTS + 1 || cnt_dropped != 1) begin
-      fail($sformatf(
-           "%0d rays through and %0d discarded, expected %0d and 1",
-           cnt_kg_rays,
-           cnt_dropped,
-           N_SLOTS + 1
-           ));
-    end
-    end_case("waiting_ray_save_and_abort", errors_start);
-  endtask
-
-  // Restored rays alone at full rate, sharing evenly with the stream, and among markers
-  task automatic case_arbitration();
-    int errors_start = errors;
-    start_case();
-    restore_pct = 100;
-    free_delay_min = 40;
-    free_delay_max = 40;
-    run(1000);
-    cnt_restore_stall = 0;
-    run(2000);
-    if (cnt_restore_stall != 0) begin
-      fail($sformatf("%0d restore stall cycles with the stream idle", cnt_restore_stall));
-    end
-    ray_pct = 100;
-    run(100);
-    cnt_ray_takes = 0;
-    cnt_restore_takes = 0;
-    run(2000);
-    if (cnt_ray_takes + cnt_restore_takes < 1998
-        || cnt_ray_takes - cnt_restore_takes > 1 || cnt_restore_takes - cnt_ray_takes > 1) begin
-      fail($sformatf(
-           "stream took %0d and restore %0d of 2000 cycles", cnt_ray_takes, cnt_restore_takes));
-    end
-    ray_pct = 0;
-    mark_pct = 30;
-    store_pct = 70;
-    kg_pct = 70;
-    run(3000);
-    drain();
-    end_case("round_robin_arbitration", errors_start);
-  endtask
-
-  // With every slot held, each single free must reach the ray waiting for it
-  task automatic case_single_frees();
-    int errors_start = errors;
-    start_case();
-    free_hold = 1'b1;
-    free_delay_max = 0;
-    for (int i = 0; i < N_SLOTS + 4; i++) begin
-      ray_script.push_back(make_ray(2'd0));
-    end
-    settle();
-    expect_occupancy(0, N_SLOTS, "every slot taken");
-    for (int round = 1; round <= 4; round++) begin
-      free_budget = 1;
-      run(60);
-      expect_occupancy(0, N_SLOTS, $sformatf("after single free %0d", round));
-      if (cnt_kg_rays != N_SLOTS + round) begin
-        fail($sformatf("freed slot %0d not handed out again", round));
-      end
-    end
-    drain();
-    end_case("single_free_slots", errors_start);
-  endtask
-
-  task automatic case_markers();
-    int errors_start = errors;
-    start_case();
-    ray_pct = 70;
-    restore_pct = 30;
-    mark_pct = 40;
-    store_pct = 50;
-    kg_pct = 50;
-    run(8000);
-    if (cnt_kg_marks < 100) begin
-      fail($sformatf("only %0d markers went through", cnt_kg_marks));
-    end
-    drain();
-    end_case("marker_ordering", errors_start);
-  endtask
-
-  task automatic case_config_churn();
-    int errors_start = errors;
-    start_case();
-    ray_pct = 90;
-    restore_pct = 20;
-    mark_pct = 2;
-    store_pct = 80;
-    kg_pct = 80;
-    free_delay_max = 600;
-    state_churn = 1'b1;
-    quota_churn = 1'b1;
-    run(20000);
-    drain();
-    end_case("quota_and_state_changes", errors_start);
-  endtask
-
-  task automatic case_reset_in_traffic();
-    int errors_start = errors;
-    start_case();
-    quota_min = '{100, 0, 50, 0};
-    quota_max = '{800, 2048, 2048, 300};
-    for (int round = 0; round < 8; round++) begin
-      ray_pct = 90;
-      restore_pct = 20;
-      mark_pct = 3;
-      store_pct = 70;
-      kg_pct = 70;
-      free_delay_max = 300;
-      run($urandom_range(300, 3000));
-      @(negedge clk);
-      rst_n = 1'b0;
-      ray_valid = 1'b1;
-      ray_data = make_ray(2'd0);
-      first_access_check = 1'b1;
-      run($urandom_range(1, 3));
-      rst_n = 1'b1;
-      run(2);
-      first_access_check = 1'b0;
-    end
-    run(2000);
-    drain();
-    end_case("reset_in_traffic", errors_start);
-  endtask
-
-  // Stream, restored rays and markers at full rate: each item reaches the store and keygen
-  // two cycles after it is accepted, in both builds
-  task automatic case_no_added_cycle();
-    int errors_start = errors;
-    int checked_before = cnt_latency_checked;
-    start_case();
-    ray_pct = 100;
-    restore_pct = 60;
-    mark_pct = 5;
-    special_pct = 20;
-    free_delay_min = 40;
-    free_delay_max = 40;
-    run(100);
-    latency_check = 1'b1;
-    run(4000);
-    latency_check = 1'b0;
-    drain();
-    if (cnt_latency_checked - checked_before < 3900) begin
-      fail($sformatf("latency checked on %0d items", cnt_latency_checked - checked_before));
-    end
-    end_case("no_added_cycle", errors_start);
-  endtask
-
-  // The testbench's own rounding against values the specification gives
-  task automatic case_reference_rounding();
-    int errors_start = errors;
-    logic [FLOAT_W-1:0] single_in[12] = '{
-        32'h7F800001, 32'hFFC00000, 32'h477FF000, 32'hC77FEF00, 32'h33000000, 32'hB3000001,
-        32'h80000001, 32'h80000000, 32'hFF800000, 32'h42C80FDF, 32'h3F800000, 32'h387FE000};
-    logic [HALF_W-1:0] half_out[12] = '{
-        16'h7E00, 16'hFE00, 16'h7C00, 16'hFBFF, 16'h0000, 16'h8001,
-        16'h8000, 16'h8000, 16'hFC00, 16'h5640, 16'h3C00, 16'h0400};
-    logic [HALF_W-1:0] half_in[5] = '{16'h0001, 16'h83FF, 16'h7E00, 16'hFD55, 16'h7BFF};
-    logic [FLOAT_W-1:0] single_out[5] = '{
-        32'h33800000, 32'hB87FC000, 32'h7FC00000, 32'hFFAAA000, 32'h477FE000};
-    for (int index = 0; index < 12; index++) begin
-      if (half_of(single_in[index]) != half_out[index]) begin
-        fail($sformatf("reference rounds %08h to %04h, expected %04h", single_in[index],
-                       half_of(single_in[index]), half_out[index]));
-      end
-    end
-    for (int index = 0; index < 5; index++) begin
-      if (single_of(half_in[index]) != single_out[index]) begin
-        fail($sformatf("reference widens %04h to %08h, expected %08h", half_in[index],
-                       single_of(half_in[index]), single_out[index]));
-      end
-    end
-    end_case("reference_rounding", errors_start);
-  endtask
-
-  // Rounding corners on both inputs, with held store writes and keygen items
-  task automatic case_rounding_at_ports();
-    int errors_start = errors;
-    start_case();
-    corner_pct = 60;
-    special_pct = 20;
-    ray_pct = 80;
-    restore_pct = 50;
-    mark_pct = 3;
-    store_pct = 50;
-    kg_pct = 60;
-    free_delay_max = 200;
-    // Signs that rounding must keep: tiny and zero directions in every octant
-    for (int octant = 0; octant < 8; octant++) begin
-      payload_t payload;
-      payload = make_ray(2'd1);
-      payload.data[LANE_DIR_X*FLOAT_W+:FLOAT_W] = {octant[2], 31'h33000000};
-      payload.data[LANE_DIR_Y*FLOAT_W+:FLOAT_W] = {octant[1], 8'h00, 23'd5};
-      payload.data[LANE_DIR_Z*FLOAT_W+:FLOAT_W] = {octant[0], 31'h477FF000};
-      ray_script.push_back(payload);
-    end
-    run(12000);
-    drain();
-    if (cnt_rounded_stream == 0 || cnt_rounded_restored == 0 || cnt_lane_to_infinity == 0
-        || cnt_lane_to_zero == 0 || cnt_lane_subnormal == 0 || cnt_lane_tie == 0
-        || cnt_lane_quieted == 0 || cnt_store_held == 0 || cnt_kg_held == 0) begin
-      fail($sformatf(
-           "rounded rays %0d stream, %0d restored; lanes %0d to infinity, %0d to zero, %0d subnormal, %0d ties, %0d quieted; %0d held writes, %0d held items",
-           cnt_rounded_stream, cnt_rounded_restored, cnt_lane_to_infinity, cnt_lane_to_zero,
-           cnt_lane_subnormal, cnt_lane_tie, cnt_lane_quieted, cnt_store_held, cnt_kg_held));
-    end
-    if (octant_seen != 8'hFF) begin
-      fail($sformatf("octants seen %b", octant_seen));
-    end
-    $display("  rounded rays: %0d stream, %0d restored", cnt_rounded_stream, cnt_rounded_restored);
-    end_case("rounding_at_ports", errors_start);
-  endtask
+  `include "tb_ath_ingest_cases.svh"
 
   // The first edge samples the unit's random start state, so its assertions skip that edge.
   // The scope is ignored by Verilator, which turns every assertion off and on again.
@@ -1564,6 +1392,7 @@ module tb_ath_ingest
 
   initial begin
     int unsigned seed;
+    string only;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     cycle = 0;
@@ -1571,22 +1400,22 @@ module tb_ath_ingest
     cases_passed = 0;
     cases_failed = 0;
     next_ray_id = '0;
+    marker_seq = 0;
     octant_seen = '0;
     cnt_latency_checked = 0;
     cnt_store_held = 0;
     cnt_kg_held = 0;
-    cnt_rounded_stream = 0;
-    cnt_rounded_restored = 0;
     cnt_lane_to_infinity = 0;
     cnt_lane_to_zero = 0;
     cnt_lane_subnormal = 0;
     cnt_lane_tie = 0;
     cnt_lane_quieted = 0;
+    prev.valid = 1'b0;
     // Reset counts as held before time 0, so the first edge is not checked for quiet outputs
     rst_prev = 1'b1;
     rst_n = 1'b0;
     defaults();
-    ray_valid = 1'b0;
+    ray_valid = '0;
     restore_valid = 1'b0;
     mark_valid = 1'b0;
     mark_cause = MARK_FLUSH;
@@ -1596,39 +1425,13 @@ module tb_ath_ingest
     free_ctx = '0;
     store_ready = 1'b0;
     kg_ready = 1'b0;
-    ray_data = '0;
+    ray_data = '{'0, '0};
     restore_data = '0;
     for (int index = 0; index < N_LANES; index++) begin
       nan_lane_seen[index] = 0;
     end
-
-    // One case alone
-    if ($test$plusargs("case=reservation_by_state")) begin
-      case_reservation_by_state();
-    end else begin
-      case_first_cycle();
-      case_random_traffic();
-      case_full_rate();
-      case_fields();
-      case_drops();
-      case_quota_max();
-      case_quota_lowered();
-      case_reservations();
-      case_headroom();
-      case_settling();
-      case_reservation_by_state();
-      case_waiting_ray();
-      case_arbitration();
-      case_single_frees();
-      case_markers();
-      case_config_churn();
-      case_reset_in_traffic();
-      case_no_added_cycle();
-      if (PAYLOAD_FP16) begin
-        case_reference_rounding();
-        case_rounding_at_ports();
-      end
-    end
+    if (!$value$plusargs("case=%s", only)) only = "";
+    run_cases(only);
 
     $display("ath_ingest: %0d passed, %0d failed", cases_passed, cases_failed);
     if (cases_failed != 0) begin
