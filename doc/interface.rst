@@ -1012,7 +1012,9 @@ Each close increments one close counter by its highest-priority cause.
 
 The wait term of PRESSURE is judged in each cycle t. It holds when a ray of context c waits
 in cycle t for a slot or quota, the open batch holds a ray of c, and no ray has joined the
-open batch in cycles t-15 to t. So with the last ray joining the open batch in cycle L and
+open batch in cycles t-15 to t. A ray joins the open batch in the cycle in which the batch
+unit takes it from the key pipeline (``kg_out_valid`` and ``kg_out_ready`` both high), and
+bypass rays and markers never join it. So with the last ray joining the open batch in cycle L and
 the wait standing, the batch closes on PRESSURE in cycle L+16, and ``ev_close`` pulses in
 cycle L+17. A batch that keeps growing closes on FILL or TIMEOUT instead, so a context
 held at its maximum on one input does not close every batch of the other input. Closing a
