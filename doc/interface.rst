@@ -880,7 +880,13 @@ context c gets a slot when
 The slots still reserved by context d are max(0, MIN[d] - CTX_OCC[d]), counted only for
 contexts that are ACTIVE or SAVING. A ray that cannot get a slot waits at the head of its
 input's buffer, and that input stalls behind it, in order. Rays of the other input,
-restored rays and markers of other contexts go past it (see `Ray inputs`_). Quota writes with a minimum above the maximum, a
+restored rays and markers of other contexts go past it (see `Ray inputs`_).
+
+The set of contexts that reserve slots changes when a context starts or stops admitting
+rays. In the cycle in which a state change to or from ACTIVE or SAVING shows in STATUS and
+in the next cycle, a ray gets a slot only if its context holds fewer slots than its own
+minimum and its maximum. A ray that waits in those two cycles waits for quota, also for the
+wait term of PRESSURE (see `Batches`_). Quota writes with a minimum above the maximum, a
 maximum of 0, a maximum above 2048, or minimums summing to more than 1024 over the four
 contexts are refused with PSLVERR, so a context running alone can always fill a full
 batch. A quota written below a context's current occupancy takes no slot away. Its
