@@ -9,11 +9,13 @@ RTL_F := rtl/ath_rsu.f
 UNITS := ath_merge ath_rungen ath_runmem ath_keygen ath_ingest ath_store ath_batch ath_dispatch ath_regs ath_ctx ath_ctx_save ath_ctx_restore \
 	ath_hit_gather ath_hit_store ath_hit_drain ath_fp16
 
+# The C++ that runs once (construction and the coverage point table) is compiled without
+# optimization, because gcc took nine minutes at -O1 on the top-level testbench's table alone
 SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	--x-initial unique --x-assign unique -O2 -CFLAGS -O1
+	--x-initial unique --x-assign unique -O2 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 
-.PHONY: all lint test regress elab mutants synth pnr pnr-sta pnr-report gate-sim gate-reset clean FORCE
+.PHONY: all lint test test-runs regress elab mutants synth pnr pnr-sta pnr-report gate-sim gate-reset clean FORCE
 
 all: lint test elab
 
@@ -41,30 +43,50 @@ elab:
 	yosys -q -l $(BUILD)/elab/elab_fp16.log -p '$(call ELAB_READ,-G PAYLOAD_FP16=1); script syn/elab.ys'
 	@echo "elab: clean"
 
-# Unit testbenches: dv/unit/<unit>/tb.f builds module tb_<unit>
+# One build of each testbench serves make test, make coverage and the mutant rows, so every
+# build counts coverage
+COV_FLAGS := --coverage-line
+COV_EXTRA_ath_batch := --coverage-user dv/coverage/tb_cover_batch.sv
+COV_EXTRA_ath_ingest := --coverage-user dv/coverage/tb_cover_ingest.sv
+COV_TOP_SOURCES := $(addprefix dv/coverage/tb_cover_,top.sv batch.sv hit.sv keys.sv ingest.sv)
+COV_TOP16_SOURCES := $(COV_TOP_SOURCES) dv/coverage/tb_cover_fp16.sv
+
+# Verilator build of module $(2) into folder $(1), with the rest of the arguments in $(3)
+verilate = mkdir -p $(1) && $(VERILATOR) $(SIM_FLAGS) --Mdir $(1) --top-module $(2) -o V$(2) $(3) \
+	> $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; }
+
+# Test runs keep a log, coverage data and a result line (PASS or FAIL, then seconds) per seed
+RUN_DIR := $(BUILD)/runs/seed$(SEED)
+RUN_TIMEOUT ?= 900
+
+# Run of binary $(1) with plusargs $(2), after the optional command $(3). A run passes only if it
+# exits 0 and writes its coverage data. A failed result is dated back, so the next make repeats
+# the run instead of reusing the failure.
+run_test = mkdir -p $(@D); rm -f $@ $(@:.result=.dat); start=$$SECONDS; \
+	if { $(3) timeout $(RUN_TIMEOUT) $(1) $(RUN_FLAGS) +verilator+coverage+file+$(@:.result=.dat) $(2); } \
+		> $(@:.result=.log) 2>&1 && [[ -s $(@:.result=.dat) ]]; then verdict=PASS; \
+	else verdict=FAIL; rm -f $(@:.result=.dat); fi; \
+	echo "$$verdict $$((SECONDS - start))" > $@; [[ $$verdict == PASS ]] || touch -d @0 $@
+
+# A test target prints its run's log and fails with it
+show_run = cat $(<:.result=.log); [[ $$(cut -d' ' -f1 $<) == PASS ]]
+
+# Unit testbenches: dv/unit/<unit>/tb.f builds module tb_<unit>, and <unit>_fp16 is the same
+# testbench with PAYLOAD_FP16 set. The generated files are not grouped, so a mutant row
+# recompiles only the files that its fault changes.
 define unit_rules
-$(BUILD)/$(1)/Vtb_$(1): FORCE
-	@mkdir -p $(BUILD)/$(1)
-	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(BUILD)/$(1) --top-module tb_$(1) -f dv/unit/$(1)/tb.f -o Vtb_$(1) \
-		> $(BUILD)/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
+$(BUILD)/$(1)$(2)/Vtb_$(1): FORCE
+	@$$(call verilate,$$(@D),tb_$(1),$(3) $$(COV_FLAGS) $$(COV_EXTRA_$(1)) --output-groups 0 -f dv/unit/$(1)/tb.f)
 
-test-$(1): $(BUILD)/$(1)/Vtb_$(1)
-	$(BUILD)/$(1)/Vtb_$(1) $(RUN_FLAGS)
+$(RUN_DIR)/test-$(1)$(2).result: $(BUILD)/$(1)$(2)/Vtb_$(1)
+	@$$(call run_test,$$<)
+
+test-$(1)$(2): $(RUN_DIR)/test-$(1)$(2).result
+	@$$(show_run)
 endef
-$(foreach unit,$(UNITS),$(eval $(call unit_rules,$(unit))))
-
-# The same testbenches in the FP16 build: test-<unit>_fp16 sets PAYLOAD_FP16 on tb_<unit>
 FP16_UNITS := ath_ingest ath_store ath_dispatch ath_regs
-define unit_fp16_rules
-$(BUILD)/$(1)_fp16/Vtb_$(1): FORCE
-	@mkdir -p $(BUILD)/$(1)_fp16
-	@$(VERILATOR) $(SIM_FLAGS) -GPAYLOAD_FP16=1 --Mdir $(BUILD)/$(1)_fp16 --top-module tb_$(1) -f dv/unit/$(1)/tb.f \
-		-o Vtb_$(1) > $(BUILD)/$(1)_fp16/build.log 2>&1 || { tail -40 $(BUILD)/$(1)_fp16/build.log; exit 1; }
-
-test-$(1)_fp16: $(BUILD)/$(1)_fp16/Vtb_$(1)
-	$(BUILD)/$(1)_fp16/Vtb_$(1) $(RUN_FLAGS)
-endef
-$(foreach unit,$(FP16_UNITS),$(eval $(call unit_fp16_rules,$(unit))))
+$(foreach unit,$(UNITS),$(eval $(call unit_rules,$(unit))))
+$(foreach unit,$(FP16_UNITS),$(eval $(call unit_rules,$(unit),_fp16,-GPAYLOAD_FP16=1)))
 
 # The build that synthesis, layout and the gate-level runs take: PAYLOAD_FP16=1 gives the
 # FP16 build, in a flow variant and folders of its own
@@ -73,34 +95,42 @@ BUILD_FP16 := $(filter 1,$(PAYLOAD_FP16))
 SYNTH_VARIANT := $(if $(BUILD_FP16),full_fp16,full)
 
 -include dv/top/top.mk
+
+TEST_TARGETS := $(addprefix test-,$(UNITS) $(addsuffix _fp16,$(FP16_UNITS))) \
+	$(addprefix top-test-,$(TOP_TESTS) $(filter-out $(TOP_TESTS),$(TOP_TWO_INPUT_TESTS))) \
+	$(addprefix top16-test-,$(TOP_FP16_TESTS))
+test_results = $(addprefix $(RUN_DIR)/,$(addsuffix .result,$(1)))
+
 -include dv/coverage/coverage.mk
 -include dv/formal/formal.mk
 -include dv/gate/gate.mk
 
 KNOWN_FAIL ?= $(KNOWN_FAIL_TESTS)
 
-# Every unit and top-level test, with one summary line
-# Both top-level builds come first with every job, since the runs build with two
-test:
-	$(MAKE) --no-print-directory -j2 top-build top16-build
-	KNOWN_FAIL="$(KNOWN_FAIL)" dv/scripts/run_tests.sh $(addprefix test-,$(UNITS)) $(addprefix test-,$(addsuffix _fp16,$(FP16_UNITS))) \
-		$(addprefix top-test-,$(TOP_TESTS)) $(addprefix top16-test-,$(TOP_FP16_TESTS))
+# Inside a make that already has a job server, its jobs are shared
+PARALLEL = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 
-# Every test of both builds on each seed of SEEDS (outside CI), one summary line per seed and a
-# total. Both top-level testbenches are built, one after the other, before the first seed so
-# that the runs only share them.
+# The top-level builds take longest, so they start first
+test-runs: $(TOP_BIN) $(TOP16_BIN) $(call test_results,$(TEST_TARGETS))
+
+# Every unit and top-level test of both builds, with one summary line. A run is repeated only
+# when its testbench or its inputs changed since it passed at this SEED.
+test:
+	-@$(MAKE) --no-print-directory -k $(PARALLEL) test-runs
+	@KNOWN_FAIL="$(KNOWN_FAIL)" dv/scripts/run_tests.sh $(RUN_DIR) $(TEST_TARGETS)
+
+# make test on each seed of SEEDS (outside CI), one summary line per seed and a total
 SEEDS ?= 1
 regress:
-	@$(MAKE) -s top-build
-	@$(MAKE) -s top16-build
-	SEEDS="$(SEEDS)" LOG_ROOT=$(BUILD)/regress KNOWN_FAIL="$(KNOWN_FAIL)" dv/scripts/regress.sh \
-		$(addprefix test-,$(UNITS)) $(addprefix test-,$(addsuffix _fp16,$(FP16_UNITS))) \
-		$(addprefix top-test-,$(TOP_TESTS)) $(addprefix top16-test-,$(TOP_FP16_TESTS))
+	@SEEDS="$(SEEDS)" LOG_ROOT=$(BUILD)/regress KNOWN_FAIL="$(KNOWN_FAIL)" dv/scripts/regress.sh
 
-# Mutants of every unit whose own tests pass
+# Mutants of every unit whose own tests pass. Each row starts from the build and the passed run
+# of its test.
 MUTANT_UNITS ?= $(UNITS)
-mutants:
-	dv/mutants/run.sh $(MUTANT_UNITS)
+MUTANT_TESTS := $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " 'NR > 1 && index(units, " " $$2 " ") \
+	{ print $$8 }' dv/mutants/mutants.tsv | sort -u)
+mutants: $(call test_results,$(MUTANT_TESTS))
+	BUILD=$(BUILD) RUN_DIR=$(RUN_DIR) RUN_FLAGS="$(RUN_FLAGS)" PARALLEL=$(JOBS) dv/mutants/run.sh $(MUTANT_UNITS)
 
 FORCE:
 
@@ -116,6 +146,7 @@ SYNTH_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config
 synth:
 	@test -n "$(FLOW_HOME)" && test -d "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	$(SYNTH_FLOW) floorplan
+	@grep -hE '^worst slack max|fmax = ' $(BUILD)/syn/reports/asap7/ath_rsu/$(SYNTH_VARIANT)/2_floorplan_final.rpt
 	@status=0; \
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/port_paths.tcl RUN_LOG_NAME_STEM=port_paths || status=1; \
 	python3 syn/report.py $(BUILD)/syn/reports/asap7/ath_rsu/$(SYNTH_VARIANT) \

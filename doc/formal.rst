@@ -1,12 +1,14 @@
 Formal verification
 ===================
 
-We prove five things with SymbiYosys: that a merge cell and the merge tree turn sorted
+We prove six things with SymbiYosys: that a merge cell and the merge tree turn sorted
 runs into one sorted run that holds exactly the elements they were given, that both
 keep producing output, that the ingest free list never hands out a slot twice, never
 loses one and never miscounts its slots, that the hit gather never loses, duplicates
-or miscounts a hit store entry, and that the binary16 converters of the FP16 build round
-and widen every value by the rules of the specification. Yosys reads the RTL and the harnesses with
+or miscounts a hit store entry, that the binary16 converters of the FP16 build round
+and widen every value by the rules of the specification, and that the ingest heads
+arbitrate, order close markers and pass every ray exactly once by the rules of the
+specification. Yosys reads the RTL and the harnesses with
 ``read_slang``, so the RTL is elaborated with ``SYNTHESIS`` defined and its own
 concurrent assertions are not part of the proofs. The harnesses and ``.sby`` files are
 in ``dv/formal``. ``make formal`` runs every task and fails unless sby reports PASS for
@@ -21,7 +23,8 @@ pass that would otherwise fail. The helpers are named ``h_*`` and are enabled by
 harness parameter ``HELPERS``.
 
 Each proved property is also written as a concurrent assertion in a Verilator testbench
-with random stimulus (``sim_merge.sv`` for the cell and the tree, ``sim_freelist.sv``),
+with random stimulus (``sim_merge.sv`` for the cell and the tree, ``sim_freelist.sv``,
+``sim_ingest.sv``),
 run by ``make formal-sim`` on three seeds. The input rules that the proofs assume are
 assertions there, on the stimulus. The helpers are not in the simulations.
 
@@ -330,6 +333,102 @@ checks ``a_round_trip`` and ``a_nan_round_trip``. They are deferred assertions
 the RTL, and the converter testbench (``make test-ath_fp16``) checks rounding against a
 model of its own.
 
+Ingest heads
+------------
+
+``ath_ingest`` moves at most one of four heads per cycle: the heads of the two input
+buffers, the restore head and the marker head. The harness ``fv_ingest.sv`` builds them
+through ``ingest_heads.sv`` as ``ath_ingest`` does, from two ``ath_ingest_buffer``
+instances and ``ath_ingest_arbiter``. The restore head is a few registers inside
+``ath_ingest``, so ``ingest_heads.sv`` repeats them in the same form. The simulation
+shares ``ingest_heads.sv``.
+
+The quotas, the free list and the output stage are not in the model. Each context's
+grant, admit flag (ACTIVE or SAVING) and PORT bit, the free list's slot and the output
+room are free inputs in every cycle, as are the three sources and the marker, so the
+proof holds whatever those units do. It runs at the block's four contexts, with a ray
+entry of its context, a mark bit and two data bits, from the true reset, and is
+unbounded (abc pdr).
+
+Rays are followed by a token. The environment may set the mark bit on a ray that
+enters an input buffer or the restore head while no marked ray is inside, on one
+source at a time. That ray is the token, and because any ray can be the token, what is
+proved for it holds for every ray. The harness records the token's entry and keeps a
+flag that says whether the marker in the head must follow it: the flag is set when a
+marker is loaded while the token is inside and does not move in that cycle, and the
+marker is a FLUSH or of the token's context.
+
+Whether a head can move is stated again in the harness from the specification (section
+"Heads and arbitration"), and the arbiter's own decision is checked against it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Property
+     - Statement
+   * - ``p_one_move``
+     - At most one head moves in a cycle.
+   * - ``p_move_able``, ``p_move_if_able``
+     - A head moves only when it can move, and some head moves whenever one can.
+   * - ``p_round_robin``
+     - The head that moves is the first that can in the order input 0, input 1,
+       restore, marker, starting after the head that moved last (after reset, after the
+       marker).
+   * - ``p_events``
+     - The admit, discard and wrong-input outputs and the moving context match the head
+       that moves.
+   * - ``p_ctx_wait``
+     - ``o_ctx_wait[c]`` is high exactly when an input head or the restore head holds an
+       admitted ray of context c that lacks its grant or a free slot.
+   * - ``p_within_four``
+     - A head that can move in four cycles in a row moves in one of them (for each of
+       the four heads).
+   * - ``p_marker_after_bits``
+     - The marker moves only when no entry has its follow bit set.
+   * - ``p_marker_behind_token``
+     - The marker never moves while the token that it must follow is still inside.
+   * - ``p_token_bit``
+     - The token carries a follow bit exactly when the marker must follow it, so the
+       bits are set on exactly the entries that the rule names and no ray taken in the
+       load cycle or later gets one.
+   * - ``p_bits_on_entries``, ``p_bits_with_marker``
+     - Follow bits are set only on held entries and only while a marker is held.
+   * - ``p_entries_held``
+     - The entries held in the buffers and the restore head equal those taken less
+       those moved.
+   * - ``p_token_once``
+     - The token is in exactly one entry from the cycle after its handshake until it
+       moves, and in none after.
+   * - ``p_token_moves_inside``, ``p_token_intact``
+     - The token moves only while it is inside, with its context and data unchanged.
+   * - ``p_marker_once``, ``p_marker_moves_held``, ``p_marker_intact``
+     - The marker head holds at most one marker, ``o_mark_ready`` is high exactly when it
+       is empty, and a marker moves only while held, with its cause and context
+       unchanged.
+
+``p_within_four`` needs the head to be able to move in every one of the four cycles. The
+weaker rule, that a head able to move in some cycle moves within four cycles, is false,
+and the task ``cover_slot`` shows it. There every context admits, holds its grant and
+owns the input its rays come on, and the output has room, so only the free list's slot
+decides. The cover ``c_able_once_not_moved`` is reached at step 6. Input 0 can move in
+step 3 while the restore head takes the slot, no slot is free in step 4, the marker has
+its turn in step 5 and no slot is free in step 6.
+
+The task ``cover`` reaches a marker waiting on both entries of input 1 while input 0
+moves, a marker that moves past a token it does not follow, a followed token leaving
+while its marker waits, all four heads able to move at once, and a head that moves in
+the fourth cycle of its wait.
+
+``sim_ingest.sv`` checks every property as a concurrent assertion over 200,000 cycles
+per seed, with rates that change on average every 400 cycles, from idle sources to full rate.
+Most rays come on the input that owns their context. A new token is chosen as soon as
+the last one has left, so each run follows about 1,700 tokens that a marker must follow.
+``p_within_four`` is also written there as a sequence of four cycles
+(``p_within_four_sequence``). Held offers follow the rules of the sources (a ray or
+marker left standing is held, a restore record may be withdrawn), so the assertions
+inside ``ath_ingest_buffer`` and ``ath_ingest_arbiter`` are checked as well.
+
 Results
 -------
 
@@ -430,6 +529,16 @@ took about three minutes (193 s) while other jobs were running on the machine.
      - 1, complete
      - PASS
      - 2
+   * - ``ingest prove``
+     - arbitration, close-marker order, conservation, at 4 contexts
+     - abc pdr
+     - unbounded
+     - PASS
+     - 7
+
+The ingest rows come from a later ``make -j3 formal BUILD=build_fv`` run, in which every
+task passed. It took 12 minutes with other jobs on the machine, and the ingest tasks
+took 7 s (``prove``), 22 s (``cover``) and 13 s (``cover_slot``).
 
 Cover tasks (smtbmc with Bitwuzla) show that the assumptions allow traffic: for the
 cell and the tree, a group of three or more elements, a group that ends in a marker, two
@@ -557,6 +666,41 @@ also ran the simulation twin on the same fault to show a real failing trace.
      - ``fp16 reference``
      - FAIL, ``p_round_reference`` at step 0. ``round_trip`` and ``sign`` pass
      -
+   * - ``ath_ingest_buffer`` drops a follow-bit request for the second entry in the
+       cycle it moves to the head
+     - ``ingest prove``
+     - FAIL, ``p_token_bit`` and ``p_marker_behind_token`` at step 6
+     - ``p_token_bit`` fails
+   * - ``ath_ingest_buffer`` takes a ray when full while its head moves
+     - ``ingest prove``
+     - FAIL, ``p_entries_held`` at step 6
+     - ``p_entries_held`` fails
+   * - ``ath_ingest_arbiter`` gives the last winner first priority
+     - ``ingest prove``
+     - FAIL, ``p_round_robin`` at step 2
+     - ``p_round_robin`` fails
+   * - ``ath_ingest_arbiter`` never moves the last winner on, so input 0 always comes
+       first (``p_round_robin`` taken out, and in the simulation also
+       ``p_within_four`` and the arbiter's own ``a_moves_within_four``)
+     - ``ingest prove``
+     - FAIL, ``p_within_four`` of input 1 and the restore head at step 5
+     - ``p_within_four_sequence`` fails
+   * - ``ath_ingest_arbiter`` sets follow bits for an ABORT on every context
+     - ``ingest prove``
+     - FAIL, ``p_token_bit`` at step 3
+     - ``p_token_bit`` fails
+   * - ``ath_ingest_arbiter`` lets the marker ignore the bits of the second entries
+     - ``ingest prove``
+     - FAIL, ``p_marker_after_bits`` at step 4
+     - ``p_round_robin`` fails
+   * - ``ath_ingest_arbiter`` keeps the marker head full after the marker moves
+     - ``ingest prove``
+     - FAIL, ``p_marker_once`` and ``p_marker_moves_held`` at step 5
+     - ``p_marker_once`` fails
+   * - ``ath_ingest_arbiter`` checks PORT on the restore head too
+     - ``ingest prove``
+     - FAIL, ``p_ctx_wait`` at step 2
+     - ``p_round_robin`` fails
 
 What is not proved
 ------------------
@@ -593,3 +737,14 @@ What is not proved
 - The binary16 converters are proved as modules. Their eight instances in
   ``ath_ingest`` and ``ath_dispatch``, the lane order and the cycles they sit in are
   checked by the unit and top-level testbenches of the FP16 build.
+- The ingest proof composes the two buffers and the arbiter with a copy of the restore
+  head, not ``ath_ingest`` itself. How ``ath_ingest`` wires its entries to the arbiter,
+  its output stage and its events are checked by its own assertions
+  (``a_no_ray_lost_or_duplicated`` and others) in the unit and top-level testbenches. A
+  change to the restore head in ``ath_ingest`` must be copied into ``ingest_heads.sv``.
+- The quotas, the free list and the output stage are free inputs of the ingest proof,
+  so it says nothing about when a ray gets its slot. A ray that its quota holds may wait
+  for ever, and no proof shows that a ray or marker eventually leaves. The order of the
+  rays within one input buffer is not stated as a property.
+- The ingest proof applies reset only at the start. Rounding into the entries of the
+  FP16 build is not part of it.

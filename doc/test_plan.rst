@@ -1360,6 +1360,39 @@ are written to reach ``cp_batch_both_modes``, and ``treelet_corners`` and
 entry 15, an origin clamped onto the box of entry 7, a disabled entry and entries of
 contexts 0 and 2 around the rays of context 1.
 
+The second ray input has cover points in ``dv/coverage/tb_cover_ingest.sv``, bound into
+``ath_ingest_arbiter``, so they count in ``test-ath_ingest`` as well as in the top-level
+tests. The wait term of PRESSURE is covered in ``dv/coverage/tb_cover_batch.sv``. A head
+can move in a cycle by the rules of the interface specification (section "Heads and
+arbitration"), and a marker waits on a source while a follow bit stands on one of its
+entries. None of these points has been counted in a full ``make coverage`` run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 54 12
+
+   * - Name
+     - What it shows
+     - File
+   * - ``cp_win_input0``, ``_input1``, ``_restore``, ``_marker``
+     - That head moves
+     - ingest
+   * - ``cp_contend_input0_input1``, ``_input0_restore``, ``_input0_marker``,
+       ``_input1_restore``, ``_input1_marker``, ``_restore_marker``
+     - Both heads of the pair can move in one cycle
+     - ingest
+   * - ``cp_marker_waits_input0``, ``_input1``, ``_restore``
+     - The marker is held and a follow bit is set on an entry of input 0, input 1 or the
+       restore head
+     - ingest
+   * - ``cp_wrong_input0``, ``_input1``
+     - A ray is discarded at that input's head because the other input owns its context
+     - ingest
+   * - ``cp_close_pressure_wait``
+     - A batch closes by PRESSURE with FREE_COUNT above WATERMARK, so by a context's
+       wait after 16 cycles without a ray joining
+     - batch
+
 Code coverage
 -------------
 

@@ -7,15 +7,7 @@ set glue_netlist $::env(RESULTS_DIR)/1_2_yosys.v
 set work_dir $::env(OBJECTS_DIR)/block_sta
 file mkdir $work_dir
 
-# BLOCK_STA_RESULTS lists folders searched in order for <unit>/6_final.v and 6_final.spef.
-# With BLOCK_STA_SYNTH_FALLBACK=1 a unit without them is timed from its synthesized netlist,
-# and the check still fails.
-set unit_roots [list [file dirname $::env(RESULTS_DIR)]]
-if { [info exists ::env(BLOCK_STA_RESULTS)] && $::env(BLOCK_STA_RESULTS) ne "" } {
-  set unit_roots $::env(BLOCK_STA_RESULTS)
-}
-set synth_fallback [expr { [info exists ::env(BLOCK_STA_SYNTH_FALLBACK)]
-  && $::env(BLOCK_STA_SYNTH_FALLBACK) eq "1" }]
+set unit_root [file dirname $::env(RESULTS_DIR)]
 
 set failures {}
 
@@ -78,38 +70,16 @@ if { [dict size $unit_instances] == 0 } {
 # Netlist and parasitics of each unit
 set unit_netlists {}
 set unit_spefs {}
-set synth_units {}
 foreach unit [lsort [dict keys $unit_instances]] {
-  set found ""
-  foreach root $unit_roots {
-    if { [file exists $root/$unit/6_final.v] && [file exists $root/$unit/6_final.spef] } {
-      set found $root/$unit
-      break
-    }
-  }
-  if { $found ne "" } {
+  set found $unit_root/$unit
+  if { [file exists $found/6_final.v] && [file exists $found/6_final.spef] } {
     dict set unit_netlists $unit $found/6_final.v
     dict set unit_spefs $unit $found/6_final.spef
-    continue
+  } else {
+    fail "$unit has no 6_final.v with 6_final.spef"
   }
-  fail "$unit has no 6_final.v with 6_final.spef"
-  if { !$synth_fallback } {
-    continue
-  }
-  foreach root $unit_roots {
-    if { [file exists $root/$unit/1_2_yosys.v] } {
-      set found $root/$unit
-      break
-    }
-  }
-  if { $found eq "" } {
-    fail "$unit has no synthesized netlist either"
-    continue
-  }
-  dict set unit_netlists $unit $found/1_2_yosys.v
-  lappend synth_units $unit
 }
-if { [llength $failures] > 0 && !$synth_fallback } {
+if { [llength $failures] > 0 } {
   exit 1
 }
 
@@ -279,14 +249,7 @@ puts ""
 puts "block sta: constraints [file tail $::env(SDC_FILE)], propagated clocks"
 puts "block sta: $top_wires top-level wires join the units' parasitics and carry only pin loads"
 foreach unit [lsort [dict keys $unit_instances]] {
-  set instances [join [dict get $unit_instances $unit] " "]
-  if { [dict exists $unit_spefs $unit] } {
-    puts [format "  %-14s %-12s routed netlist and parasitics" $unit $instances]
-  } elseif { [lsearch -exact $synth_units $unit] >= 0 } {
-    puts [format "  %-14s %-12s SYNTHESIZED netlist, no parasitics, ideal clock" $unit $instances]
-  } else {
-    puts [format "  %-14s %-12s MISSING" $unit $instances]
-  }
+  puts [format "  %-14s %-12s routed netlist and parasitics" $unit [join [dict get $unit_instances $unit] " "]]
 }
 
 # Unconstrained endpoints, unclocked registers and combinational loops. None is expected:
@@ -450,9 +413,6 @@ foreach {check delay} {setup max hold min} {
 
 puts ""
 puts "block sta: full paths in $path_report"
-if { [llength $synth_units] > 0 } {
-  puts "block sta: synthesized netlists for [join $synth_units {, }]"
-}
 if { [llength $failures] > 0 } {
   puts "block sta: FAIL, [llength $failures] problems"
   exit 1

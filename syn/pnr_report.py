@@ -86,12 +86,6 @@ def corner_slacks(finish, text, kind, check):
     return {other: (overall, "" if other == corner else ">= ") for other in CORNERS}
 
 
-def drc_count(reports):
-    # Every violation in the detailed router's report starts with its type
-    text = read_text(reports / "5_route_drc.rpt")
-    return len(re.findall(r"^\s*violation type:", text, re.M))
-
-
 def route_overflow(logs):
     grt = read_text(logs / "5_1_grt.log")
     totals = re.findall(r"^Total\s+\d+\s+\d+\s+[\d.]+%\s+(\d+)\s*/\s*(\d+)\s*/\s*(\d+)", grt, re.M)
@@ -116,9 +110,6 @@ def unit_row(work, unit):
         raise Missing(f"2_1_floorplan.json gives time units {units}, not 1ps")
 
     drc = metric(route, "detailedroute__route__drc_errors", "5_2_route.json")
-    if drc != drc_count(reports):
-        raise Missing(f"5_route_drc.rpt lists {drc_count(reports)} violations, "
-                      f"detailedroute__route__drc_errors is {drc}")
     overflow = route_overflow(logs)
     setup = corner_slacks(finish, text, "setup", "max")
     hold = corner_slacks(finish, text, "hold", "min")

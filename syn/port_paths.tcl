@@ -53,15 +53,17 @@ if { [env_var_exists_and_non_empty PAYLOAD_FP16]
 set watched {
   {"treelet match" {} u_keygen/treelet4_r*}
   {"APB into the treelet table" {ports i_apb_paddr*} u_regs/u_tree/o_treelets*}
+  {"input round robin into the output stage" {} {u_ingest/o_store_wr_data* u_ingest/o_store_wr_slot*}}
 }
 
-# Rounding and widening of the FP16 build. The floats are bits 0 to 255 of ingest's buffer
-# head, and the halves bits 0 to 127 of its output stage and of the store's read register
-# (both named after their ports). Starting from those bits alone keeps the load enables and
-# the TUSER fields out of the figures.
+# Rounding and widening of the FP16 build. Rays are rounded on their way into the input
+# buffers and the restore head. The halves are bits 0 to 127 of the input unit's output
+# stage and of the store's read register (both named after their ports). Starting from those
+# bits alone keeps the load enables and the TUSER fields out of the figures.
 if { $fp16_build } {
   lappend watched \
-    {"binary16 rounding" {cells u_ingest/u_buffer.o_data* 0 255} u_ingest/o_store_wr_data*} \
+    {"binary16 rounding into the input buffers" {ports i_ray*_tdata*} u_ingest/g_input*data_r*} \
+    {"binary16 rounding into the restore head" {} u_ingest/restore_head_r*} \
     {"widening into keygen" {cells u_ingest/o_store_wr_data* 0 127}
       {u_keygen/tag1_r* u_keygen/axis1_r* u_keygen/dominant1_r*}} \
     {"widening into the beat buffer" {cells u_store/o_rd_data* 0 127}

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Storage and timing summary of a make synth run."""
+"""Storage per slot of a make synth run."""
 
 import argparse
 import re
@@ -10,6 +10,8 @@ SLOTS = 2048
 BITS_PER_SLOT_LIMIT = 360
 HIT_PATH_BUDGET = 56000
 HIT_PREFIX = "ath_hit_"
+TOP = "ath_rsu"
+RTL_LIST = Path("rtl/ath_rsu.f")
 
 # ASAP7 sequential cells: DFF*, SDF* and ASYNC_DFF* are flip-flops, DHL* and DLL* latches.
 # We count one bit per flip-flop cell, so the multi-bit cells of the clustering option
@@ -249,66 +251,20 @@ def hit_modules(file_list):
     return sorted(name for name in names if name.startswith(HIT_PREFIX))
 
 
-def section_lines(text, title):
-    """Lines of one report_metrics section, whose heading ends with the title."""
-    lines = text.splitlines()
-    for index, line in enumerate(lines):
-        if line.strip().endswith(title) and index + 1 < len(lines) and lines[index + 1].startswith("---"):
-            body = []
-            for following in lines[index + 2:]:
-                if following.startswith("==="):
-                    break
-                body.append(following)
-            return body
-    raise ReportError(f"floorplan report: no {title} section")
-
-
-def to_number(text, path, what):
-    try:
-        return float(text)
-    except ValueError:
-        raise ReportError(f"{path.name}: {what} '{text}' is not a number") from None
-
-
-def parse_floorplan(path):
-    text = read_text(path)
-
-    slack = None
-    for line in section_lines(text, "report_worst_slack"):
-        found = re.match(r"^worst slack max (\S+)", line.strip())
-        if found:
-            slack = to_number(found.group(1), path, "worst setup slack")
-    if slack is None:
-        raise ReportError(f"{path.name}: no worst setup slack")
-
-    fmax = None
-    for line in section_lines(text, "report_clock_min_period"):
-        found = re.search(r"period_min = (\S+) fmax = (\S+)", line)
-        if found:
-            fmax = to_number(found.group(2), path, "fmax")
-    if fmax is None:
-        raise ReportError(f"{path.name}: no clock minimum period")
-    return slack, fmax
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("reports", type=Path, help="flow reports folder of the run")
     parser.add_argument("--netlist", type=Path, required=True,
                         help="synthesized netlist of the same run (1_2_yosys.v)")
-    parser.add_argument("--top", default="ath_rsu")
-    parser.add_argument("--rtl-list", type=Path, default=Path("rtl/ath_rsu.f"),
-                        help="RTL file list, which names the hit path's modules")
     parser.add_argument("--payload-fp16", action="store_true",
                         help="the run is the FP16 build, which must meet the storage limit")
     args = parser.parse_args()
     build = "FP16" if args.payload_fp16 else "FP32"
 
     try:
-        totals, units = parse_synth_stat(args.reports / "synth_stat.txt", args.top)
-        slack, fmax = parse_floorplan(args.reports / "2_floorplan_final.rpt")
-        expected_hit = hit_modules(args.rtl_list)
-        regs_hit = regs_hit_flops(netlist_flops(args.netlist, args.top), units)
+        totals, units = parse_synth_stat(args.reports / "synth_stat.txt", TOP)
+        expected_hit = hit_modules(RTL_LIST)
+        regs_hit = regs_hit_flops(netlist_flops(args.netlist, TOP), units)
     except (ReportError, OSError) as error:
         print(f"synth report: {error}")
         return 1
@@ -340,13 +296,11 @@ def main():
 
     flops = count_matching(totals, FLOP_PATTERN)
     latches = count_matching(totals, LATCH_PATTERN)
-    standard_cells = sum(totals.values()) - sum(count for _, count, _ in macros)
     macro_bits = sum(count * bits for _, count, bits in macros)
     storage_bits = macro_bits + flops + latches
     bits_per_slot = storage_bits / SLOTS
 
     print(f"{'Build':<28}{build:>10}")
-    print(f"{'Standard cells':<28}{standard_cells:>10,}")
     print(f"{'Flip-flops':<28}{flops:>10,}")
     print(f"{'Latches':<28}{latches:>10,}")
     print()
@@ -385,8 +339,6 @@ def main():
     print(f"{'  ray path':<28}{ray_bits / SLOTS:>10.1f}  ({ray_bits:,} bits)")
     print(f"{'  hit path':<28}{hit_bits / SLOTS:>10.1f}  ({hit_bits:,} bits,"
           f" budget {HIT_PATH_BUDGET:,})")
-    print(f"{'Worst setup slack':<28}{slack:>10.1f}  ps after floorplan")
-    print(f"{'Clock':<28}{fmax:>10.1f}  MHz after floorplan")
 
     status = 0
     if expected_hit and hit_bits > HIT_PATH_BUDGET:
@@ -397,7 +349,7 @@ def main():
         print(f"synth report: the hit path holds {hit_bits:,} bits,"
               f" within its budget of {HIT_PATH_BUDGET:,}")
     else:
-        print(f"synth report: {args.rtl_list} lists no {HIT_PREFIX} module,"
+        print(f"synth report: {RTL_LIST} lists no {HIT_PREFIX} module,"
               " so there is no hit path")
     if bits_per_slot > BITS_PER_SLOT_LIMIT:
         print(f"synth report: FAIL, {bits_per_slot:.1f} bits per slot is"

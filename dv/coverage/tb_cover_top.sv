@@ -5,7 +5,7 @@ module tb_cover_top
     input logic i_clk,
     input logic i_rst_n,
     input logic [COUNT_W-1:0] free_count,
-    input logic alloc_wait,
+    input logic [N_CTX-1:0] ctx_wait,
     input logic ev_close,
     input close_cause_e ev_close_cause,
     input logic [BATCH_LEN_W-1:0] threshold,
@@ -54,9 +54,9 @@ module tb_cover_top
 
   // Slots and quotas
   cp_store_full: cover property (@(posedge i_clk) disable iff (!i_rst_n) free_count == '0);
-  cp_alloc_wait: cover property (@(posedge i_clk) disable iff (!i_rst_n) $rose(alloc_wait));
+  cp_alloc_wait: cover property (@(posedge i_clk) disable iff (!i_rst_n) $rose(ctx_wait != '0));
   cp_quota_wait: cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc_wait && free_count > COUNT_W'(BATCH_MAX));
+      ctx_wait != '0 && free_count > COUNT_W'(BATCH_MAX));
 
   // Streams and packets
   cp_input_stall: cover property (@(posedge i_clk) disable iff (!i_rst_n) ev_in_stall);
@@ -125,7 +125,7 @@ bind ath_rsu tb_cover_top u_tb_cover (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .free_count      (free_count),
-    .alloc_wait      (alloc_wait),
+    .ctx_wait        (ctx_wait),
     .ev_close        (ev_close),
     .ev_close_cause  (ev_close_cause),
     .threshold       (cfg_threshold),

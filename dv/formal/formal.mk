@@ -13,16 +13,20 @@ FORMAL_TASKS := \
 	hit_gather/prove hit_gather/cover \
 	fp16/round_trip fp16/sign fp16/reference
 
+# Ingest heads at four contexts, unbounded
+FORMAL_INGEST_TASKS := ingest/prove ingest/cover ingest/cover_slot
+FORMAL_TASKS += $(FORMAL_INGEST_TASKS)
+
 FORMAL_SIM_SEEDS ?= 1 2 3
 
 # Merge proofs at 4-bit keys, as in the .sby files. The progress bounds are the ones proved.
 FORMAL_SIM_MERGE_PARAMS := -GKEY_W=4 -GTAG_W=3
-FORMAL_SIM_CELL_PARAMS := -GWAYS=2 -GGROUP_W=3 -GCOUNT_W=4 -GWAIT_BOUND=3 -GREADY_GAP=2
-FORMAL_SIM_TREE_PARAMS := -GWAYS=8 -GGROUP_W=4 -GCOUNT_W=5 -GWAIT_BOUND=6 -GREADY_GAP=1
+FORMAL_SIM_sim_merge_cell := $(FORMAL_SIM_MERGE_PARAMS) -GWAYS=2 -GGROUP_W=3 -GCOUNT_W=4 -GWAIT_BOUND=3 -GREADY_GAP=2
+FORMAL_SIM_sim_merge_tree := $(FORMAL_SIM_MERGE_PARAMS) -GWAYS=8 -GGROUP_W=4 -GCOUNT_W=5 -GWAIT_BOUND=6 -GREADY_GAP=1
 
 # Free-list sizes of the proofs, with the proved wait for an offer
-FORMAL_SIM_FREELIST_PARAMS := -GOFFER_BOUND=3
-FORMAL_SIM_FREELIST_SMALL_PARAMS := -GSLOTS=16 -GOFFER_BOUND=3
+FORMAL_SIM_sim_freelist := -GOFFER_BOUND=3
+FORMAL_SIM_sim_freelist_small := -GSLOTS=16 -GOFFER_BOUND=3
 
 FORMAL_MERGE_RTL := rtl/ath_merge_cell.sv rtl/ath_merge.sv
 FORMAL_FREELIST_RTL := rtl/ath_pkg.sv rtl/ath_spram.sv rtl/ath_freelist.sv
@@ -59,28 +63,24 @@ formal: $(FORMAL_TARGETS)
 	echo "formal: every proof passed"
 
 # Simulation runs of the same rules with random stimulus
-$(FORMAL_DIR)/sim_merge_cell/Vsim: $(FORMAL_MERGE_RTL) $(FORMAL_SRC)/merge_monitor.sv $(FORMAL_SRC)/sim_merge.sv
-	@mkdir -p $(@D)
-	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(@D) --top-module sim_merge $(FORMAL_SIM_MERGE_PARAMS) \
-		$(FORMAL_SIM_CELL_PARAMS) $^ -o Vsim > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+FORMAL_SIMS := sim_merge_cell/Vsim_merge sim_merge_tree/Vsim_merge sim_freelist/Vsim_freelist \
+	sim_freelist_small/Vsim_freelist
+FORMAL_SIMS += sim_ingest/Vsim_ingest
 
-$(FORMAL_DIR)/sim_merge_tree/Vsim: $(FORMAL_MERGE_RTL) $(FORMAL_SRC)/merge_monitor.sv $(FORMAL_SRC)/sim_merge.sv
-	@mkdir -p $(@D)
-	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(@D) --top-module sim_merge $(FORMAL_SIM_MERGE_PARAMS) \
-		$(FORMAL_SIM_TREE_PARAMS) $^ -o Vsim > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+$(FORMAL_DIR)/sim_merge_cell/Vsim_merge $(FORMAL_DIR)/sim_merge_tree/Vsim_merge: $(FORMAL_DIR)/%/Vsim_merge: \
+		$(FORMAL_MERGE_RTL) $(FORMAL_SRC)/merge_monitor.sv $(FORMAL_SRC)/sim_merge.sv
+	@$(call verilate,$(@D),sim_merge,$(FORMAL_SIM_$*) $^)
 
-$(FORMAL_DIR)/sim_freelist/Vsim: $(FORMAL_FREELIST_RTL) $(FORMAL_SRC)/sim_freelist.sv
-	@mkdir -p $(@D)
-	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(@D) --top-module sim_freelist $(FORMAL_SIM_FREELIST_PARAMS) \
-		$^ -o Vsim > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+$(FORMAL_DIR)/sim_freelist/Vsim_freelist $(FORMAL_DIR)/sim_freelist_small/Vsim_freelist: $(FORMAL_DIR)/%/Vsim_freelist: \
+		$(FORMAL_FREELIST_RTL) $(FORMAL_SRC)/sim_freelist.sv
+	@$(call verilate,$(@D),sim_freelist,$(FORMAL_SIM_$*) $^)
 
-$(FORMAL_DIR)/sim_freelist_small/Vsim: $(FORMAL_FREELIST_RTL) $(FORMAL_SRC)/sim_freelist.sv
-	@mkdir -p $(@D)
-	@$(VERILATOR) $(SIM_FLAGS) --Mdir $(@D) --top-module sim_freelist $(FORMAL_SIM_FREELIST_SMALL_PARAMS) \
-		$^ -o Vsim > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+FORMAL_INGEST_RTL := rtl/ath_pkg.sv rtl/ath_ingest_buffer.sv rtl/ath_ingest_arbiter.sv
 
-formal-sim: $(FORMAL_DIR)/sim_merge_cell/Vsim $(FORMAL_DIR)/sim_merge_tree/Vsim $(FORMAL_DIR)/sim_freelist/Vsim \
-		$(FORMAL_DIR)/sim_freelist_small/Vsim
+$(FORMAL_DIR)/sim_ingest/Vsim_ingest: $(FORMAL_INGEST_RTL) $(FORMAL_SRC)/ingest_heads.sv $(FORMAL_SRC)/sim_ingest.sv
+	@$(call verilate,$(@D),sim_ingest,$^)
+
+formal-sim: $(addprefix $(FORMAL_DIR)/,$(FORMAL_SIMS))
 	@for sim in $^; do \
 	  for seed in $(FORMAL_SIM_SEEDS); do \
 	    $$sim +verilator+rand+reset+2 +verilator+seed+$$seed > $$(dirname $$sim)/seed$$seed.log 2>&1 \
@@ -89,3 +89,9 @@ formal-sim: $(FORMAL_DIR)/sim_merge_cell/Vsim $(FORMAL_DIR)/sim_merge_tree/Vsim 
 	  done; \
 	done; \
 	echo "formal-sim: every run passed"
+
+# The ingest proofs and their simulation run alone
+.PHONY: formal-ingest
+formal-ingest:
+	@$(MAKE) --no-print-directory formal formal-sim FORMAL_TASKS="$(FORMAL_INGEST_TASKS)" \
+		FORMAL_SIMS=sim_ingest/Vsim_ingest

@@ -1,66 +1,40 @@
 #!/usr/bin/env bash
-# Applies each mutant (a deliberate test bug) to a copy of the tree and runs its test.
-# Usage: run.sh UNIT... ; only rows of the named units run.
-# A kill is a failing test run (an assertion, a check or the cycle watchdog).
-# A build error, a vanished line or a wall-clock time-out is no kill and fails this script.
-# A survivor marked equivalent passes only when dv/mutants/equiv.sh proves it, with eqy or, for
-# the rows of sby.txt, with sby.
+# Applies each mutant row of the named units to a copy of the tree and runs its test there.
+# A kill is a failing run (an assertion, a check or the cycle watchdog). A build error, a
+# vanished line or a time-out is no kill and fails this script. A survivor marked equivalent
+# passes only when equiv.sh proves it.
 set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
-work=${MUTANT_DIR:-build/mutants}
-# A row's build spends most of its time verilating on one thread and then recompiles only a
-# few files, so one row per core keeps the cores busy.
-jobs=${MUTANT_JOBS:-2}
-parallel=${PARALLEL:-$(nproc)}
+build=${BUILD:-build}
+run_dir=${RUN_DIR:-$build/runs/seed1}
+run_flags=${RUN_FLAGS:-+verilator+rand+reset+2 +verilator+seed+1 +seed=1}
+work=${MUTANT_DIR:-$build/mutants}
 limit=${MUTANT_TIMEOUT:-300}
-export MUTANT_DIR=$work MUTANT_JOBS=$jobs MUTANT_TIMEOUT=$limit
+export BUILD=$build RUN_DIR=$run_dir RUN_FLAGS=$run_flags MUTANT_DIR=$work MUTANT_TIMEOUT=$limit
+[[ $build != /* ]] || { echo "mutants: BUILD must be relative, it is rebuilt inside each copy"; exit 1; }
 
-# The builds below run their own make with their own jobs
-if [[ ${1:-} == --base || ${1:-} == --row ]]; then
-  unset MAKEFLAGS MFLAGS MAKELEVEL
-fi
-
-# Build folder and binary of a test target
-# An FP16 build of a unit test (test-<unit>_fp16) keeps the testbench's own name
+# Build folder and binary of a test target. An FP16 unit build keeps the testbench's name.
 locate() {
   target=${1#test-}
-  binary="build/$target/Vtb_$target"
-  [[ -d dv/unit/$target ]] || binary="build/$target/Vtb_${target%_fp16}"
+  binary="$build/$target/Vtb_$target"
+  [[ -d dv/unit/$target ]] || binary="$build/$target/Vtb_${target%_fp16}"
 }
 
-# Build the test in a tree with the reusing Verilator and run it there. status is "build" when
-# the build failed, else the run's exit status (124 for a time-out). The run log is relative to
-# the tree.
-build_and_run() {
-  local tree=$1 build_log=$2 run_log=$3 seconds=$4 start built
-  start=$SECONDS
-  if ! make -s -C "$tree" "$binary" JOBS="$jobs" VERILATOR=dv/mutants/verilate.sh \
-    >"$build_log" 2>&1; then
-    status=build
-    return
-  fi
-  built=$SECONDS
-  (cd "$tree" && timeout "$limit" "$binary" +verilator+rand+reset+2 +verilator+seed+1 >"$run_log" 2>&1)
-  status=$?
-  echo "build $((built - start)) s, run $((SECONDS - built)) s" >"$seconds"
-}
-
-# Unmutated build of one test, run once
-# Its tree and object folder are the starting point of every row of that test, and the test
-# must pass on it, or no failure of a row would mean anything.
+# Base of one test: a copy of the tree with the build and the passed run of make test
+# Its build is where every row of that test starts, and the test must have passed on it, or no
+# failure of a row would mean anything.
 if [[ ${1:-} == --base ]]; then
   locate "$2"
   dir="$work/base/$target"
   rm -rf "$dir"
-  mkdir -p "$dir/tree"
+  mkdir -p "$dir/tree/$build"
   cp -r rtl dv syn Makefile "$dir/tree"/
-  build_and_run "$dir/tree" "$dir/build.log" ../run.log "$dir/seconds"
-  case $status in
-    build) echo "BASE-BUILD-ERROR" >"$dir/result" ;;
-    0) echo "PASSED" >"$dir/result" ;;
-    124) echo "BASE-TIMEOUT" >"$dir/result" ;;
-    *) echo "BASE-FAILS" >"$dir/result" ;;
+  cp -a "$build/$target" "$dir/tree/$build"/
+  case $(cut -d' ' -f1 "$run_dir/$2.result" 2>/dev/null) in
+    PASS) echo "PASSED" >"$dir/result" ;;
+    FAIL) echo "BASE-FAILS" >"$dir/result" ;;
+    *) echo "BASE-MISSING" >"$dir/result" ;;
   esac
   exit 0
 fi
@@ -85,27 +59,31 @@ if [[ ${1:-} == --row ]]; then
   cp -a "$base/tree/." "$dir"/
   if ! python3 dv/mutants/apply.py "$dir/$file" "$line" "$old" "$new"; then
     echo "LINE-GONE" >"$dir/result"
-    rm -rf "$dir/build"
+    rm -rf "${dir:?}/$build"
     exit 0
   fi
-  build_and_run "$dir" "$dir/build.log" run.log "$dir/seconds"
-  case $status in
-    build)
-      echo "BUILD-ERROR" >"$dir/result"
-      rm -rf "$dir/build"
-      exit 0
-      ;;
-    0) echo "SURVIVED" >"$dir/result" ;;
-    124) echo "TIMEOUT" >"$dir/result" ;;
-    *) echo "KILLED" >"$dir/result" ;;
-  esac
-  rm -rf "$dir/build"
 
-  # The proof runs in the row's slot, beside the other rows' builds. eqy's own make reads
-  # MAKEFLAGS, so the partitions run as many at once as the builds' compile jobs.
-  # Stdin comes from /dev/null so that eqy cannot read the table
-  if [[ $status -eq 0 && (${waiver:-} == equivalent || ${waiver:-} == "equivalent "*) ]]; then
-    if MAKEFLAGS=-j$jobs dv/mutants/equiv.sh "$id" </dev/null >"$dir/equiv.log" 2>&1; then
+  # The build takes its compile jobs from the schedule's job server
+  start=$SECONDS
+  if make -s -C "$dir" "$binary" VERILATOR=dv/mutants/verilate.sh >"$dir/build.log" 2>&1; then
+    built=$SECONDS
+    # shellcheck disable=SC2086
+    (cd "$dir" && timeout "$limit" "$binary" $run_flags +verilator+coverage+file+$build/row.dat >run.log 2>&1)
+    case $? in
+      0) echo "SURVIVED" >"$dir/result" ;;
+      124) echo "TIMEOUT" >"$dir/result" ;;
+      *) echo "KILLED" >"$dir/result" ;;
+    esac
+    echo "build $((built - start)) s, run $((SECONDS - built)) s" >"$dir/seconds"
+  else
+    echo "BUILD-ERROR" >"$dir/result"
+  fi
+  rm -rf "${dir:?}/$build"
+
+  # The proof runs in the row's slot, and eqy's own make shares the job server. Stdin comes
+  # from /dev/null so that eqy cannot read the table.
+  if [[ $(cat "$dir/result") == SURVIVED && (${waiver:-} == equivalent || ${waiver:-} == "equivalent "*) ]]; then
+    if dv/mutants/equiv.sh "$id" </dev/null >"$dir/equiv.log" 2>&1; then
       echo "PROVED-EQUIVALENT" >"$dir/result"
     else
       echo "NOT-PROVED" >"$dir/result"
@@ -119,9 +97,9 @@ units=" $* "
 mkdir -p "$work"
 
 # Schedule
-# Make runs the rows, each after the unmutated build of its test. Tests with more rows come
-# first, a row marked equivalent counting three times for its proof, and within a test the
-# rows marked equivalent lead, so the longest chains start first and the tail is short.
+# Make runs the rows, each after the base of its test. Tests with more rows come first, a row
+# marked equivalent counting three times for its proof, and within a test the rows marked
+# equivalent lead, so the longest chains start first and the tail is short.
 declare -A weight
 ids=() tests=() proofs=()
 while IFS=$'\t' read -r id unit file line kind old new test waiver; do
@@ -156,7 +134,13 @@ schedule="$work/schedule.mk"
     printf 'row-%s: base-%s\n\t@dv/mutants/run.sh --row %s\n' "${ids[i]}" "${tests[i]}" "${ids[i]}"
   done
 } >"$schedule"
-env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s -k -j "$parallel" -f "$schedule" all
+
+# Inside make -j the rows share its job server, and on their own they get one of PARALLEL jobs
+if [[ ${MAKEFLAGS:-} == *jobserver* ]]; then
+  make -s -k -f "$schedule" all
+else
+  make -s -k -j "${PARALLEL:-$(nproc)}" -f "$schedule" all
+fi
 rm -rf "$work"/base/*/tree
 
 bad=0

@@ -3,18 +3,20 @@
 # Usage: verilate.sh VERILATOR-ARGUMENTS... , as VERILATOR= of the Makefile.
 # Verilator rewrites every C++ file it generates, so make would recompile all of them. The
 # generated files are set aside first, and each one that comes out the same again gets its old
-# file back with its old time, so make recompiles only the C++ that the fault changed.
+# file back with its old time, so make recompiles only the C++ that the fault changed. The
+# unit builds do not group their files, or one change would recompile a whole group.
 set -euo pipefail
 
 # Verilator builds here only after the reuse, so --binary becomes its parts without --build
 args=()
-mdir=obj_dir top='' jobs=1
+make_args=()
+mdir=obj_dir top=''
 while (($#)); do
   case $1 in
     --binary) args+=(--main --exe --timing) ;;
     --Mdir) mdir=$2 ;;
     --top-module) top=$2 ;;
-    -j) jobs=$2 ;;
+    -MAKEFLAGS) make_args+=("$2") ;;
   esac
   [[ $1 == --binary ]] || args+=("$1")
   shift
@@ -29,8 +31,7 @@ mkdir "$before"
 find "$mdir" -maxdepth 1 -type f \( -name '*.cpp' -o -name '*.h' -o -name '*.mk' -o -name '*__ver.d' \
   -o -name '*__verFiles.dat' \) -exec mv -t "$before" {} +
 
-# Grouping would put every change into one large C++ file, so it is off
-verilator "${args[@]}" --output-groups 0
+verilator "${args[@]}"
 
 # Unchanged sources keep their times
 for old in "$before"/*; do
@@ -42,4 +43,5 @@ for old in "$before"/*; do
 done
 rm -rf "$before"
 
-make -s --no-print-directory -C "$mdir" -f "V$top.mk" -j "$jobs"
+# The compile jobs come from the calling make's job server
+make -s --no-print-directory -C "$mdir" -f "V$top.mk" "${make_args[@]}"

@@ -113,29 +113,44 @@ table in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the p
 | `make gate-order` | Yosys `sat` proofs, on the flattened netlist that `make gate-sim` simulates, of the net order that its wrapper assumes for every rebuilt observation point. `make gate-sim` runs it first and stops when a proof fails or cannot run (needs `FLOW_HOME`, outside CI) |
 | `make gate-reset` | Icarus simulation of the netlist on the ASAP7 cell models from X through reset: every control output low from the first edge with `i_rst_n` low through the first cycle after reset and known after that, the hit ports among them, each TLAST low whenever its TVALID is, and the ID and CONFIG reads, CONFIG bit 0 matching the build (`PAYLOAD_FP16=1` for the FP16 build; needs `FLOW_HOME`, outside CI) |
 
-The test command is `make test`. `.ci/run` installs what is missing and runs lint,
-elab, formal, mutants, coverage and test. On this release's final tree (all but the last
-README, gate-level and layout-comment changes, none of which CI reads) it ran on a clean
-clone with an empty HOME in 42 minutes on 8 cores, and passed: lint, elab, formal and
-mutants in about 12 minutes (83 rows, 77 killed, 6 proved equivalent), coverage in 16
-(99.7% of lines, 99.0% of branches, every cover point) and test in about 14 (176 passed,
-0 failed). On two cores of the same machine, pinned with `taskset` while layout flows and
-other builds ran, an earlier tree of this release took 2 hours 28 minutes (its test step
-was stopped from outside and finished on its own, 173 passed). Its CPU time suggests about
-90 minutes on a dedicated 2-core machine, inside CI's 120 minutes but with little margin
-(see Known issues). `make mutants` builds each test once
-without a fault, then rebuilds each row's copy incrementally, keeping every generated C++
-file that the fault leaves unchanged, and runs the rows one per core with their proofs in
-the same slots. Coverage runs and top-level build jobs follow the number of cores, up to
-four.
-`make test` builds both top-level testbenches first, side by side, then runs the tests
-four at a time with two jobs each. Every top-level test runs in a fork of its own, which
-Verilator compiles into a C++ function of its own, and the testbench is built without
-Verilator's gate optimization (`-fno-gate`), which took most of Verilator's own
-single-threaded time on it. Verilator then concatenates the generated files into as many
-compiler runs as it has build jobs, so a build with few jobs compiles a few very large
-files. On this release a top-level build with `JOBS=4` took 9 minutes on a machine shared
-with layout flows, and a build with `JOBS=2` over 30 minutes.
+The test command is `make test`. `.ci/run` installs what is missing, runs lint, elab,
+coverage, formal and mutants in one `make -j` over every core, and then `make test`, whose
+summary line closes the log. Each testbench is built once, with coverage counters, and each
+test runs once. A run leaves its log, its coverage data and a PASS or FAIL line under
+`build/runs/seed1/`. `make coverage` merges the data of those runs, `make test` counts their
+results, and each mutant row starts from the unit build and the passed run of its test. A
+run is repeated only when its testbench or its inputs changed or when it failed. Verilator's
+compile jobs, the runs, the proofs and the mutant rows all take their slots from the one job
+server. The unit builds do not group their generated files, so a mutant row recompiles only
+the C++ that its fault changed.
+
+Every top-level test runs in a fork of its own, which Verilator compiles into a C++ function
+of its own, and the testbench is built without Verilator's gate optimization (`-fno-gate`),
+which took most of Verilator's own single-threaded time on it. Its C++ goes to 16 compiler
+runs (`TOP_GROUPS`) whatever the number of jobs, because a few very large files compile far
+slower than many small ones. The C++ that runs only once, such as construction and the table
+of coverage points, is compiled without optimization. At `-O1` gcc took 9 CPU minutes on the
+top-level coverage table alone, and 11 seconds at `-O0`.
+
+On release 1.4, `.ci/run` took 42 minutes on 8 cores. It built the two top-level and twenty
+unit testbenches twice, for `make test` and with coverage counters for `make coverage`, and
+sixteen unit testbenches a third time as the mutant bases. The top-level builds of
+`make test` shared two compile jobs. The table gives the CPU time of single builds, measured
+with `/usr/bin/time` on a machine shared with layout flows.
+
+| Build | Release 1.4 | Now |
+|---|---|---|
+| Top-level testbench, FP32 | 705 s for `make test`, and a second build with coverage for `make coverage` | 890 s, with coverage, for both (1,317 s with the run-once C++ at `-O1`) |
+| Unit testbench (ath_batch) | 47 s for `make test`, 57 s for `make coverage`, 54 s as a mutant base | 70 s, with coverage, for all three |
+| Top-level testbenches built per CI run | 4 | 2 |
+| Unit testbenches built per CI run | 56 | 20 |
+
+The time of `.ci/run` on this tree has not been measured. From the CPU time of its parts
+(about 32 minutes for both top-level builds, 23 for the twenty unit builds, 10 for the runs, 48
+for the 83 mutant rows, 30 for their six proofs, 9 for formal and under one for lint and
+elab, about 150 in all) we expect about 22 minutes on 8 cores and about 80 on a dedicated
+2-core machine, inside CI's 120.
+
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla and Yices,
 eqy and Python 3 with NumPy are needed.
 
@@ -157,7 +172,7 @@ named test.
 | The same when a SAVE closes a batch holding 1,000 rays of the saving context and a full batch of another context closes behind it (review row F2) | at most 3,500 | 4,160 for the batch behind the save, above the target (see Known issues), against 2,234 without the save. The save delays it by 1,926 cycles, where the specification gives about 2D = 2,000. The same in the FP16 build | `make test` (`top-test-save_delay_bound`, `top16-test-save_delay_bound`) |
 | Random traffic batches that met output backpressure (no bound applies) | | 3,411 | `make test` (`top-test-random_traffic`) |
 | FP16 build: throughput as above | at least 0.45 rays per cycle | 0.467, close to last dispatch at most 2,264 cycles | `make test` (`top16-test-throughput`) |
-| FP16 build: random traffic under random output backpressure (ready 60% of cycles) | at most 3,500 for batches that met no backpressure | every one of the 17 batches met backpressure (at most 3,664 cycles), so the bound is checked in the FP16 build by `top16-test-throughput` | `make test` (`top16-test-random_traffic`) |
+| FP16 build: random traffic with the phases of the FP32 test, one of them under random output backpressure (ready 60% of cycles) | at most 3,500 for batches that met no backpressure | 2,262 over the 11 of 17 batches that met none. The 6 that met backpressure took at most 3,385 | `make test` (`top16-test-random_traffic`) |
 | Glossy patch, 1,024 rays at b = 3 in one batch: rays, distinct direction bins and distinct surface points per packet | figures, not targets | origin mode 16.00, 10.92, 4.00; direction mode with PREFIX 0 16.00, 2.44, 14.20; direction mode with PREFIX 8 (2 + 2b) 8.33, 1.00, 7.57 | `make test` (`top-test-glossy`) |
 | Treelet workload, 16 boxes of mixed sizes with overlaps, 1,024 secondary rays from surfaces inside them in one octant: rays per packet, distinct treelets per packet, share of packets spanning more than one treelet | figures, not targets | origin mode 16.00, 2.02, 65.6%; treelet mode with PREFIX 0 16.00, 1.22, 20.3%; treelet mode with PREFIX 5 14.42, 1.00, 0% | `make test` (`top-test-treelet_workload`) |
 | Key pipeline latency, all three key modes | | 5 cycles (4 before direction keys) | `make test-ath_keygen` |
@@ -402,9 +417,6 @@ netlist (`PAYLOAD_FP16=1`). No other top-level test was run on a netlist of this
   packet output nor the write channel backpressured (review row F2). A 48-byte record
   takes three W beats of the 128-bit master, so this follows from the bus width, and the
   specification states the bound only for batches that no save delays.
-- In the FP16 build, `random_traffic` now meets random backpressure in every batch, so it
-  no longer checks the 3,500-cycle bound there, which applies only to batches that met
-  none. The FP16 bound is checked by `throughput`, which runs without backpressure.
 - The top-level FP16 test `fp16_bypass_skid` sends bypass rays at full rate beside sorted
   traffic, so reads meet writes that wait in the store's skid, but it cannot see from the
   ports whether a given read was served from a skid entry. It fails unless some bypass
@@ -432,15 +444,6 @@ netlist (`PAYLOAD_FP16=1`). No other top-level test was run on a netlist of this
   grant in that cycle and the next, until its headroom flags have caught up, also when
   the change frees reserved slots. Contexts below their own minimum still get slots.
   This costs at most two slot grants per state change and was not measured.
-- `.ci/run` took 2 hours 28 minutes on two pinned cores of a loaded machine, and its CPU
-  time suggests about 90 minutes on a dedicated 2-core machine, against CI's limit of 120.
-  Most of it is C++ compilation: coverage and test build the same two top-level and
-  twenty unit testbenches, with and without coverage counters, and the mutant runner
-  builds sixteen of the unit testbenches a third time as its unmutated bases. Running the
-  tests once on the coverage build and starting the mutant bases from the test step's
-  builds would save about 40 minutes on two cores, and neither was done. Under `make`'s
-  job server Verilator's own build of a top-level testbench shares the parent's jobs and
-  ignores `JOBS`, which slows those builds on 8 cores.
 - CI runs every test on seed 1 only. On this release `make regress` ran every top-level
   test of both builds (120 FP32, 33 FP16) on seeds 2 to 5 with 632 passed and 0 failed,
   together with the unit tests of ath_merge, ath_rungen, ath_runmem, ath_keygen and

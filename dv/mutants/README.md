@@ -11,16 +11,17 @@ and it may go on to say how the proof is set up. `run.sh` then calls `equiv.sh I
 proves the mutated unit equivalent to the original with eqy or sby, and the row passes only if the
 proof does. Any other text in the ninth column is the reason a surviving row is waived.
 
-Each test named by the rows is first built and run without a fault under
-`build/mutants/base/`, and it must pass there, or its rows fail with that result. A row
-starts from a copy of this tree and its object folder with the file times kept. In these
-builds `verilate.sh` stands in for Verilator. It sets the generated C++ aside, verilates
-without file grouping and puts back every file that came out the same, so make recompiles
-only the few files that the fault changed and reuses the Verilator runtime and the
-precompiled headers. Such a build verilates on one thread for most of its time, so make
-runs the rows one per core (`PARALLEL`), each with two compile jobs (`MUTANT_JOBS`). Tests with more rows start first, and a row
-marked equivalent counts three times, because its proof runs in the row's own slot as soon
-as the test has passed on it.
+Each row starts from the build of its test that `make test` made and from that test's run
+there, which must have passed, or the row fails with that result. The row copies the tree and
+the build with the file times kept under `build/mutants/`, applies its fault and builds again
+with `verilate.sh` in place of Verilator. It sets the generated C++ aside, verilates and puts
+back every file that came out the same. The unit builds do not group their generated files,
+so make recompiles only the few files that the fault changed and reuses the Verilator runtime
+and the precompiled headers. Such a build verilates on one thread for most of its time, and
+the rows and their compile jobs share the job server of the calling make (`make -j`), or
+`PARALLEL` jobs when it has none. Tests with more rows start first, and a row marked
+equivalent counts three times, because its proof runs in the row's own slot as soon as the
+test has passed on it.
 
 eqy matches the nets of the two designs by name and proves each partition with the sat
 strategy at depth 10. `nomatch.txt` names, per row, the nets that differ between the designs
