@@ -105,8 +105,8 @@ module ath_ingest_arbiter
   always_comb begin
     o_move = '0;
     for (int step = 1; step <= N_INGEST_HEADS; step++) begin
-      logic [1:0] head;
-      head = 2'((int'(last_r) + step) % N_INGEST_HEADS);
+      ingest_head_e head;
+      head = ingest_head_e'((int'(last_r) + step) % N_INGEST_HEADS);
       if (can_move[head] && (o_move == '0)) begin
         o_move[head] = 1'b1;
       end

@@ -1,6 +1,4 @@
-// Stored form of a ray on its way into an input buffer or the restore head. The NaN flag is
-// taken from the eight singles, and in the FP16 build the floats are rounded to binary16 here,
-// so neither sits behind the arbiter's select. The entry is the flag above the stored ray.
+// Input entry: a ray's NaN flag above the ray, rounded to binary16 in the FP16 build
 module ath_ingest_entry
   import ath_pkg::*;
 #(
