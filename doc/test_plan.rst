@@ -1455,19 +1455,18 @@ Open items
   `Hit return path`_. The held-hit count is checked as an upper bound only while a drop
   state is near a resident hit of the context, because the model does not read the
   drain's drops from the count.
-* ``tb_gate_rsu.sv`` rebuilds every observation point from netlist nets. Yosys splits
-  every vector into one net per bit and packs the per-context arrays ``occupancy``,
-  ``hits_held`` and ``ctx_state`` with context 0 at the top (``hits_held[31:24]``,
-  ``ctx_state[7:6]``), the reverse of the HIT_HELD and STATUS layouts. The order was
-  checked on the netlist of this release with Yosys ``sat`` on the synthesized
-  ``ath_regs`` (reads of HIT_HELD, STATUS, CTX_OCC and CTX_CFG) and ``ath_hit_gather``
-  (a hit of context 1 is admitted only with ``ctx_state[5:4]`` at ACTIVE, and counts in
-  ``hits_held[23:16]``). These runs belong to no make target, so a new netlist needs
-  them again.
-* On seed 1 the netlist of this release passes smoke, dirkey_corners, random_traffic,
-  hit_one_key, hit_stream, hit_disable, hit_abort_save, hit_state_edge and hit_ray_mixed
-  in ``make gate-sim``. With the contexts of ``hits_held`` or ``ctx_state`` reversed in
-  a copy of the wrapper, or the two context bits of ``hit_rd_data`` swapped,
-  hit_one_key, hit_stream and hit_state_edge each stop in the scoreboard, so these tests
-  do see the order of the probe nets. No other top-level test has run on the netlist,
-  and no other seed.
+* ``tb_gate_rsu.sv`` reads every observation point at a port of the unit that drives or
+  takes it, so each one arrives as a whole vector in the bit order of its port
+  declaration. The per-context arrays ``occupancy``, ``hits_held`` and ``ctx_state`` are
+  unpacked array ports, which the front end flattens with context 0 at the top
+  (``o_held[31:24]``, ``i_ctx_state[7:6]``), the reverse of the HIT_HELD and STATUS
+  layouts. With the contexts of all three reversed in a copy of the wrapper, smoke stops
+  at the scoreboard's first context state check. On the netlist of release 1.4, with the
+  contexts of ``hits_held`` or ``ctx_state`` reversed, or the two context bits of
+  ``hit_rd_data`` swapped, hit_one_key, hit_stream and hit_state_edge each stopped in the
+  scoreboard.
+* On seed 1 the FP32 netlist passes smoke, random_traffic, treelet_corners,
+  dirkey_corners, hit_one_key, hit_stream, hit_disable, hit_abort_save, hit_state_edge
+  and hit_ray_mixed in ``make gate-sim``, and the FP16 netlist smoke,
+  fp16_rounding_ports, fp16_round_trip and fp16_nan_rays. No other top-level test has run
+  on these netlists, and no other seed.

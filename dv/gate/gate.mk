@@ -6,7 +6,6 @@ GATE_SYN_NETLIST := $(BUILD)/syn/results/asap7/ath_rsu/$(SYNTH_VARIANT)/1_2_yosy
 GATE_NETLIST ?= $(GATE_SYN_NETLIST)
 GATE_WRAPPER ?= dv/gate/tb_gate_rsu.sv
 GATE_TEST ?= smoke
-GATE_ORDER_TIMEOUT ?= 1800
 
 # RVT cell models of the PDK as the flow installs them, and our own fakeram models
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -23,22 +22,17 @@ GATE_LIBS = $(addprefix $(GATE_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.g
 GATE_RAM_LIBS = $(addprefix $(GATE_LIB_DIR)/,fakeram7_256x256.lib fakeram7_256x32.lib \
 	fakeram7_256x34.lib fakeram_512x8.lib fakeregfile_128x64.lib $(if $(BUILD_FP16),fakeram_256x128.lib))
 
-# Top-level nets that tb_gate_rsu reads
-GATE_PROBES = rst_n_r free_count* occupancy* ev_close* sorted_valid sorted_ready sorted_data* \
-	hit_free_entries* hit_open_count* hit_drain_entries* hits_held* ev_hit_close* ctx_state* \
-	ev_ray_in ev_restored ev_drop_in kg_in_* kg_out_* byp_valid byp_ready byp_data* free_valid \
-	free_slot* hit_rd_valid hit_rd_data* $(if $(BUILD_FP16),store_wr_data*)
-
-# Kept for the net order check only
-GATE_ORDER_NETS = hit_hand_valid save_ready cfg_prefix_len*
+# Units whose ports tb_gate_rsu reads. The hit units stay modules through SYNTH_KEEP_MODULES
+# and the others by the platform's minimum keep size, and the mapping step stops if one is
+# missing. We leave ath_ingest and ath_dispatch to the size rule, because naming them in
+# SYNTH_KEEP_MODULES flattens their own submodules into them, and that netlist left
+# o_pkt_tvalid at X after reset in make gate-reset.
+GATE_PROBE_UNITS = ingest keygen batch dispatch hit_gather hit_drain
 
 GATE_SIM_DIR := $(GATE_DIR)/sim
 GATE_SIM_BIN := $(GATE_SIM_DIR)/Vtb_top
 GATE_FLAT := $(GATE_DIR)/ath_rsu_gates.v
 GATE_RESET_DIR := $(GATE_DIR)/reset
-GATE_ORDER_LOG := $(GATE_DIR)/order.log
-GATE_ORDER_SCRIPT := dv/gate/gate_order.tcl
-GATE_ORDER_PASS := $(GATE_DIR)/order.pass
 GATE_FLAT_KEY := $(GATE_DIR)/flatten.key
 GATE_WRAPPER_KEY := $(GATE_DIR)/wrapper.key
 
@@ -46,9 +40,9 @@ GATE_WRAPPER_KEY := $(GATE_DIR)/wrapper.key
 # flip-flops race in Verilator, so some flip-flops take the value that their D input gets at
 # the same edge, and they took an hour to build. The tests are short, so the C++ is compiled
 # without optimization.
-GATE_SIM_FLAGS = $(SIM_FLAGS) -CFLAGS -O0 $(if $(BUILD_FP16),-GPAYLOAD_FP16=1 -DGATE_FP16)
+GATE_SIM_FLAGS = $(SIM_FLAGS) -CFLAGS -O0 $(if $(BUILD_FP16),-GPAYLOAD_FP16=1)
 
-.PHONY: gate-flow-home gate-order gate-sim gate-reset
+.PHONY: gate-flow-home gate-sim gate-reset
 
 gate-flow-home:
 	@test -n "$(FLOW_HOME)" && test -d "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
@@ -58,55 +52,36 @@ gate-flow-home:
 $(GATE_SYN_NETLIST): $(shell cat $(RTL_F)) | gate-flow-home
 	$(SYNTH_FLOW) synth
 
-# Content keys of the netlist with the nets kept, and of the wrapper. A time stamp alone would
-# take an older netlist or wrapper given by path for the one already built. Each key file is
-# rewritten only when its content changes, and its recipe also runs under make -n, so that
-# make -n shows only the steps that a real run would take.
+# Content keys of the netlist and of the wrapper. A time stamp alone would take an older
+# netlist or wrapper given by path for the one already built. Each key file is rewritten only
+# when its content changes, and its recipe also runs under make -n, so that make -n shows only
+# the steps that a real run would take.
 $(GATE_FLAT_KEY): $(GATE_NETLIST) FORCE
 	+@mkdir -p $(GATE_DIR) && \
-	{ sha256sum < $(GATE_NETLIST) && echo $(GATE_PROBES) $(GATE_ORDER_NETS); } > $@.new && \
+	{ sha256sum < $(GATE_NETLIST) && echo $(GATE_PROBE_UNITS); } > $@.new && \
 	{ cmp -s $@.new $@ && rm $@.new || mv $@.new $@; }
 
 $(GATE_WRAPPER_KEY): FORCE
 	+@mkdir -p $(GATE_DIR) && sha256sum < $(GATE_WRAPPER) > $@.new && \
 	{ cmp -s $@.new $@ && rm $@.new || mv $@.new $@; }
 
-# The netlist in the Liberty functions of its cells, flattened. Every cell becomes the
-# same Boolean function and every DFFHQx4 a rising-edge flip-flop, and the probe nets keep
-# their names.
+# The netlist in the Liberty functions of its cells. Every cell becomes the same Boolean
+# function and every DFFHQx4 a rising-edge flip-flop. The modules of the netlist stay, so the
+# wrapper can read the probe units' ports.
 $(GATE_FLAT): $(GATE_NETLIST) $(GATE_FLAT_KEY) | gate-flow-home
 	@mkdir -p $(GATE_DIR)
 	@start=$$(date +%s); \
 	yosys -q -l $(GATE_DIR)/flatten.log -p "read_liberty -overwrite -ignore_miss_func $(GATE_LIBS); \
 		read_liberty -lib $(GATE_RAM_LIBS); read_verilog $(GATE_NETLIST); hierarchy -top ath_rsu; \
-		setattr -mod -unset keep_hierarchy; \
-		setattr -set keep 1 $(addprefix ath_rsu/w:,$(GATE_PROBES) $(GATE_ORDER_NETS)); \
-		flatten -noscopeinfo; opt_clean -purge; stat; write_verilog -noattr $@.new" \
+		$(foreach unit,$(GATE_PROBE_UNITS),select -assert-count 1 ath_rsu/c:u_$(unit);) \
+		setattr -mod -set keep_hierarchy 1 ath_*; flatten -noscopeinfo; opt_clean -purge; stat; \
+		write_verilog -noattr $@.new" \
 		> /dev/null || { tail -20 $(GATE_DIR)/flatten.log; exit 1; }; \
 	mv $@.new $@; \
-	echo "gate: flattened $(GATE_NETLIST) in $$(( $$(date +%s) - start )) s"
+	echo "gate: mapped $(GATE_NETLIST) to cell functions in $$(( $$(date +%s) - start )) s"
 
-# Net order of the observation points that the wrapper rebuilds, proven with Yosys sat on the
-# same flattened netlist. A pass leaves order.pass, which gate-sim depends on, so a passed proof
-# of the same flattened netlist, wrapper and script is reused. The old pass is removed first,
-# so that a failed, undecided or timed-out proof leaves none and stops gate-sim.
-$(GATE_ORDER_PASS): $(GATE_FLAT) $(GATE_WRAPPER_KEY) $(GATE_ORDER_SCRIPT)
-	@rm -f $@
-	@start=$$(date +%s); \
-	GATE_NETLIST=$(GATE_FLAT) GATE_WRAPPER=$(GATE_WRAPPER) GATE_PAYLOAD_FP16=$(if $(BUILD_FP16),1,0) \
-		timeout $(GATE_ORDER_TIMEOUT) \
-		yosys -q -l $(GATE_ORDER_LOG) -c $(GATE_ORDER_SCRIPT) || { \
-		grep -s -E "^gate-order: |ERROR" $(GATE_ORDER_LOG) | tail -3; \
-		echo "FAIL gate-order, see $(GATE_ORDER_LOG)"; \
-		exit 1; }; \
-	sha256sum $(GATE_FLAT) $(GATE_WRAPPER) $(GATE_ORDER_SCRIPT) > $@; \
-	echo "gate-order: took $$(( $$(date +%s) - start )) s"
-
-gate-order: $(GATE_ORDER_PASS)
-	@echo "gate-order: passed on $(GATE_FLAT) with $(GATE_WRAPPER) ($(GATE_ORDER_PASS))"
-
-# Verilator: the top-level testbench around the netlist, with the observation points taken
-# from netlist nets
+# Verilator: the top-level testbench around the netlist, with the observation points read at
+# the probe units' ports
 $(GATE_SIM_BIN): $(GATE_FLAT) $(GATE_WRAPPER) $(GATE_WRAPPER_KEY) \
 		$(wildcard dv/top/*.sv dv/top/*.svh dv/top/tb.f) syn/fakeram_models.v | gate-flow-home
 	@mkdir -p $(GATE_SIM_DIR)
@@ -120,7 +95,7 @@ $(GATE_SIM_BIN): $(GATE_FLAT) $(GATE_WRAPPER) $(GATE_WRAPPER_KEY) \
 
 # GATE_TEST can name several tests, which run one after another on the same build. FP16 runs
 # have the output backpressure of the FP16 subset, except the targets.
-gate-sim: $(GATE_ORDER_PASS) $(GATE_SIM_BIN)
+gate-sim: $(GATE_SIM_BIN)
 	@failed=0; \
 	for test in $(GATE_TEST); do \
 		start=$$(date +%s); \

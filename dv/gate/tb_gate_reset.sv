@@ -24,7 +24,7 @@ module tb_gate_reset;
   // i_rst_n high, which edge 5 samples, and known in every cycle after that
   localparam int LOW_TO_CYCLE = RESET_EDGES;
 
-  localparam logic [APB_DATA_W-1:0] ID_RELEASE = 32'h4154_0104;
+  localparam logic [APB_DATA_W-1:0] ID_RELEASE = 32'h4154_0105;
   localparam int N_CONTROL = 14;
 
   logic clk = 1'b0;

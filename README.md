@@ -109,8 +109,7 @@ table in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the p
 | `make pnr` | Layout of each unit with the OpenROAD flow on ASAP7, then `make pnr-sta` and `make pnr-report` (needs `FLOW_HOME`, outside CI) |
 | `make pnr-sta` | OpenSTA timing of the assembled block: the top-level glue and every unit's routed netlist with its parasitics, at WC and BC |
 | `make pnr-report` | The layout table below from the flow's reports; `README=1` writes it into this file |
-| `make gate-sim` | The top-level smoke test in Verilator on the synthesized netlist, flattened by Yosys into the Liberty functions of its cells, scoreboard on (`GATE_TEST` picks other tests, `PAYLOAD_FP16=1` takes the FP16 build's netlist and testbench with the FP16 subset's output backpressure; needs `FLOW_HOME`, outside CI) |
-| `make gate-order` | Yosys `sat` proofs, on the flattened netlist that `make gate-sim` simulates, of the net order that its wrapper assumes for every rebuilt observation point. `make gate-sim` runs it first and stops when a proof fails or cannot run (needs `FLOW_HOME`, outside CI) |
+| `make gate-sim` | The top-level smoke test in Verilator on the synthesized netlist, mapped by Yosys into the Liberty functions of its cells, with the observation points read at unit ports and the scoreboard on (`GATE_TEST` picks other tests, `PAYLOAD_FP16=1` takes the FP16 build's netlist and testbench with the FP16 subset's output backpressure; needs `FLOW_HOME`, outside CI) |
 | `make gate-reset` | Icarus simulation of the netlist on the ASAP7 cell models from X through reset: every control output low from the first edge with `i_rst_n` low through the first cycle after reset and known after that, the hit ports among them, each TLAST low whenever its TVALID is, and the ID and CONFIG reads, CONFIG bit 0 matching the build (`PAYLOAD_FP16=1` for the FP16 build; needs `FLOW_HOME`, outside CI) |
 
 The test command is `make test`. `.ci/run` installs what is missing, runs lint, elab,
@@ -193,8 +192,8 @@ named test.
 | Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file, measured on release 1.2 | `make synth` |
 | Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | all thirteen on this release's RTL, FP32 build, and the FP16 build's four units whose RTL depends on the build (see "Layout") | `make pnr`, `make pnr PAYLOAD_FP16=1` |
 | Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | none. FP32 build: setup +235.2 ps at WC and +1,061.6 ps at BC, hold +57.9 ps at WC and +7.0 ps at BC, worst hold between units +33.2 ps at BC. FP16 build: setup +262.9 ps at WC and +1,066.1 ps at BC, hold +62.9 ps at WC and +9.7 ps at BC, worst hold between units +42.9 ps at BC | `make pnr-sta`, `make pnr-sta PAYLOAD_FP16=1` |
-| Netlist passes a top-level test | the smoke test | FP32 netlist: `smoke`, `random_traffic`, `treelet_corners` and `hit_stream`; FP16 netlist: `smoke`, `fp16_rounding_ports` and `fp16_round_trip` (seed 1), each after `make gate-order` proved the probe order on the same netlist | `make gate-sim` |
-| Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on this release's netlists of both builds (ID 0x4154_0104) | `make gate-reset` |
+| Netlist passes a top-level test | the smoke test | FP32 netlist: `smoke`, `random_traffic`, `treelet_corners`, `dirkey_corners` and six hit tests; FP16 netlist: `smoke`, `fp16_rounding_ports`, `fp16_round_trip` and `fp16_nan_rays` (seed 1) | `make gate-sim` |
+| Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlists of both builds (ID 0x4154_0105) | `make gate-reset` |
 | RTL line and branch coverage | 90% | 99.7% of lines (2,454 of 2,462), 99.0% of branches (979 of 989), over every test of both builds merged, with two exclusions (the empty X arm of each converter's check block, which Verilator cannot reach), every cover point hit (86, the seven rounding classes among them) | `make coverage` |
 | Mutants | every row killed or proved equivalent | 83 rows, 13 of them drawn on this release's new and changed lines of the converters, ath_ingest, ath_dispatch, ath_store and the register file, and rows 70, 72, 73, 76 and 78 gone with their lines: 77 killed, 6 proved equivalent, 4 by eqy (sat strategy at depth 10, and abc pdr on the direction key of row 64) and rows 66 and 82 by sby after `equiv_make` (see Known issues), none waived | `make mutants` |
 | Merge cell proofs at 4-bit keys | | sortedness, counted permutation and progress unbounded | `make formal` |
@@ -314,29 +313,35 @@ The FP16 build's units whose RTL depends on the build, each laid out on its own 
 | ath_regs | 18,402 | 0 | 2,483 | 42.8% | 0 | 0 | 262.9 | 691.1 | 0.0 | 104.3 | 40.1 | pass |
 <!-- pnr fp16 table end -->
 
-On this release the gate-level checks ran on the synthesized netlists of both builds
-(`GATE_NETLIST` set to the netlist of `make synth` on this RTL). `make gate-reset` (Icarus,
-ASAP7 cell models, every flip-flop starting at X) passes on both: every control output,
-the hit ports' among them, is low from the first edge with `i_rst_n` low through the first
-cycle after reset and known from then on, each TLAST is low whenever its TVALID is, the ID
-register reads 0x4154_0104 and CONFIG bit 0 matches the build. `make gate-order` proves
-with Yosys `sat` on the flattened FP32 netlist that every observation point the gate-level
-wrapper rebuilds reads the right nets in the right order (21 relations, 557 s with the
-current script). A copy of the wrapper with the bits of `free_count` reversed fails it on
-that relation, as it must. In the FP16 build the wrapper reads the key pipeline's input
-floats in binary16 from the input unit's output stage, because exponent bits 5 and 6 of a
-widened binary16 value are always equal and could not be told apart on the netlist. It
-widens them with the testbench model and compares the netlist's own widened floats with
-the result in every cycle. The FP16 proof places every bit of those binary16 lanes (1,226 s
-beside other runs, with `GATE_ORDER_TIMEOUT=3600`; a run with the default 1,800 s limit
-under heavier load was cut off and failed), and a copy of the wrapper with one lane's bits
-reversed fails it. A passed proof leaves `order.pass` in the build's gate folder, and
-`make gate-sim` reuses it until the netlist, the kept nets, the wrapper or
-`dv/gate/gate_order.tcl` changes. `make gate-sim` passes on seed 1 with `smoke`,
-`random_traffic`, `treelet_corners` and `hit_stream` on the FP32 netlist (`smoke` and
-`hit_stream` with the current wrapper and script, the other two with the ones before),
-and with `smoke`, `fp16_rounding_ports`, `fp16_round_trip` and `fp16_nan_rays` on the FP16
-netlist (`PAYLOAD_FP16=1`). No other top-level test was run on a netlist of this release.
+The gate-level checks ran on the netlists of both builds from the flow's synthesis step.
+`make gate-reset` (Icarus, ASAP7 cell models, every flip-flop starting at X) passes on
+both: every control output, the hit ports' among them, is low from the first edge with
+`i_rst_n` low through the first cycle after reset and known from then on, each TLAST is low
+whenever its TVALID is, the ID register reads 0x4154_0105 and CONFIG bit 0 matches the
+build.
+
+The gate-level testbench reads every observation point of the specification at a port of a
+unit that drives or takes it (`dv/gate/tb_gate_rsu.sv`). For example `kg_in_data` is the
+key generator's `i_data` and `free_slot` is dispatch's `o_free_slot`. The units it reads
+(ath_ingest, ath_keygen, ath_batch, ath_dispatch, ath_hit_gather and ath_hit_drain) stay
+modules of their own in the block's netlist, and a module's ports keep their names and the
+bit order of their declaration through synthesis, so no net has to be placed by hand and
+the order needs no proof. Yosys maps the cells to their Liberty functions without
+flattening these modules. The mapping step stops if one of the units is missing, and the
+wrapper stops on a port whose width is not the testbench type's. The three per-context
+points (`occupancy`, `hits_held` and `ctx_state`) are unpacked arrays, which the front end
+flattens into one port vector with context 0 in the top bits. A copy of the wrapper with
+the contexts of all three reversed stops `smoke` at its first context state check. The FP16
+build's key generator takes the widened floats on `i_data` as in the RTL, so both builds
+share the wrapper.
+
+`make gate-sim` passes on seed 1 with `smoke`, `random_traffic`, `treelet_corners`,
+`dirkey_corners`, `hit_one_key`, `hit_stream`, `hit_disable`, `hit_abort_save`,
+`hit_state_edge` and `hit_ray_mixed` on the FP32 netlist, and with `smoke`,
+`fp16_rounding_ports`, `fp16_round_trip` and `fp16_nan_rays` on the FP16 netlist
+(`PAYLOAD_FP16=1`). On a machine shared with layout flows the mapping took about 80 s, the
+Verilator build 6 to 10 minutes and `random_traffic` 80 to 154 s. No other top-level test
+was run on these netlists.
 
 ## Known issues
 
@@ -363,7 +368,7 @@ netlist (`PAYLOAD_FP16=1`). No other top-level test was run on a netlist of this
   each), and the test allows at most four of its 24.
 - Verilator runs the ASAP7 flip-flop cell models wrongly (some flip-flops take the value
   their D input gets at the same edge), so `make gate-sim` simulates the netlist as the
-  Liberty functions of its cells, flattened by Yosys. `make gate-reset` runs the cell
+  Liberty functions of its cells, mapped by Yosys. `make gate-reset` runs the cell
   models themselves in Icarus.
 - Storage is 384.4 bits per slot, 24.4 above the specification's limit of 360, because
   the hit path adds 26.1 bits per slot (53,459 bits, mostly the 256-record hit store,
@@ -377,16 +382,14 @@ netlist (`PAYLOAD_FP16=1`). No other top-level test was run on a netlist of this
   nearly every batch is handed over by BINS at 40 to 60 hits, and each hand-over costs up
   to two input cycles in the gather and a batch switch of five cycles in the drain.
 - `make gate-sim` runs a list of top-level tests on one seed (see "Layout"), not the whole
-  suite. `make gate-order` proves the wrapper's probe order by patterns on the netlist:
-  the Morton bits of `sorted_data` are not checked bit by bit, its batch-last bit is only
-  held at 1, the slot fields are checked only against each other (the key pipeline's input
-  against its output, the sorted and bypass elements against the freed slot), and the
-  marker and NaN bits of the key pipeline are only held constant. `dv/gate/gate_order.tcl`
-  is about 600 lines, long for a script. The proof takes 10 to 14 minutes and 3.3 GB on a
-  quiet machine, and beside layout flows it took 20 to 33 minutes and 4.5 GB, which can pass
-  the default limit of `GATE_ORDER_TIMEOUT` (1,800 s). The FP16 wrapper's comparison of the
-  netlist's widened floats with its own widening has not been shown to fire on a broken
-  wrapper.
+  suite. Its testbench needs ath_ingest, ath_keygen, ath_batch and ath_dispatch to stay
+  modules in the block's netlist, which the flow does because each is above the platform's
+  minimum keep size. Naming ath_ingest and ath_dispatch in `SYNTH_KEEP_MODULES` as well
+  flattens their own submodules (the free list, the quota unit and the beat buffer) into
+  them, and `make gate-reset` on that netlist found `o_pkt_tvalid` and `o_pkt_tlast` at X
+  from cycle 6 and `o_axi_awvalid` and `o_axi_wvalid` from cycles 11 and 12. So whether
+  every control output leaves reset known in Icarus depends on how the netlist is
+  structured. The cause was not traced.
 - Mutant rows 66 and 82 are proved equivalent with sby after Yosys `equiv_make`
   (`dv/mutants/sby.txt`), not with eqy like the other four. Row 66 is proved through a
   harness that holds DIR_BITS of every context in 1 to 5, as the register file does. That
