@@ -48,8 +48,8 @@ formal-task-%:
 	status=$$(head -1 $$work/status 2>/dev/null | cut -d' ' -f1); \
 	echo "$$file $$task: $${status:-NO_STATUS} in $$(( $$(date +%s) - start )) s" | tee $$work.result
 
-# Fails unless every task passed
-formal: $(FORMAL_TARGETS)
+# Fails unless every task passed and every simulation twin of the properties ran clean
+formal: $(FORMAL_TARGETS) formal-sim
 	@failed=0; \
 	for t in $(subst /,_,$(FORMAL_TASKS)); do \
 	  line=$$(cat $(FORMAL_DIR)/$$t.result 2>/dev/null); \
