@@ -16,7 +16,8 @@ tb_hit_sink #(.SKEW(SKEW)) u_hit_sink (
     .tready(hitpkt_tready),
     .tdata (hitpkt_tdata),
     .tuser (hitpkt_tuser),
-    .tlast (hitpkt_tlast)
+    .tlast (hitpkt_tlast),
+    .tdest (hitpkt_tdest)
 );
 
 tb_hit_scoreboard u_hit_scoreboard (
@@ -31,6 +32,7 @@ tb_hit_scoreboard u_hit_scoreboard (
     .hitpkt_tdata      (hitpkt_tdata),
     .hitpkt_tuser      (hitpkt_tuser),
     .hitpkt_tlast      (hitpkt_tlast),
+    .hitpkt_tdest      (hitpkt_tdest),
     .psel              (psel),
     .penable           (penable),
     .pwrite            (pwrite),

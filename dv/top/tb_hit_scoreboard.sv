@@ -17,6 +17,7 @@ module tb_hit_scoreboard
     input logic [ HIT_DATA_W-1:0] hitpkt_tdata,
     input logic [ HIT_USER_W-1:0] hitpkt_tuser,
     input logic                   hitpkt_tlast,
+    input logic                   hitpkt_tdest,
     // APB
     input logic                   psel,
     input logic                   penable,
@@ -74,6 +75,7 @@ module tb_hit_scoreboard
     bit left_block;
     bit drain_drop;
     longint take_cycle;
+    bit dest;
   } hit_t;
 
   // One cycle as seen at the ports and the observation points
@@ -87,6 +89,7 @@ module tb_hit_scoreboard
     bit out_fire;
     hit_rec_t out_rec;
     bit out_last;
+    bit out_dest;
     bit out_stall;
     bit close;
     logic [2:0] close_cause;
@@ -580,6 +583,7 @@ module tb_hit_scoreboard
           $fatal(1, "hit scoreboard: the drain takes ray ID 0x%04h of context %0d at cycle %0d, expected %s",
                  now.take_rec.user.ray_id, now.take_rec.user.ctx, now.cycle, hit_text(seq));
         hits[seq].take_cycle = now.cycle;
+        hits[seq].dest = tb_top.u_scoreboard.port_at(hits[seq].ctx, now.cycle);
         if (taken_for_output(seq)) begin
           decided++;
           if (decided > DRAIN_HOLD)
@@ -677,6 +681,9 @@ module tb_hit_scoreboard
       lag = now.cycle - hits[next].take_cycle;
       tlast_lag[lag > 7 ? 7 : lag]++;
     end
+    if (now.out_dest !== hits[seq].dest)
+      $fatal(1, "hit scoreboard: %s left at cycle %0d with TDEST %0d, its context had PORT %0d when the drain took it at cycle %0d",
+             hit_text(seq), now.cycle, now.out_dest, hits[seq].dest, hits[seq].take_cycle);
     if (now.out_last !== expect_last)
       $fatal(1, "hit scoreboard: %s left at cycle %0d with TLAST %0d, expected %0d (packet length %0d)",
              hit_text(seq), now.cycle, now.out_last, expect_last, batch.packet_length);
@@ -928,6 +935,7 @@ module tb_hit_scoreboard
         sample.out_fire = hitpkt_tvalid === 1'b1 && hitpkt_tready === 1'b1;
         sample.out_rec = {hitpkt_tuser, hitpkt_tdata};
         sample.out_last = hitpkt_tlast;
+        sample.out_dest = hitpkt_tdest;
         sample.out_stall = hitpkt_tvalid === 1'b1 && hitpkt_tready !== 1'b1;
         sample.close = ev_hit_close === 1'b1;
         // A store read returns in the next cycle, in which the drain takes the hit

@@ -12,7 +12,8 @@ module tb_hit_sink
     output logic                  tready,
     input  logic [HIT_DATA_W-1:0] tdata,
     input  logic [HIT_USER_W-1:0] tuser,
-    input  logic                  tlast
+    input  logic                  tlast,
+    input  logic                  tdest
 );
 
   typedef enum int {
@@ -35,6 +36,7 @@ module tb_hit_sink
   longint last_beat_cycle = 0;
   hit_rec_t received[$];
   bit received_last[$];
+  bit received_dest[$];
 
   task automatic stall(input longint cycles);
     stall_left = cycles;
@@ -64,6 +66,7 @@ module tb_hit_sink
   logic [HIT_DATA_W-1:0] held_data;
   logic [HIT_USER_W-1:0] held_user;
   logic held_last;
+  logic held_dest;
   bit fire;
   bit reset_seen = 0;
 
@@ -76,10 +79,11 @@ module tb_hit_sink
         if (held) begin
           if (tvalid !== 1'b1)
             $fatal(1, "hit sink: o_hitpkt_tvalid dropped before its transfer at cycle %0d", cycle);
-          if (tdata !== held_data || tuser !== held_user || tlast !== held_last)
+          if (tdata !== held_data || tuser !== held_user || tlast !== held_last ||
+              tdest !== held_dest)
             $fatal(1, "hit sink: hit packet beat changed while stalled at cycle %0d", cycle);
         end
-        if (tvalid === 1'b1 && $isunknown({tdata, tuser, tlast}))
+        if (tvalid === 1'b1 && $isunknown({tdata, tuser, tlast, tdest}))
           $fatal(1, "hit sink: X on hit packet beat at cycle %0d", cycle);
       end
       if (reset_seen && tvalid !== 1'b1 && tlast !== 1'b0)
@@ -90,11 +94,13 @@ module tb_hit_sink
       held_data = tdata;
       held_user = tuser;
       held_last = tlast;
+      held_dest = tdest;
       @(posedge clk);
       #(SKEW);
       if (fire) begin
         received.push_back({held_user, held_data});
         received_last.push_back(held_last);
+        received_dest.push_back(held_dest);
         beats++;
         if (held_last) packets++;
         last_beat_cycle = cycle;

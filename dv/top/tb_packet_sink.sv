@@ -12,7 +12,8 @@ module tb_packet_sink
     output logic               tready,
     input  logic [TDATA_W-1:0] tdata,
     input  logic [TUSER_W-1:0] tuser,
-    input  logic               tlast
+    input  logic               tlast,
+    input  logic               tdest
 );
 
   typedef enum int {
@@ -30,6 +31,7 @@ module tb_packet_sink
   longint last_beat_cycle = 0;
   payload_t received[$];
   bit received_last[$];
+  bit received_dest[$];
 
   // Stall for a number of cycles, then return to the current mode
   task automatic stall(input longint cycles);
@@ -74,6 +76,7 @@ module tb_packet_sink
   logic [TDATA_W-1:0] held_data;
   logic [TUSER_W-1:0] held_user;
   logic held_last;
+  logic held_dest;
   bit fire;
 
   initial begin
@@ -85,10 +88,11 @@ module tb_packet_sink
         if (held) begin
           if (tvalid !== 1'b1)
             $fatal(1, "sink: o_pkt_tvalid dropped before its transfer at cycle %0d", cycle);
-          if (tdata !== held_data || tuser !== held_user || tlast !== held_last)
+          if (tdata !== held_data || tuser !== held_user || tlast !== held_last ||
+              tdest !== held_dest)
             $fatal(1, "sink: packet beat changed while stalled at cycle %0d", cycle);
         end
-        if (tvalid === 1'b1 && $isunknown({tdata, tuser, tlast}))
+        if (tvalid === 1'b1 && $isunknown({tdata, tuser, tlast, tdest}))
           $fatal(1, "sink: X on packet beat at cycle %0d", cycle);
       end
       fire = (tvalid === 1'b1) && (tready === 1'b1) && (rst_n === 1'b1);
@@ -96,11 +100,13 @@ module tb_packet_sink
       held_data = tdata;
       held_user = tuser;
       held_last = tlast;
+      held_dest = tdest;
       @(posedge clk);
       #(SKEW);
       if (fire) begin
         received.push_back({held_user, held_data});
         received_last.push_back(held_last);
+        received_dest.push_back(held_dest);
         beats++;
         last_beat_cycle = cycle;
       end

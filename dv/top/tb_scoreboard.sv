@@ -14,12 +14,18 @@ module tb_scoreboard
     input logic                  ray_tready,
     input logic [   TDATA_W-1:0] ray_tdata,
     input logic [   TUSER_W-1:0] ray_tuser,
+    // second ray input
+    input logic                  ray1_tvalid,
+    input logic                  ray1_tready,
+    input logic [   TDATA_W-1:0] ray1_tdata,
+    input logic [   TUSER_W-1:0] ray1_tuser,
     // packet output
     input logic                  pkt_tvalid,
     input logic                  pkt_tready,
     input logic [   TDATA_W-1:0] pkt_tdata,
     input logic [   TUSER_W-1:0] pkt_tuser,
     input logic                  pkt_tlast,
+    input logic                  pkt_tdest,
     // APB
     input logic                  psel,
     input logic                  penable,
@@ -81,8 +87,8 @@ module tb_scoreboard
     input logic [           1:0] rresp
 );
 
-  // ID of release 1.4 in both builds
-  localparam logic [31:0] ID_READ = 32'h4154_0104;
+  // ID of release 1.5 in both builds
+  localparam logic [31:0] ID_READ = 32'h4154_0105;
 
   localparam int unsigned DRAIN_BOUND = 3500;
   localparam int unsigned BYPASS_SHARE_GAP = 48;
@@ -117,6 +123,9 @@ module tb_scoreboard
     // Restore run and record index of a restored ray, -1 for a stream ray
     int restore_run;
     int record;
+    // Ray input it came from, -1 for a restored record, and TDEST at its fate decision
+    int source;
+    bit dest;
     // Slot, decision at the input head, hand-over to the key pipeline
     int slot;
     longint head_cycle;
@@ -163,8 +172,26 @@ module tb_scoreboard
   typedef struct {
     payload_t payload;
     bit last;
+    bit dest;
     longint cycle;
   } beat_t;
+
+  typedef struct {
+    longint cycle;
+    bit value;
+  } port_change_t;
+
+  // A move at the heads as the events show it, placed on a head once the model can tell which
+  typedef struct {
+    longint cycle;
+    bit admitted;
+    bit restored;
+  } head_event_t;
+
+  // Heads in the round robin's cyclic order, after the two inputs
+  localparam int HEAD_RESTORE = 2;
+  localparam int HEAD_MARKER = 3;
+  localparam int N_HEADS = 4;
 
   typedef struct {
     longint cycle;
@@ -186,6 +213,8 @@ module tb_scoreboard
   grid_t grid[N_CTX];
   treelet_table_t tree;
   bit bypass[N_CTX];
+  bit port[N_CTX];
+  port_change_t port_history[N_CTX][$];
   logic [COUNT_W-1:0] quota_min[N_CTX];
   logic [COUNT_W-1:0] quota_max[N_CTX];
   // A quota write decoded in cycle d governs slot grants from d + 2, which show in the
@@ -211,7 +240,7 @@ module tb_scoreboard
   // output has not yet passed
   ray_t rays[$];
   int id_map[int][$];
-  int waiting_stream[$];
+  int waiting_input[N_RAY_INPUTS][$];
   int waiting_restore[$];
   int to_keygen[$];
   int in_keypipe[$];
@@ -219,6 +248,16 @@ module tb_scoreboard
   int in_bypass[$];
   int bypass_taken[$];
   int slot_owner[int];
+  head_event_t head_events[$];
+  kg_in_t kg_rays[$];
+  longint kg_ray_cycles[$];
+  int last_winner;
+  longint last_move_cycle;
+  // Moves told apart by the key pipeline, and moves checked against the round robin
+  longint placed_by_key = 0;
+  longint order_checks = 0;
+  longint flush_commands[$];
+  longint marker_commands[N_CTX][$];
   longint marker_cycle[N_CTX];
   longint command_cycle[N_CTX];
   expected_t expected_sorted[$];
@@ -243,6 +282,9 @@ module tb_scoreboard
   longint count_in, count_out, count_packets, count_full, count_dropped, count_nan;
   longint count_discarded, count_dispatch_dropped;
   longint count_in_stall, count_out_stall;
+  longint count_in1, count_in1_stall, count_wrong_port;
+  longint counters_cleared = -1;
+  int counter_slack;
   longint count_close[5];
   longint count_saved, count_restored;
 
@@ -360,6 +402,9 @@ module tb_scoreboard
       grid[c].mode = KEY_ORIGIN;
       grid[c].dir_bits = 3;
       bypass[c] = 0;
+      port[c] = 0;
+      port_history[c].delete();
+      marker_commands[c].delete();
       quota_min[c] = QUOTA_MIN_RESET;
       quota_max[c] = QUOTA_MAX_RESET;
       quota_min_old[c] = QUOTA_MIN_RESET;
@@ -370,7 +415,13 @@ module tb_scoreboard
     end
     rays.delete();
     id_map.delete();
-    waiting_stream.delete();
+    foreach (waiting_input[i]) waiting_input[i].delete();
+    head_events.delete();
+    kg_rays.delete();
+    kg_ray_cycles.delete();
+    last_winner = HEAD_MARKER;
+    last_move_cycle = -10;
+    flush_commands.delete();
     waiting_restore.delete();
     to_keygen.delete();
     in_keypipe.delete();
@@ -433,13 +484,17 @@ module tb_scoreboard
     count_nan = 0;
     count_in_stall = 0;
     count_out_stall = 0;
+    count_in1 = 0;
+    count_in1_stall = 0;
+    count_wrong_port = 0;
     for (int i = 0; i < 5; i++) count_close[i] = 0;
     count_saved = 0;
     count_restored = 0;
   endfunction
 
   function automatic bit ray_counter(input logic [APB_ADDR_W-1:0] a);
-    return a >= REG_CNT_RAYS_IN && a <= REG_CNT_RAYS_RESTORED && a[1:0] == 0;
+    return (a >= REG_CNT_RAYS_IN && a <= REG_CNT_RAYS_RESTORED && a[1:0] == 0) ||
+           a == REG_CNT_RAYS_IN1 || a == REG_CNT_IN1_STALL;
   endfunction
 
   function automatic longint counter_count(input logic [APB_ADDR_W-1:0] a);
@@ -458,6 +513,8 @@ module tb_scoreboard
       REG_CNT_IN_STALL: return count_in_stall;
       REG_CNT_OUT_STALL: return count_out_stall;
       REG_CNT_RAYS_SAVED: return count_saved;
+      REG_CNT_RAYS_IN1: return count_in1;
+      REG_CNT_IN1_STALL: return count_in1_stall;
       default: return count_restored;
     endcase
   endfunction
@@ -512,6 +569,14 @@ module tb_scoreboard
     endcase
   endfunction
 
+  // PORT of a context in a cycle: a write decoded in cycle d is used from d + 1
+  function automatic bit port_at(input int c, input longint when);
+    bit result;
+    result = 0;
+    foreach (port_history[c][i]) if (port_history[c][i].cycle <= when) result = port_history[c][i].value;
+    return result;
+  endfunction
+
   function automatic bit discards(input int seq, input longint when);
     ctx_state_e now;
     now = state_at(int'(rays[seq].payload.user.ctx), when);
@@ -548,6 +613,10 @@ module tb_scoreboard
       if (rays[to_keygen[i]].payload.user.ctx == c)
         $fatal(1, "scoreboard: context %0d completed at cycle %0d while %s waits for the key pipeline",
                c, when, ray_text(to_keygen[i]));
+    foreach (kg_rays[i])
+      if (kg_rays[i].ctx == c)
+        $fatal(1, "scoreboard: context %0d completed at cycle %0d while its ray entered the key pipeline at cycle %0d",
+               c, when, kg_ray_cycles[i]);
 
     // A stopped restore ends with the abort. Records it had not handed to the input were
     // discarded in the reader's buffer, which is not a drop.
@@ -569,6 +638,12 @@ module tb_scoreboard
       restore_records_known = 1;
     end
     set_state(c, CTX_DISABLED, when);
+  endfunction
+
+  // The PORT a test has just written or seen refused
+  function automatic void port_written(input int c, input bit value);
+    if (port[c] != value)
+      $fatal(1, "model: context %0d has PORT %0d, the test expects %0d", c, port[c], value);
   endfunction
 
   // Software saw ABORT_DONE for context c, which the state observation point showed first
@@ -601,7 +676,8 @@ module tb_scoreboard
       return 1;
       default: ;
     endcase
-    if (a >= REG_CNT_RAYS_IN && a <= REG_CNT_RAYS_RESTORED) begin
+    if ((a >= REG_CNT_RAYS_IN && a <= REG_CNT_RAYS_RESTORED) || a == REG_CNT_RAYS_IN1 ||
+        a == REG_CNT_IN1_STALL) begin
       read_only = 1;
       return 1;
     end
@@ -654,7 +730,7 @@ module tb_scoreboard
       return a[2] ? tree.high_word[tree_entry(a)] & TREE_HI_MASK : tree.low_word[tree_entry(a)];
     c = (a - REG_CTX_BASE) / REG_CTX_STRIDE;
     case (a[4:0])
-      5'h00: return {26'd0, 2'(state[c]), 3'd0, bypass[c]};
+      5'h00: return {26'd0, 2'(state[c]), 2'd0, port[c], bypass[c]};
       5'h04: return 32'(unsigned'(grid[c].exponent));
       5'h08: return 32'(unsigned'(grid[c].base[0]));
       5'h0C: return 32'(unsigned'(grid[c].base[1]));
@@ -710,7 +786,10 @@ module tb_scoreboard
     end
 
     if (a == REG_CTRL) begin
-      if (strb[0] && data[0]) clear_counters();
+      if (strb[0] && data[0]) begin
+        clear_counters();
+        counters_cleared = when;
+      end
       return 0;
     end
     if (a == REG_CMD) begin
@@ -731,16 +810,20 @@ module tb_scoreboard
         if (state[target] == CTX_ACTIVE && !(restore_busy && restore_ctx == target)) begin
           set_state(target, CTX_DISABLED, when + 2);
         end else if (state[target] != CTX_DISABLED) cmd_errors++;
-        4'd3, 4'd7: ;  // FLUSH and HIT_FLUSH change no state
+        4'd3: flush_commands.push_back(when);
+        4'd7: ;
         4'd4:
         if (state[target] == CTX_ACTIVE) begin
+          marker_commands[target].push_back(when);
           set_state(target, CTX_ABORTING, when + 2);
           abort_from_save[target] = 0;
           if (restore_busy && restore_ctx == target && !restore_stopped) stop_restore(when);
         end else if (state[target] != CTX_ABORTING) cmd_errors++;
         4'd5:
-        if (state[target] == CTX_ACTIVE && !save_busy && !(restore_busy && restore_ctx == target))
+        if (state[target] == CTX_ACTIVE && !save_busy && !(restore_busy && restore_ctx == target)) begin
+          marker_commands[target].push_back(when);
           start_save(target, when);
+        end
         else cmd_errors++;
         4'd6:
         if (state[target] == CTX_ACTIVE && !restore_busy) start_restore(target, when);
@@ -824,6 +907,19 @@ module tb_scoreboard
     if (a[4:0] inside {5'h04, 5'h08, 5'h0C, 5'h10} && grid[c].mode == KEY_TREELET &&
         !context_idle(c, when))
       return 1;
+
+    // A PORT change needs the context DISABLED with no slot and no hit in the decode cycle,
+    // and a refused write keeps BYPASS too
+    if (a[4:0] == 5'h00 && value[CTX_CFG_PORT_BIT] != port[c]) begin
+      if (!context_idle(c, when) || tb_top.u_dut.hits_held[c] != 0) return 1;
+      begin
+        port_change_t change;
+        change.cycle = when + 1;
+        change.value = value[CTX_CFG_PORT_BIT];
+        port_history[c].push_back(change);
+      end
+      port[c] = value[CTX_CFG_PORT_BIT];
+    end
 
     case (a[4:0])
       5'h00: bypass[c] = value[0];
@@ -927,7 +1023,8 @@ module tb_scoreboard
 
   // Input side
 
-  function automatic void ray_accepted(input payload_t payload, input longint when);
+  function automatic void ray_accepted(input payload_t payload, input int source,
+                                       input longint when);
     ray_t ray;
     int c;
     c = payload.user.ctx;
@@ -945,6 +1042,8 @@ module tb_scoreboard
     ray.done = 0;
     ray.restore_run = -1;
     ray.record = -1;
+    ray.source = source;
+    ray.dest = 0;
     ray.slot = -1;
     ray.head_cycle = -1;
     ray.key_cycle = -1;
@@ -957,7 +1056,7 @@ module tb_scoreboard
     rays.push_back(ray);
     if (first_accept_cycle < 0) first_accept_cycle = when;
     id_map[int'(payload.user.ray_id)].push_back(rays.size() - 1);
-    waiting_stream.push_back(rays.size() - 1);
+    waiting_input[source].push_back(rays.size() - 1);
   endfunction
 
   // CNT_RAYS_DROPPED counts both kinds, which the model keeps apart
@@ -971,54 +1070,163 @@ module tb_scoreboard
     count_dispatch_dropped++;
   endfunction
 
-  // The ray a discard at the input head takes: the front stream ray or the front record,
-  // whichever its context's state discards. Should both be discarded, the one offered first
-  // is taken, and the other one follows.
-  function automatic int discarded_front(input longint when);
-    bit stream_front, restore_front;
-    stream_front = waiting_stream.size() != 0 && discards(waiting_stream[0], when);
-    restore_front = waiting_restore.size() != 0 && discards(waiting_restore[0], when);
-    if (stream_front && restore_front)
-      return rays[waiting_restore[0]].accept_cycle < rays[waiting_stream[0]].accept_cycle ?
-          waiting_restore.pop_front() : waiting_stream.pop_front();
-    if (stream_front) return waiting_stream.pop_front();
-    if (restore_front) return waiting_restore.pop_front();
-    $fatal(1, "scoreboard: a ray is discarded at the input head at cycle %0d, but the context of no waiting ray discards it",
-           when);
-    return -1;
+  // The ray waiting at a head in a cycle, or -1. A ray accepted in cycle t is at its head
+  // from t + 1 on.
+  function automatic int head_front(input int head, input longint when);
+    int seq;
+    seq = -1;
+    if (head < N_RAY_INPUTS) begin
+      if (waiting_input[head].size() != 0) seq = waiting_input[head][0];
+    end else if (head == HEAD_RESTORE && waiting_restore.size() != 0) begin
+      seq = waiting_restore[0];
+    end
+    if (seq >= 0 && rays[seq].accept_cycle >= when) seq = -1;
+    return seq;
   endfunction
 
-  // Admission or discard at the input head, counted in its cycle
+  function automatic bit wrong_port(input int seq, input int head, input longint when);
+    return head < N_RAY_INPUTS && port_at(int'(rays[seq].payload.user.ctx), when) != head;
+  endfunction
+
+  function automatic bit discarded_at(input int seq, input int head, input longint when);
+    return discards(seq, when) || wrong_port(seq, head, when);
+  endfunction
+
+  // Admission or discard at the heads, counted in its cycle. Which input a stream ray came
+  // from is not an event of its own, so with both inputs able to move the decision waits for
+  // the ray to show at the key pipeline's input.
   function automatic void head_decision(input bit admitted, input bit restored, input longint when);
-    int seq;
-    ctx_state_e now;
+    head_event_t decision;
+    decision.cycle = when;
+    decision.admitted = admitted;
+    decision.restored = restored;
     if (admitted) begin
-      if (restored ? waiting_restore.size() == 0 : waiting_stream.size() == 0)
-        $fatal(1, "scoreboard: a %s takes a slot at cycle %0d, but none waits at the input",
-               restored ? "restored record" : "stream ray", when);
-      seq = restored ? waiting_restore.pop_front() : waiting_stream.pop_front();
+      count_in++;
+      if (restored) count_restored++;
     end else begin
-      seq = discarded_front(when);
+      input_discard();
     end
-    if (rays[seq].accept_cycle >= when)
-      $fatal(1, "scoreboard: %s reached the input head at cycle %0d, in its own handshake cycle",
-             ray_text(seq), when);
+    head_events.push_back(decision);
+    place_decisions();
+  endfunction
+
+  // Stream admissions not yet placed on an input
+  function automatic int unplaced_admissions();
+    int count;
+    count = 0;
+    foreach (head_events[i]) if (head_events[i].admitted && !head_events[i].restored) count++;
+    return count;
+  endfunction
+
+  function automatic bit kg_matches(input kg_in_t item, input int seq);
+    return int'(item.ctx) == int'(rays[seq].payload.user.ctx) && item.nan === rays[seq].nan &&
+        item.origin_x === lane(seq, LANE_ORIGIN_X) && item.origin_y === lane(seq, LANE_ORIGIN_Y) &&
+        item.origin_z === lane(seq, LANE_ORIGIN_Z) && item.dir_x === lane(seq, LANE_DIR_X) &&
+        item.dir_y === lane(seq, LANE_DIR_Y) && item.dir_z === lane(seq, LANE_DIR_Z);
+  endfunction
+
+  function automatic string head_name(input int head);
+    case (head)
+      0: return "input 0";
+      1: return "input 1";
+      HEAD_RESTORE: return "the restore head";
+      default: return "the marker head";
+    endcase
+  endfunction
+
+  // Place the decisions on heads, in order, as far as the model can tell them apart
+  function automatic void place_decisions();
+    while (head_events.size() != 0) begin
+      head_event_t decision;
+      int winner, seq;
+      int candidates[$];
+      decision = head_events[0];
+      candidates.delete();
+      winner = -1;
+
+      // Heads that could have made this move, in round-robin order after the last winner
+      for (int k = 1; k <= N_HEADS; k++) begin
+        int head, front;
+        head = (last_winner + k) % N_HEADS;
+        if (head == HEAD_MARKER) continue;
+        if (decision.admitted && decision.restored != (head == HEAD_RESTORE)) continue;
+        front = head_front(head, decision.cycle);
+        if (front < 0) continue;
+        if (discarded_at(front, head, decision.cycle) == decision.admitted) continue;
+        candidates.push_back(head);
+      end
+      if (candidates.size() == 0)
+        $fatal(1, "scoreboard: a ray is %s at the heads at cycle %0d, but no head holds a ray that the model %s then (input 0 holds %0d rays, input 1 %0d, restore %0d)",
+               decision.admitted ? (decision.restored ? "admitted from the restore head" : "admitted") : "discarded",
+               decision.cycle, decision.admitted ? "admits" : "discards", waiting_input[0].size(),
+               waiting_input[1].size(), waiting_restore.size());
+
+      // A discard can always move, so the first one in round-robin order wins. Two inputs
+      // that can both admit are told apart by the ray that enters the key pipeline.
+      if (!decision.admitted || candidates.size() == 1) begin
+        winner = candidates[0];
+      end else begin
+        kg_in_t item;
+        if (kg_rays.size() <= to_keygen.size()) break;
+        item = kg_rays[to_keygen.size()];
+        foreach (candidates[i])
+          if (winner < 0 && kg_matches(item, head_front(candidates[i], decision.cycle)))
+            winner = candidates[i];
+        placed_by_key++;
+        if (winner < 0)
+          $fatal(1, "scoreboard: the key pipeline takes a ray of context %0d at cycle %0d that is the head of neither input, %s or %s",
+                 item.ctx, kg_ray_cycles[to_keygen.size()],
+                 ray_text(head_front(candidates[0], decision.cycle)),
+                 ray_text(head_front(candidates[1], decision.cycle)));
+      end
+
+      // With a move in the cycle before, the round robin's pointer is known, and no head ahead
+      // of the winner may hold a ray to discard
+      if (last_move_cycle == decision.cycle - 1) order_checks++;
+      if (last_move_cycle == decision.cycle - 1)
+        for (int k = 1; k < N_HEADS; k++) begin
+          int head, front;
+          head = (last_winner + k) % N_HEADS;
+          if (head == winner) break;
+          // A record may wait in the reader until the restore head is free, so only inputs
+          if (head >= N_RAY_INPUTS) continue;
+          front = head_front(head, decision.cycle);
+          if (front >= 0 && discarded_at(front, head, decision.cycle))
+            $fatal(1, "scoreboard: %s moved at cycle %0d while %s at %s waited to be discarded, which comes first in the round robin",
+                   head_name(winner), decision.cycle, ray_text(front), head_name(head));
+        end
+
+      seq = head_front(winner, decision.cycle);
+      if (winner == HEAD_RESTORE) void'(waiting_restore.pop_front());
+      else void'(waiting_input[winner].pop_front());
+      move_ray(seq, winner, decision.admitted, decision.cycle);
+      last_winner = winner;
+      last_move_cycle = decision.cycle;
+      void'(head_events.pop_front());
+    end
+  endfunction
+
+  function automatic void move_ray(input int seq, input int head, input bit admitted,
+                                   input longint when);
+    ctx_state_e now;
+    bit counted;
     now = state_at(int'(rays[seq].payload.user.ctx), when);
-    if (admitted != (now == CTX_ACTIVE || now == CTX_SAVING))
-      $fatal(1, "scoreboard: %s was %s at the input head at cycle %0d while its context was %s",
-             ray_text(seq), admitted ? "admitted" : "discarded", when, now.name());
+    counted = when > counters_cleared;
+    if (admitted != ((now == CTX_ACTIVE || now == CTX_SAVING) && !wrong_port(seq, head, when)))
+      $fatal(1, "scoreboard: %s was %s at %s at cycle %0d while its context was %s with PORT %0d",
+             ray_text(seq), admitted ? "admitted" : "discarded", head_name(head), when, now.name(),
+             port_at(int'(rays[seq].payload.user.ctx), when));
     rays[seq].head_cycle = when;
     if (rays[seq].restored && rays[seq].restore_run == restore_run) restore_taken++;
     if (admitted) begin
       rays[seq].admission = ADMIT;
-      count_in++;
-      if (rays[seq].nan) count_nan++;
-      if (restored) count_restored++;
+      if (rays[seq].nan && counted) count_nan++;
+      if (head == 1 && counted) count_in1++;
       to_keygen.push_back(seq);
     end else begin
+      if (wrong_port(seq, head, when) && counted) count_wrong_port++;
       rays[seq].admission = DISCARD;
       rays[seq].done = 1;
-      input_discard();
       forget_id(seq);
     end
   endfunction
@@ -1027,22 +1235,60 @@ module tb_scoreboard
     return rays[seq].payload.data[FLOAT_W*index+:FLOAT_W];
   endfunction
 
-  // Hand-over to the key pipeline, where a ray takes the exponent and bases of this cycle
+  // Hand-over to the key pipeline. Rays enter in the order of their moves at the heads.
   function automatic void key_entry(input kg_in_t item, input longint when);
-    int seq, c;
     if (item.marker) begin
-      if (item.cause != MARK_FLUSH) marker_cycle[item.ctx] = when;
+      marker_entry(item, when);
       return;
     end
-    if (to_keygen.size() == 0)
+    kg_rays.push_back(item);
+    kg_ray_cycles.push_back(when);
+    place_decisions();
+    while (kg_rays.size() != 0 && to_keygen.size() != 0)
+      enter_keypipe(kg_rays.pop_front(), kg_ray_cycles.pop_front());
+    if (kg_rays.size() != 0)
       $fatal(1, "scoreboard: a ray enters the key pipeline at cycle %0d, but no admitted ray waits",
              when);
+  endfunction
+
+  // A marker follows every ray accepted on either input up to the cycle after its command's
+  // decode cycle, or for ABORT and SAVE those of its own context
+  function automatic void marker_entry(input kg_in_t item, input longint when);
+    longint decoded;
+    if (item.cause != MARK_FLUSH) marker_cycle[item.ctx] = when;
+    if (item.cause == MARK_FLUSH) begin
+      if (flush_commands.size() == 0)
+        $fatal(1, "scoreboard: a flush marker enters the key pipeline at cycle %0d with no FLUSH decoded",
+               when);
+      decoded = flush_commands.pop_front();
+    end else begin
+      if (marker_commands[item.ctx].size() == 0)
+        $fatal(1, "scoreboard: a %s marker of context %0d enters the key pipeline at cycle %0d with no command decoded",
+               item.cause == MARK_ABORT ? "abort" : "save", item.ctx, when);
+      decoded = marker_commands[item.ctx].pop_front();
+    end
+    for (int i = 0; i < N_RAY_INPUTS; i++)
+      foreach (waiting_input[i][n]) begin
+        int seq;
+        seq = waiting_input[i][n];
+        if (rays[seq].accept_cycle <= decoded + 1 &&
+            (item.cause == MARK_FLUSH || rays[seq].payload.user.ctx == item.ctx))
+          $fatal(1, "scoreboard: the marker of the command decoded at cycle %0d enters the key pipeline at cycle %0d ahead of %s, accepted at cycle %0d on input %0d",
+                 decoded, when, ray_text(seq), rays[seq].accept_cycle, i);
+      end
+
+    // The marker moved in the cycle before, unless a ray moved then
+    if (last_move_cycle < when - 1) begin
+      last_winner = HEAD_MARKER;
+      last_move_cycle = when - 1;
+    end
+  endfunction
+
+  function automatic void enter_keypipe(input kg_in_t item, input longint when);
+    int seq, c;
     seq = to_keygen.pop_front();
     c = int'(rays[seq].payload.user.ctx);
-    if (int'(item.ctx) != c || item.nan !== rays[seq].nan || item.origin_x !== lane(seq, LANE_ORIGIN_X) ||
-        item.origin_y !== lane(seq, LANE_ORIGIN_Y) || item.origin_z !== lane(seq, LANE_ORIGIN_Z) ||
-        item.dir_x !== lane(seq, LANE_DIR_X) || item.dir_y !== lane(seq, LANE_DIR_Y) ||
-        item.dir_z !== lane(seq, LANE_DIR_Z))
+    if (!kg_matches(item, seq))
       $fatal(1, "scoreboard: the key pipeline takes context %0d at cycle %0d with other floats than %s, the next admitted ray",
              item.ctx, when, ray_text(seq));
     if (slot_owner.exists(int'(item.slot)))
@@ -1082,6 +1328,7 @@ module tb_scoreboard
   function automatic void take(input int seq, input longint when);
     rays[seq].take_cycle = when;
     rays[seq].fate = take_fate_at(seq, when);
+    rays[seq].dest = port_at(int'(rays[seq].payload.user.ctx), when);
     if (rays[seq].fate == FATE_SAVE) pending_save.push_back(seq);
   endfunction
 
@@ -1302,6 +1549,9 @@ module tb_scoreboard
       if (beat.payload.user.flags[7:5] !== rays[seq].key.octant)
         $fatal(1, "scoreboard: %s left with octant %03b in TUSER", ray_text(seq),
                beat.payload.user.flags[7:5]);
+      if (rays[seq].take_cycle >= 0 && beat.dest !== rays[seq].dest)
+        $fatal(1, "scoreboard: %s left at cycle %0d with TDEST %0d, its context had PORT %0d when dispatch took it at cycle %0d",
+               ray_text(seq), beat.cycle, beat.dest, rays[seq].dest, rays[seq].take_cycle);
 
       if (rays[seq].bypass) begin
         while (bypass_taken.size() != 0 && bypass_taken[0] != seq &&
@@ -1446,7 +1696,11 @@ module tb_scoreboard
         // A counter read returns the events of the cycles before its decode cycle, so the
         // count is taken ahead of this cycle's events
         if (psel === 1'b1 && penable === 1'b1 && !apb_decoded && pwrite !== 1'b1) begin
-          if (ray_counter(paddr)) counter_read = counter_count(paddr);
+          if (ray_counter(paddr)) begin
+            counter_read = counter_count(paddr);
+            counter_slack = (paddr == REG_CNT_RAYS_IN1 || paddr == REG_CNT_NAN_RAYS) ?
+                unplaced_admissions() : 0;
+          end
           records_taken_read = restore_taken;
         end
 
@@ -1489,7 +1743,7 @@ module tb_scoreboard
         for (int c = 0; c < N_CTX; c++) occupancy_prev[c] = occupancy_now[c];
         if (free_count < min_free_count) min_free_count = free_count;
 
-        if ($isunknown({ray_tready, pkt_tvalid, sorted_valid, sorted_ready, ev_close}))
+        if ($isunknown({ray_tready, ray1_tready, pkt_tvalid, sorted_valid, sorted_ready, ev_close}))
           $fatal(1, "scoreboard: X on a handshake at cycle %0d", event_cycle);
 
         // Context states
@@ -1501,9 +1755,15 @@ module tb_scoreboard
         observe_state(3, ctx_state_e'(ctx_state_3), event_cycle);
 
         // Input, input head and key pipeline
-        if (ray_tvalid === 1'b1 && ray_tready === 1'b1) ray_accepted({ray_tuser, ray_tdata}, event_cycle);
+        if (ray_tvalid === 1'b1 && ray_tready === 1'b1) ray_accepted({ray_tuser, ray_tdata}, 0, event_cycle);
+        if (ray1_tvalid === 1'b1 && ray1_tready === 1'b1)
+          ray_accepted({ray1_tuser, ray1_tdata}, 1, event_cycle);
         if (ray_tvalid === 1'b1 && ray_tready !== 1'b1) begin
           count_in_stall++;
+          last_in_stall_cycle = event_cycle;
+        end
+        if (ray1_tvalid === 1'b1 && ray1_tready !== 1'b1) begin
+          count_in1_stall++;
           last_in_stall_cycle = event_cycle;
         end
         if ($isunknown({ev_ray_in, ev_restored, ev_drop_in, kg_in_valid, kg_in_ready, kg_out_valid,
@@ -1513,8 +1773,9 @@ module tb_scoreboard
         if (ev_ray_in + ev_drop_in > 1 || (ev_restored && !ev_ray_in))
           $fatal(1, "scoreboard: input head events %b%b%b at cycle %0d", ev_ray_in, ev_restored,
                  ev_drop_in, event_cycle);
+        if (kg_in_valid && kg_in_ready && kg_in_data.marker) key_entry(kg_in_data, event_cycle);
         if (ev_ray_in || ev_drop_in) head_decision(ev_ray_in, ev_restored, event_cycle);
-        if (kg_in_valid && kg_in_ready) key_entry(kg_in_data, event_cycle);
+        if (kg_in_valid && kg_in_ready && !kg_in_data.marker) key_entry(kg_in_data, event_cycle);
         if (kg_out_valid && kg_out_ready) key_exit(kg_out_data, event_cycle);
 
         // Close pulses
@@ -1552,6 +1813,7 @@ module tb_scoreboard
           beat_t beat;
           beat.payload = {pkt_tuser, pkt_tdata};
           beat.last = pkt_tlast;
+          beat.dest = pkt_tdest;
           beat.cycle = event_cycle;
           beats.push_back(beat);
           count_out++;
@@ -1616,9 +1878,10 @@ module tb_scoreboard
             if (!apb_error && ((prdata ^ apb_data) & apb_mask) != 0)
               $fatal(1, "scoreboard: read of 0x%03h gave 0x%08h, the model predicts 0x%08h under mask 0x%08h",
                      paddr, prdata, apb_data, apb_mask);
-            if (!apb_error && ray_counter(paddr) && prdata !== 32'(counter_read))
-              $fatal(1, "scoreboard: counter at 0x%03h read %0d in the access decoded at cycle %0d, the model counts %0d",
-                     paddr, prdata, apb_decode_cycle, counter_read);
+            if (!apb_error && ray_counter(paddr) &&
+                (prdata < 32'(counter_read) || prdata > 32'(counter_read + counter_slack)))
+              $fatal(1, "scoreboard: counter at 0x%03h read %0d in the access decoded at cycle %0d, the model counts %0d (%0d more possible)",
+                     paddr, prdata, apb_decode_cycle, counter_read, counter_slack);
             if (!apb_error) engine_read(paddr, prdata, event_cycle);
           end
         end
@@ -1914,6 +2177,8 @@ module tb_scoreboard
     ray.done = 0;
     ray.restore_run = restore_run;
     ray.record = n;
+    ray.source = -1;
+    ray.dest = 0;
     ray.slot = -1;
     ray.head_cycle = -1;
     ray.key_cycle = -1;
@@ -2134,7 +2399,7 @@ module tb_scoreboard
   // Rays the model still expects to pass the block, and beats not yet matched
   function automatic int outstanding();
     int count;
-    count = waiting_stream.size() + waiting_restore.size() + to_keygen.size() +
+    count = waiting_input[0].size() + waiting_input[1].size() + waiting_restore.size() + to_keygen.size() +
         in_keypipe.size() + in_sort.size() + in_bypass.size();
     foreach (bypass_taken[i]) if (rays[bypass_taken[i]].fate == FATE_OUT) count++;
     foreach (expected_sorted[i]) if (rays[expected_sorted[i].seq].fate == FATE_OUT) count++;
@@ -2143,9 +2408,11 @@ module tb_scoreboard
 
   // End of test: nothing waits in the model and every batch has drained
   function automatic void final_check();
-    if (waiting_stream.size() != 0 || waiting_restore.size() != 0)
-      $fatal(1, "scoreboard: %0d stream rays and %0d records never reached a decision at the input head",
-             waiting_stream.size(), waiting_restore.size());
+    if (waiting_input[0].size() != 0 || waiting_input[1].size() != 0 || waiting_restore.size() != 0)
+      $fatal(1, "scoreboard: %0d rays of input 0, %0d of input 1 and %0d records never reached a decision at their heads",
+             waiting_input[0].size(), waiting_input[1].size(), waiting_restore.size());
+    if (head_events.size() != 0 || kg_rays.size() != 0)
+      $fatal(1, "scoreboard: %0d moves at the heads were never placed on a head", head_events.size());
     if (to_keygen.size() != 0 || in_keypipe.size() != 0)
       $fatal(1, "scoreboard: %0d admitted rays never passed the key pipeline",
              to_keygen.size() + in_keypipe.size());

@@ -33,10 +33,13 @@ module tb_top #(
   logic ray_tvalid, ray_tready;
   logic [TDATA_W-1:0] ray_tdata;
   logic [TUSER_W-1:0] ray_tuser;
-  logic pkt_tvalid, pkt_tready, pkt_tlast;
+  logic ray1_tvalid, ray1_tready;
+  logic [TDATA_W-1:0] ray1_tdata;
+  logic [TUSER_W-1:0] ray1_tuser;
+  logic pkt_tvalid, pkt_tready, pkt_tlast, pkt_tdest;
   logic [TDATA_W-1:0] pkt_tdata;
   logic [TUSER_W-1:0] pkt_tuser;
-  logic hit_tvalid, hit_tready, hitpkt_tvalid, hitpkt_tready, hitpkt_tlast;
+  logic hit_tvalid, hit_tready, hitpkt_tvalid, hitpkt_tready, hitpkt_tlast, hitpkt_tdest;
   logic [HIT_DATA_W-1:0] hit_tdata, hitpkt_tdata;
   logic [HIT_USER_W-1:0] hit_tuser, hitpkt_tuser;
   logic psel, penable, pwrite, pready, pslverr;
@@ -82,11 +85,16 @@ module tb_top #(
       .o_ray_tready (ray_tready),
       .i_ray_tdata  (ray_tdata),
       .i_ray_tuser  (ray_tuser),
+      .i_ray1_tvalid(ray1_tvalid),
+      .o_ray1_tready(ray1_tready),
+      .i_ray1_tdata (ray1_tdata),
+      .i_ray1_tuser (ray1_tuser),
       .o_pkt_tvalid (pkt_tvalid),
       .i_pkt_tready (pkt_tready),
       .o_pkt_tdata  (pkt_tdata),
       .o_pkt_tuser  (pkt_tuser),
       .o_pkt_tlast  (pkt_tlast),
+      .o_pkt_tdest  (pkt_tdest),
       .i_hit_tvalid (hit_tvalid),
       .o_hit_tready (hit_tready),
       .i_hit_tdata  (hit_tdata),
@@ -96,6 +104,7 @@ module tb_top #(
       .o_hitpkt_tdata (hitpkt_tdata),
       .o_hitpkt_tuser (hitpkt_tuser),
       .o_hitpkt_tlast (hitpkt_tlast),
+      .o_hitpkt_tdest (hitpkt_tdest),
       .i_apb_psel   (psel),
       .i_apb_penable(penable),
       .i_apb_pwrite (pwrite),
@@ -152,6 +161,15 @@ module tb_top #(
       .tuser (ray_tuser)
   );
 
+  tb_ray_source #(.SKEW(SKEW)) u_source1 (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(ray1_tvalid),
+      .tready(ray1_tready),
+      .tdata (ray1_tdata),
+      .tuser (ray1_tuser)
+  );
+
   tb_packet_sink #(.SKEW(SKEW)) u_sink (
       .clk   (clk),
       .rst_n (rst_n),
@@ -159,7 +177,8 @@ module tb_top #(
       .tready(pkt_tready),
       .tdata (pkt_tdata),
       .tuser (pkt_tuser),
-      .tlast (pkt_tlast)
+      .tlast (pkt_tlast),
+      .tdest (pkt_tdest)
   );
 
   tb_apb_master #(.SKEW(SKEW)) u_apb (
@@ -225,11 +244,16 @@ module tb_top #(
       .ray_tready    (ray_tready),
       .ray_tdata     (ray_tdata),
       .ray_tuser     (ray_tuser),
+      .ray1_tvalid   (ray1_tvalid),
+      .ray1_tready   (ray1_tready),
+      .ray1_tdata    (ray1_tdata),
+      .ray1_tuser    (ray1_tuser),
       .pkt_tvalid    (pkt_tvalid),
       .pkt_tready    (pkt_tready),
       .pkt_tdata     (pkt_tdata),
       .pkt_tuser     (pkt_tuser),
       .pkt_tlast     (pkt_tlast),
+      .pkt_tdest     (pkt_tdest),
       .psel          (psel),
       .penable       (penable),
       .pwrite        (pwrite),
@@ -296,7 +320,7 @@ module tb_top #(
   initial begin
     forever begin
       @(negedge clk);
-      if (reset_at_edge && {ray_tready, pkt_tvalid, pready, pslverr, irq, awvalid, wvalid, bready,
+      if (reset_at_edge && {ray_tready, ray1_tready, pkt_tvalid, pready, pslverr, irq, awvalid, wvalid, bready,
                             arvalid, rready} !== '0)
         $fatal(1, "ports: a ready, valid or o_irq is not low at cycle %0d, after an edge in reset",
                cycle);
@@ -323,6 +347,8 @@ module tb_top #(
   `include "tb_top_tests_restore.svh"
   `include "tb_top_tests_treelet.svh"
   `include "tb_top_tests_fp16.svh"
+  `include "tb_top_tests_dual.svh"
+  `include "tb_top_tests_dual_directed.svh"
 
   // A run under random output backpressure holds only unstalled batches to the drain bound
   initial if ($test$plusargs("pkt_ready_percent=")) u_scoreboard.bound_backpressured = 0;
@@ -336,6 +362,8 @@ module tb_top #(
     // made one function that took over ten minutes in one compiler process.
     if (test_name.substr(0, 4) == "fp16_" || test_name == "save_delay_bound")
       fork run_fp16_test(test_name); join
+    else if (test_name.substr(0, 4) == "dual_")
+      fork run_dual_test(test_name); join
     else case (test_name)
       "smoke": fork test_smoke(); join
       "random_traffic": fork test_random_traffic(); join

@@ -114,8 +114,8 @@ localparam int OP_ABORT = 4;
 localparam int OP_SAVE = 5;
 localparam int OP_RESTORE = 6;
 
-// ID of release 1.4, as the register table gives it
-localparam logic [31:0] ID_RELEASE = 32'h4154_0104;
+// ID of release 1.5, as the register table gives it
+localparam logic [31:0] ID_RELEASE = 32'h4154_0105;
 
 task automatic configure_context(input int c, input int exponent, input int base_x,
                                  input int base_y, input int base_z, input bit bypass = 0);
@@ -246,6 +246,8 @@ task automatic check_counters();
   check_counter(REG_CNT_CLOSE_STANDING, u_scoreboard.count_close[CLOSE_STANDING],
                 "CNT_CLOSE_STANDING");
   check_counter(REG_CNT_IN_STALL, u_scoreboard.count_in_stall, "CNT_IN_STALL");
+  check_counter(REG_CNT_RAYS_IN1, u_scoreboard.count_in1, "CNT_RAYS_IN1");
+  check_counter(REG_CNT_IN1_STALL, u_scoreboard.count_in1_stall, "CNT_IN1_STALL");
   check_counter(REG_CNT_OUT_STALL, u_scoreboard.count_out_stall, "CNT_OUT_STALL");
   check_counter(REG_CNT_RAYS_SAVED, u_scoreboard.count_saved, "CNT_RAYS_SAVED");
   check_counter(REG_CNT_RAYS_RESTORED, u_scoreboard.count_restored, "CNT_RAYS_RESTORED");
@@ -260,6 +262,7 @@ endtask
 
 task automatic finish(input string name);
   u_source.wait_idle();
+  u_source1.wait_idle();
   repeat (16) @(posedge clk);
   u_scoreboard.final_check();
   check_idle();
@@ -373,3 +376,48 @@ endfunction
 function automatic payload_t make_ray(input int c, input int equal_percent = 0);
   return common_functions::make_ray(c, equal_percent);
 endfunction
+
+// Ray input ownership
+
+// A PORT change is taken only while the context is disabled, holds no slot and holds no hit.
+// Callers change PORT with the context settled, so the flags read just before the write are
+// those of its decode cycle.
+function automatic bit port_change_allowed(input int c);
+  return u_dut.ctx_state[c] == CTX_DISABLED && u_dut.occupancy[c] == 0 &&
+         u_dut.hits_held[c] == 0;
+endfunction
+
+task automatic set_ctx_port(input int c, input bit port);
+  logic [31:0] old_word, word;
+  bit refused;
+  reg_read(ctx_reg(c, REG_CTX_CFG), old_word);
+  refused = old_word[CTX_CFG_PORT_BIT] != port && !port_change_allowed(c);
+  word = old_word & (32'd1 << CTX_CFG_BYPASS_BIT);
+  word |= 32'(port) << CTX_CFG_PORT_BIT;
+  reg_write(ctx_reg(c, REG_CTX_CFG), word, refused);
+  if (refused) begin
+    u_apb.read_check(ctx_reg(c, REG_CTX_CFG), old_word, 32'h3);
+    $fatal(1, "set_ctx_port: PORT %0d of context %0d refused, state %0d, CTX_OCC %0d, HIT_HELD %0d",
+           port, c, u_dut.ctx_state[c], u_dut.occupancy[c], u_dut.hits_held[c]);
+  end
+  u_apb.read_check(ctx_reg(c, REG_CTX_CFG), word, 32'h3);
+  u_scoreboard.port_written(c, port);
+endtask
+
+// A PORT change that must be refused, with BYPASS flipped in the same write
+task automatic expect_port_refused(input int c, input bit port);
+  logic [31:0] old_word, word, new_word;
+  reg_read(ctx_reg(c, REG_CTX_CFG), old_word);
+  if (old_word[CTX_CFG_PORT_BIT] == port)
+    $fatal(1, "expect_port_refused: context %0d already has PORT %0d", c, port);
+  if (port_change_allowed(c))
+    $fatal(1, "expect_port_refused: context %0d is disabled and empty, the change is legal", c);
+  word = (~old_word) & (32'd1 << CTX_CFG_BYPASS_BIT);
+  word |= 32'(port) << CTX_CFG_PORT_BIT;
+  reg_write(ctx_reg(c, REG_CTX_CFG), word, 1);
+  reg_read(ctx_reg(c, REG_CTX_CFG), new_word);
+  if (new_word[1:0] !== old_word[1:0])
+    $fatal(1, "expect_port_refused: CTX_CFG of context %0d went from 0x%08h to 0x%08h", c, old_word,
+           new_word);
+  u_scoreboard.port_written(c, old_word[CTX_CFG_PORT_BIT]);
+endtask

@@ -539,10 +539,11 @@ endtask
 
 // Register map: reset values, access rules, strobes, refused commands and the interrupt
 task automatic test_registers();
-  logic [APB_ADDR_W-1:0] unmapped[6] = '{12'h058, 12'h03C, 12'h26C, 12'h0FC, 12'h180, 12'h23C};
-  logic [APB_ADDR_W-1:0] read_only[7] = '{REG_ID, REG_SAVE_RECORDS, REG_RESTORE_RECORDS,
+  logic [APB_ADDR_W-1:0] unmapped[7] = '{12'h058, 12'h03C, 12'h274, 12'h27C, 12'h0FC, 12'h180, 12'h23C};
+  logic [APB_ADDR_W-1:0] read_only[9] = '{REG_ID, REG_SAVE_RECORDS, REG_RESTORE_RECORDS,
                                           REG_STATUS, REG_FREE_COUNT, REG_CNT_RAYS_IN,
-                                          REG_CNT_RAYS_RESTORED};
+                                          REG_CNT_RAYS_RESTORED, REG_CNT_RAYS_IN1,
+                                          REG_CNT_IN1_STALL};
   logic [31:0] value;
   start_test(20_000);
   u_apb.read_check(REG_ID, ID_RELEASE);

@@ -225,9 +225,9 @@ task automatic test_drop_flags();
   $display("MEASURE drop_flags output_after_disable=%0d dropped_at_dispatch=%0d", seen, 81 - seen);
 endtask
 
-// The marker of a FLUSH, ABORT or SAVE decoded in cycle d is offered to the input from d + 2,
-// so every ray accepted up to d + 1 is ahead of it. With the stream idle before the probe the
-// marker wins d + 2, TREADY is low there, and a probe offered then is accepted in d + 3.
+// The marker of a FLUSH, ABORT or SAVE decoded in cycle d is taken into the marker head in
+// d + 2, so every ray accepted up to d + 1 is ahead of it, and TREADY stays high. With input 0
+// the last winner, the round robin moves the marker in d + 3 ahead of a probe accepted in d + 2.
 localparam int MARKER_OFFER = 2;
 
 // A register write is decoded in cycle decode and the probe ray offered from decode + offset.
@@ -334,14 +334,16 @@ task automatic test_marker_cycle();
       for (int i = 0; i < 20; i++) u_source.push(make_ray(i % 2, 20));
       u_source.wait_idle(1_000);
       repeat (40) @(posedge clk);
-      ahead = offset < MARKER_OFFER;
+      // An ABORT changes the contexts that reserve slots, so the probe's context, above its
+      // minimum, gets no slot in the two cycles from d + 2 and the marker goes first
+      ahead = (offset < MARKER_OFFER) && !((opcodes[k] == OP_ABORT) && (offset == MARKER_OFFER - 1));
       if (opcodes[k] == OP_FLUSH) begin
         u_scoreboard.predicted_sizes.push_back(ahead ? 21 : 20);
         u_scoreboard.predicted_causes.push_back(CLOSE_MARKER);
       end
       probe = make_ray(1);
       command_around_ray(name, opcodes[k], 0, probe, offset, decode, accept);
-      expected = offset == MARKER_OFFER ? decode + offset + 1 : decode + offset;
+      expected = decode + offset;
       if (accept != expected)
         $fatal(1, "%s: opcode %0d, probe offered from cycle %0d was accepted at %0d, expected %0d (decode at %0d)",
                name, opcodes[k], decode + offset, accept, expected, decode);
@@ -363,10 +365,15 @@ task automatic test_marker_cycle();
         longint start;
         start = cycle;
         while (!probe_left(probe) && cycle - start < 4_000) @(posedge clk);
-        if (probe_left(probe) != ahead)
-          $fatal(1, "%s: opcode %0d decoded at cycle %0d, the probe accepted at %0d is %s the marker, but it %0s without a FLUSH",
+        if (probe_left(probe) != ahead) begin
+          int seq;
+          seq = u_scoreboard.rays.size() - 1;
+          while (seq > 0 && u_scoreboard.rays[seq].payload.user.ray_id != probe.user.ray_id) seq--;
+          $fatal(1, "%s: opcode %0d decoded at cycle %0d, the probe accepted at %0d is %s the marker, but it %0s without a FLUSH (probe moved at %0d and entered the key pipeline at %0d, the marker entered it at %0d)",
                  name, opcodes[k], decode, accept, ahead ? "ahead of" : "behind",
-                 probe_left(probe) ? "left" : "stayed");
+                 probe_left(probe) ? "left" : "stayed", u_scoreboard.rays[seq].head_cycle,
+                 u_scoreboard.rays[seq].key_cycle, u_scoreboard.marker_cycle[0]);
+        end
       end
       if (!ahead) begin
         u_scoreboard.predicted_sizes.push_back(1);

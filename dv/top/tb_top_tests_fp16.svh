@@ -1,6 +1,6 @@
 // Top-level tests of the FP16 payload build, and of dispatch behind a running save
 
-localparam logic [31:0] FP16_ID_VALUE = 32'h4154_0104;
+localparam logic [31:0] FP16_ID_VALUE = 32'h4154_0105;
 
 // Singles and their binary16 values from NumPy's float16 conversion, then three NaNs, whose
 // quieting NumPy does not follow

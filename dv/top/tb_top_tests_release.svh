@@ -558,7 +558,7 @@ task automatic test_counter_clear_traffic();
   for (int round = 0; round < 4; round++) begin
     repeat ($urandom_range(5, 60)) @(posedge clk);
     reg_write(REG_CTRL, 1);
-    if (u_scoreboard.waiting_stream.size() != 0) waited++;
+    if (u_scoreboard.waiting_input[0].size() != 0) waited++;
     read_ray_counters();
   end
   flush_and_drain(80_000);
@@ -572,7 +572,7 @@ task automatic test_counter_clear_traffic();
   for (int round = 0; round < 6; round++) begin
     repeat ($urandom_range(20, 200)) @(posedge clk);
     reg_write(REG_CTRL, 1);
-    if (u_scoreboard.waiting_stream.size() != 0) waited++;
+    if (u_scoreboard.waiting_input[0].size() != 0) waited++;
     read_ray_counters();
   end
   if (waited < 5)

@@ -77,7 +77,7 @@ task automatic bypass_round(input string name, input int round, input payload_t 
   foreach (rays[i]) u_source.push(rays[i]);
 
   start = cycle;
-  while (u_source.backlog() != 0 || u_scoreboard.waiting_stream.size() != 0 ||
+  while (u_source.backlog() != 0 || u_scoreboard.waiting_input[0].size() != 0 ||
          u_scoreboard.to_keygen.size() != 0 || u_scoreboard.in_keypipe.size() != 0) begin
     @(posedge clk);
     if (cycle - start > 2_000)
@@ -701,11 +701,11 @@ endtask
 
 // Restored records still at the input after RESTORE_DONE
 
-// Ten records are restored into a context whose quota allows eight slots, behind rays of
-// context 0 that hold the stalled output. Eight are admitted, the ninth waits at the input
-// head and the tenth behind it, so the input has taken every record and RESTORE_DONE is set
-// with two records still waiting. With disable_target set the target is then disabled, which
-// discards both, and otherwise it is saved, which saves all ten.
+// Ten records are restored into a context whose quota allows nine slots, behind rays of
+// context 0 that hold the stalled output. Nine are admitted and the tenth waits in the restore
+// head, so the restore head has taken every record and RESTORE_DONE is set with one record
+// still waiting. With disable_target set the target is then disabled, which discards it, and
+// otherwise it is saved, which saves all ten.
 task automatic restore_with_waiting(input string name, input int target, input bit disable_target,
                                     input logic [31:0] area, input logic [31:0] save_area);
   payload_t records[$];
@@ -714,7 +714,7 @@ task automatic restore_with_waiting(input string name, input int target, input b
   int count;
   bit error;
   longint start;
-  reg_write(ctx_reg(target, REG_CTX_QUOTA), quota(0, 8));
+  reg_write(ctx_reg(target, REG_CTX_QUOTA), quota(0, 9));
   reg_read(REG_CNT_RAYS_RESTORED, value);
   u_sink.set_never();
   send_context_rays(0, 20, sent);
@@ -725,10 +725,10 @@ task automatic restore_with_waiting(input string name, input int target, input b
 
   // Done with records still at the input, and the engine free
   repeat (20) @(posedge clk);
-  if (u_scoreboard.waiting_restore.size() != 2)
-    $fatal(1, "%s: %0d records wait at the input after RESTORE_DONE, the setup needs 2", name,
+  if (u_scoreboard.waiting_restore.size() != 1)
+    $fatal(1, "%s: %0d records wait at the input after RESTORE_DONE, the setup needs 1", name,
            u_scoreboard.waiting_restore.size());
-  expect_count(name, REG_CNT_RAYS_RESTORED, "CNT_RAYS_RESTORED", longint'(value) + 8);
+  expect_count(name, REG_CNT_RAYS_RESTORED, "CNT_RAYS_RESTORED", longint'(value) + 9);
   expect_count(name, REG_RESTORE_RECORDS, "RESTORE_RECORDS", 10);
   expect_busy(name, 9, 0, "after RESTORE_DONE");
 

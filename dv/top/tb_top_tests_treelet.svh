@@ -6,7 +6,6 @@ logic [31:0] tree_high_mirror[N_TREELETS];
 
 localparam logic [31:0] TREE_LOW_AT_RESET = 32'h3FFF_FFFF;
 localparam logic [31:0] TREE_HIGH_UNUSED = 32'h4000_0000;
-localparam logic [31:0] ID_TREELET_RELEASE = 32'h4154_0104;
 localparam int NO_MATCH = 31;
 
 // Reset, with the key log on
@@ -191,7 +190,7 @@ task automatic test_treelet_registers();
   treelet_start(40_000);
 
   // Reset values
-  expect_register(name, REG_ID, ID_TREELET_RELEASE);
+  expect_register(name, REG_ID, ID_RELEASE);
   for (int round = 0; round < 2; round++) begin
     for (int i = 0; i < N_TREELETS; i++) begin
       expect_register(name, tree_address(i, 0), 32'h3FFF_FFFF);
