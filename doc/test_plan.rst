@@ -60,10 +60,11 @@ Sorting and packets
 
    * - Item
      - Covered by
-   * - Both streams follow AXI4-Stream rules: valid is held, the beat does not change
-       while stalled, no X on a handshake
+   * - Both ray inputs and the packet output follow AXI4-Stream rules: valid is held, the
+       beat and its TDEST do not change while stalled, no X on a handshake
      - Packet sink and scoreboard in every top-level test. ``random_traffic``,
-       ``reset_mid`` and ``round_trip`` add random backpressure and input gaps
+       ``reset_mid`` and ``round_trip`` add random backpressure and input gaps, and
+       ``dual_counters`` input gaps on both inputs
    * - Every admitted ray leaves once, on the output or as a save record, with TDATA,
        ray ID, context and flags [3:0] as received, flag [4] set for a NaN and flags
        [7:5] holding the octant
@@ -150,6 +151,20 @@ Sorting and packets
        so one pressure episode closes one batch
      - ``test-ath_batch`` (timeout_bank_busy, pressure_episode), ``throughput_timeout``,
        ``pressure_stall``
+   * - A ray waiting for a slot or quota counts for PRESSURE only while the open batch
+       holds a ray of its context and no ray has joined the batch for 16 cycles, so
+       ``ev_close`` pulses 17 cycles after the last join. The watermark closes the batch
+       at once, also while rays join
+     - ``dual_pressure_single`` uses one input. 300 rays of context 0 at a maximum of 64
+       must close four batches of 64 by PRESSURE, each pulse 17 cycles after the batch's
+       last join, and the last 44 rays by MARKER. With 100 rays of context 1 in the open
+       batch, WATERMARK written one below FREE_COUNT must close nothing within 200
+       cycles, and WATERMARK written equal to FREE_COUNT in decode cycle d must give one
+       PRESSURE pulse, in d + 2. With WATERMARK 1,898 and 300 rays at full rate, the pulse
+       must come in the cycle after FREE_COUNT first reaches it while rays still join.
+       ``dual_pressure_other_input`` (see `Two ray inputs`_) and ``test-ath_batch``
+       (slot_wait). The batch testbench fails unless at least one PRESSURE close came
+       from a wait alone
    * - Sorted packets end on a context, octant or Morton prefix change, at 16 rays, at
        the batch end and before a ray that is not output
      - Scoreboard TLAST model, ``test-ath_dispatch``, ``identical_1024`` (64 full
@@ -352,8 +367,8 @@ Contexts, quotas and registers
        that exactly the rays dispatch took before the SAVE leave on the output
    * - Command table, refused and illegal commands, CMD_ERROR
      - ``test-ath_ctx`` (command_table, illegal_commands), ``registers``
-   * - Close markers keep command order behind earlier rays, and a waiting flush
-       absorbs the next one
+   * - Close markers keep command order behind earlier rays, and a flush marker that
+       still waits in the context unit absorbs the next FLUSH
      - ``test-ath_ctx`` (marker_order), ``test-ath_ingest`` (marker_ordering),
        ``flush_after_last``, ``abort_after_last``, ``save_after_last``
    * - Markers that the input holds off wait in command order and none is lost. A FLUSH
@@ -419,7 +434,8 @@ Contexts, quotas and registers
        ``registers`` sends
        addresses at offsets 1 to 3 next to ID, THRESHOLD, PREFIX, CMD, CTRL, IRQ_STATUS
        and CTX_QUOTA and finds the registers and counters unchanged, and the scoreboard
-       treats every unaligned access as unmapped
+       treats every unaligned access as unmapped. ``registers`` also finds CNT_RAYS_IN1
+       and CNT_IN1_STALL read-only and the words 0x274 and 0x27C unmapped
    * - CTX_KEY reads 0x30 after reset in every context, MODE and DIR_BITS read back and
        reserved bits read 0. A write is refused, and changes nothing, for DIR_BITS outside
        1 to 5 (also when a strobe merge into byte lane 0 makes it so), and for a context
@@ -453,12 +469,20 @@ Contexts, quotas and registers
        the bit, so the test requires the offsets that leave the bit set to be every
        offset from some lowest one up, 0 included, and at that lowest offset ``o_irq``
        must stay high through the clear. On seeds 1 to 5 the lowest offset was 0
-   * - Every ray accepted up to d + 1 is ahead of the marker of a FLUSH, ABORT or SAVE
-       decoded in d, the input takes the marker in d + 2 with TREADY low, and later rays
-       are behind it
-     - ``marker_cycle`` (each command with the probe ray offered in d - 1 to d + 3: batch
-       sizes for FLUSH, and for ABORT and SAVE whether the probe leaves without another
-       FLUSH)
+   * - The marker of a FLUSH, ABORT or SAVE decoded in d is taken into the marker head
+       in d + 2, every ray accepted up to d + 1 that the marker must follow is ahead of
+       it, and neither TREADY drops for the marker
+     - ``marker_cycle``: with ten rays each of contexts 0 and 1 in the open batch and
+       input 0 idle, each command is decoded for context 0 with a probe ray of context 1
+       offered in d - 1 to d + 3. The probe must be accepted in the cycle it is offered.
+       A FLUSH probe accepted up to d + 1 must close with the batch and a later one must
+       not, which the batch sizes show. An ABORT or SAVE marker does not follow the
+       probe, so the probe's place comes from the round robin, and the test checks
+       whether it leaves without another FLUSH. Input 0 made the last move, so the round
+       robin takes the marker in d + 3, ahead of a probe accepted in d + 2. An ABORT probe
+       accepted in d + 1 is behind the marker as well, because the ABORT takes context 0
+       out of the contexts that reserve slots, and the probe's context, above its
+       minimum, then gets no slot in d + 2 and d + 3
    * - Configuration writes with rays inside take effect at the cycles of the
        specification's table
      - ``config_timing``: CTX_EXP and CTX_BASE while rays stream in (the scoreboard keys
@@ -492,7 +516,7 @@ Contexts, quotas and registers
        read non-zero after the refused write. The register reads back unchanged, and
        the rays sent after a refusal must keep the old mode. The scoreboard predicts
        PSLVERR for every CTX_KEY write in every test
-   * - Treelet registers: ID 0x4154_0104, the reset values of every TREE_LO (0x3FFF_FFFF)
+   * - Treelet registers: ID 0x4154_0105, the reset values of every TREE_LO (0x3FFF_FFFF)
        and TREE_HI (0), of CTX_KEY and of the grid, MODE 3 refused, the field layout,
        TREE_HI bit 30 reading 0, byte strobes and the unmapped words around the table
      - ``treelet_registers``: every word is read after reset, written with a pattern of
@@ -574,15 +598,19 @@ Save and restore
        in the access right after the command)
    * - RESTORE_DONE means the input has taken every record. Records that still wait at
        the input for a slot are then discarded by a DISABLE or saved by a SAVE
-     - ``restore_done_waiting``: ten records into a context limited to eight slots,
-       behind rays of context 0 that hold the stalled output. After RESTORE_DONE two
-       records must still wait, CNT_RAYS_RESTORED must have grown by 8, RESTORE_RECORDS
-       read 10 and the restore engine read free. A DISABLE is then accepted and discards
-       both, and in a second round a SAVE is accepted and writes all ten
-   * - Stream and restore share the input round robin
-     - ``test-ath_ingest`` (round_robin_arbitration) with the restore port driven by the
-       testbench. At the top level, ``round_trip`` restores under stream traffic and
-       checks that every ray of both leaves, but the alternation itself is not checked
+     - ``restore_done_waiting``: ten records into a context limited to nine slots,
+       behind rays of context 0 that hold the stalled output. After RESTORE_DONE the
+       tenth record must still wait in the restore head, CNT_RAYS_RESTORED must have
+       grown by 9, RESTORE_RECORDS read 10 and the restore engine read free. A DISABLE is
+       then accepted and discards the waiting record, and in a second round a SAVE is
+       accepted and writes all ten
+   * - Both inputs, the restore head and the marker head share one round robin, which
+       moves one head per cycle
+     - ``test-ath_ingest`` (round_robin_arbitration, round_robin_four_heads) with the
+       restore port driven by the testbench, and the SymbiYosys proof of the input
+       arbiter and marker rule (``make formal``). At the top level the scoreboard checks
+       the order in part (see `Two ray inputs`_), ``round_trip`` restores under stream
+       traffic and ``dual_restore_running`` under traffic on both inputs
    * - Bursts: INCR of 16-byte beats, at most 16 beats, contiguous from the area base,
        at most four outstanding per engine
      - Memory model and scoreboard in every save and restore test.
@@ -920,6 +948,188 @@ The hit throughput runs gave these figures with seed 1.
      - 0.969
      - 0.468 rays per cycle, 2,266 cycles from close to last dispatch
 
+Two ray inputs
+~~~~~~~~~~~~~~
+
+The scoreboard follows both ray inputs in every top-level test. A ray accepted at an
+input joins that input's queue in the model, and every move at the heads (``ev_ray_in``,
+``ev_restored``, ``ev_drop_in``) is placed on the head it came from. Which input a stream
+ray came from is not an event of its own, so when both inputs hold a ray that can be
+admitted, the model waits for the ray to enter the key pipeline and matches it against the
+two heads. A ray on the input that does not own its context must be discarded whatever the
+context's state. The model keeps each context's PORT from the cycle after the write's
+decode cycle, and predicts PSLVERR for every CTX_CFG write that changes PORT unless the
+context is DISABLED with no slot and no hit in the decode cycle. Every packet beat must
+carry in TDEST the PORT of its context in the cycle dispatch took the ray, and every hit
+packet beat the PORT in the cycle the drain took the hit.
+
+When a close marker enters the key pipeline, no ray that it must follow may still wait at
+either input. For a FLUSH decoded in d these are the rays accepted up to d + 1, and for an
+ABORT or SAVE the rays of its own context among them. The round robin is checked where the
+model can tell the pointer, which is after a move in the cycle before. A ray to discard can
+always move, so no input head ahead of the winner may then hold one. CNT_RAYS_IN1 and
+CNT_IN1_STALL are counted with the other ray counters. A read of CNT_RAYS_IN1 or
+CNT_NAN_RAYS may exceed the model's count by the stream admissions that the model has not
+yet placed on an input, and every other ray counter read must be exact. The limits of these
+checks are listed under `Open items`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Item
+     - Covered by
+   * - Both inputs at full rate meet the ray targets, and each input gets about half the
+       moves
+     - ``dual_throughput`` sends 8,192 rays on each input, from the contexts that input
+       owns, with random owners (each input owns at least one context) and random
+       configurations. It fails below 0.45 rays per cycle, above 3,500 cycles from close
+       to dispatch, or when either input made less than 45% of the moves made while both
+       inputs still had rays to send. It prints ``MEASURE dual_throughput`` with both
+       shares and the number of moves placed by the key pipeline and checked against the
+       round robin. ``dual_input1_idle`` sends the same 16,384 rays on input 0 alone with
+       every context on input 0, under the same targets, and fails on any move of input 1
+       or any admission that the model counts for CNT_RAYS_IN1
+   * - Both packet outputs carry the PORT of the ray's or hit's context in TDEST, and an
+       active context keeps its PORT
+     - ``dual_tdest``: random owners and one bypass context, 800 rays on each input and
+       1,500 hits of all four contexts with eight shader IDs, and TREADY high in 80% of
+       the cycles on both outputs. CTX_CFG is read back after every PORT write, and a
+       PORT change with BYPASS flipped is refused on every active context and must leave
+       CTX_CFG unchanged. Every ray and hit beat must carry its context's owner, every
+       context must have hits out and all 1,600 rays must leave. The contexts are then
+       disabled and every owner is swapped for a second round
+   * - A hit takes TDEST from PORT when the drain takes it, and PORT cannot change while
+       the context holds a hit
+     - ``dual_hit_port_change`` (review row P5): contexts 0 and 2 on input 0 send 20 hits
+       that leave with TDEST 0. With 12 hits of context 2 held after its DISABLE, a move
+       to input 1 is refused. Once a HIT_FLUSH has drained them, context 2 moves to input
+       1 and is enabled again. Its next hits must leave with TDEST 1 and those of context
+       0 with TDEST 0, and 20 rays on each input must leave with the TDEST of their
+       context. Hits that the traversal unit still owes after CTX_OCC and HIT_HELD read 0
+       cannot be seen by the block, so the rule that software waits for them is not tested
+   * - A write that changes CTX_CFG.PORT is refused with PSLVERR and no effect unless the
+       context is DISABLED with no slot and no hit. A write that keeps PORT may change
+       BYPASS in any state
+     - ``dual_port_writes``: CTX_CFG reads 0 after reset in every context. An idle
+       context takes the change both ways, also with BYPASS in the same write. The change
+       is refused while the context is ACTIVE, DISABLED with 20 slots in the open batch,
+       DISABLED with hits held and no slot, and ABORTING with its rays behind the stalled
+       output. Each refused write flips BYPASS too and must leave CTX_CFG unchanged.
+       Writes that keep PORT change BYPASS while the context is ACTIVE and while it is
+       DISABLED with slots held. Once each context is idle again the change is taken, and
+       the moved contexts send 40 rays on input 1 that must leave with TDEST 1. A SAVING
+       context is not covered
+   * - A ray on the input that does not own its context is discarded at that input's head
+       whatever its context's state, counts in CNT_RAYS_DROPPED and sets RAY_DROPPED and
+       WRONG_PORT
+     - ``dual_wrong_port``, with only WRONG_PORT enabled in IRQ_ENABLE. A ray of active
+       context 1 among rays of context 0 on input 0 must be the only discard of 16
+       decisions, and a ray of active context 0 among rays of context 3 on input 1 is
+       discarded the same way. After each, CNT_RAYS_DROPPED must have grown by one, both
+       bits must be set and ``o_irq`` high until the W1C clear. A ray of disabled context 2
+       sets both bits on input 1 and only RAY_DROPPED on input 0, where ``o_irq`` stays
+       low. With context 3 SAVING behind the stalled output, its ray on input 0 is
+       discarded and its ray on input 1 admitted and saved (SAVE_RECORDS 11). An ABORTING
+       context is not covered
+   * - A wait for quota on one input does not close the batches that the other input
+       keeps filling (review row P1)
+     - ``dual_pressure_other_input``: context 0 on input 0 at a maximum of 64, contexts 1
+       to 3 on input 1, THRESHOLD 1024. While input 1 sends 8,000 rays at full rate beside
+       1,000 rays of context 0, context 0 must reach 64 slots and stall input 0, at least
+       four batches must close, every one by FILL, and CNT_CLOSE_PRESSURE must read 0.
+       Input 1's rate is printed in ``MEASURE dual_pressure_other_input`` but has no
+       bound. With input 1 stopped, context 0 alone must close at least three batches by
+       PRESSURE within 2,000 cycles, each pulse 17 cycles after the batch's last join, and
+       only the first batch after input 1 stopped may close by FILL
+   * - An ABORT or SAVE marker follows only the rays of its own context, and a FLUSH
+       follows every earlier ray, so it waits for a ray that its quota holds at either
+       input
+     - ``dual_abort_save_other_waits`` (review row P4): context 0 on input 0 at a maximum
+       of 64 holds its slots at the stalled output, with two more rays in input 0's
+       buffer and a third offered, and contexts 1 to 3 are on input 1. Five rays of
+       context 1 on input 1 must be admitted. An ABORT of context 2 must reach DISABLED,
+       and a SAVE of context 3 must end with SAVE_DONE and SAVE_RECORDS 0, each within 100
+       cycles and with input 0 still stalled. A FLUSH and a later ABORT of context 2 must
+       then wait: for 400 cycles no marker enters the key pipeline and context 2 stays
+       ABORTING. Once the output is released the abort must complete and the flush marker
+       enter the key pipeline behind the two buffered rays of context 0
+   * - A FLUSH decoded after the marker head has taken an earlier flush marker sends a
+       marker of its own
+     - ``dual_flush_twice`` (review row P2): context 0 on input 0 at a maximum of 64 holds
+       its slots at the stalled output, so ray a of context 0 waits at input 0's head. The
+       first FLUSH is taken into the marker head and waits for a. A ray of context 1 on
+       input 1 passes it, ray b of context 2 is accepted on input 0 behind a, and a second
+       FLUSH is decoded while the first marker still waits. Until the output is released
+       only the passing ray may enter the key pipeline. Then a, a marker, b and a marker
+       must follow in that order, exactly two batches must close, both by MARKER with
+       TIMEOUT 0, and a, b and the passing ray must leave
+   * - An ABORT of the restore's target, decided in the cycle after its decode, admits the
+       records judged at the restore head up to the decision cycle and discards those
+       judged later. RESTORE_RECORDS counts both
+     - ``dual_abort_restore`` (review row P3): 24 records into context 1 with a fixed
+       read latency of 12 cycles and the memory always ready. A first restore alone gives
+       the cycle in which each record is loaded into the restore head. Five restores
+       follow, with the ABORT decoded from three cycles before to one cycle after the load
+       of record 12. Each must load the records at their calibrated cycles up to the
+       decision cycle, admit those loaded up to the decode cycle and discard the one loaded
+       in the decision cycle, set neither RESTORE_DONE nor RESTORE_ERROR, and read
+       RESTORE_RECORDS, CNT_RAYS_IN, CNT_RAYS_RESTORED and CNT_RAYS_DROPPED exactly. The
+       sweep must hold a round with a discard and one without.
+       ``dual_abort_restore_traffic`` restores 200 records into context 1 on input 1
+       while 3,000 rays of context 0 arrive on input 0 and 3,000 of contexts 2 and 3 on
+       input 1, and decodes the ABORT once 40 records are admitted. Every record admitted
+       at the restore head must have moved by the decision cycle and every discard after
+       it, RESTORE_RECORDS must equal the two together and stay below 200,
+       CNT_RAYS_RESTORED must equal the records admitted, and both inputs must accept rays
+       after the ABORT
+   * - FLUSH, ABORT and SAVE with both inputs at full rate
+     - ``dual_commands_full_rate``: contexts 0 and 2 on input 0, 1 and 3 on input 1, and
+       four rounds of 2,500 rays on each input. Each round decodes a FLUSH, an ABORT of a
+       context of one input, a SAVE of a context of the other and a second FLUSH, 0 to 60
+       cycles apart and with both inputs still sending, and the inputs change places
+       between rounds. The abort must complete and the save end with SAVE_DONE, and the
+       scoreboard checks every marker against the rays it must follow and every record
+   * - A restore runs beside traffic on both inputs
+     - ``dual_restore_running``: for each input, 300 records with random contexts and
+       random bits above the TUSER are restored into a context of that input while both
+       inputs send 2,000 rays. RESTORE_RECORDS must read 300, and both inputs must still
+       be sending when the restore ends
+   * - An abort and a save with the store full, both inputs stalled and pass 2 held by the
+       stalled output
+     - ``dual_pass2_stalled``: WATERMARK 0, context 0 on input 0 and context 1 on input 1,
+       and 1,300 rays on each input with the output never ready, until both inputs have
+       stalled with FREE_COUNT 0 for 64 cycles and STATUS shows pass 2 busy. An ABORT of
+       context 0 follows, the output is released 400 cycles later and the abort must
+       complete. The same corner is then set up again for a SAVE of context 1, which must
+       end with SAVE_DONE and write at least one record
+   * - Reset in traffic on both inputs, and a ray on each input in the first cycle after
+       reset
+     - ``dual_reset_mid``: random owners and 1,500 rays on each input with the output
+       ready in 70% of the cycles, and reset while both inputs still send. In the first
+       cycle after reset both TVALID must be high and both TREADY low, and both rays must
+       be accepted in the second cycle after reset. ID, FREE_COUNT and every CTX_CFG must
+       then read their reset values, CNT_RAYS_IN, CNT_RAYS_IN1 and both stall counters 0,
+       and CNT_RAYS_DROPPED 2 with RAY_DROPPED and WRONG_PORT set, since the ray on input 1
+       belongs to context 1, whose PORT is 0 again. Traffic then resumes with new owners
+   * - CNT_RAYS_IN1 counts the rays admitted from input 1 and CNT_IN1_STALL the stalled
+       cycles of input 1, in the cycles of the counter table, and restored records count
+       only in CNT_RAYS_IN
+     - ``dual_counters``: a ray on each input in the first cycle after reset must be
+       discarded (CNT_RAYS_DROPPED 2, RAY_DROPPED and WRONG_PORT), and each stall counter
+       must equal the stalled cycles that the testbench saw at its port after the first
+       cycle after reset. Then contexts 0
+       and 1 go on input 0 and 2 and 3 on input 1, with context 1 at a maximum of 200,
+       input gaps of 10% and the output ready in 70% of the cycles. Each input gets 1,500
+       rays with six wrong-input rays among them, and 30 records are restored into
+       context 2. A COUNTER_CLEAR is decoded in mid-traffic, and the four counters are read
+       about 50 and 550 cycles later and after the drain. Each read must equal the
+       testbench's own count of the events from the cycle after the clear's decode cycle
+       to the cycle before the read's decode cycle, taken from the ports and observation
+       points, with the input of each admission given by its context at the key pipeline's
+       input. The test fails unless every counter met events after the clear and
+       CNT_RAYS_IN exceeds CNT_RAYS_IN1 by more than the 30 records
+
 Reset and port timing
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -935,7 +1145,8 @@ Reset and port timing
      - ``tb_top`` and the memory model at every reset of every top-level test.
        ``reset_mid`` offers a ray and an APB read in the first cycle after reset. The
        ray must be accepted in the second cycle after reset and the read must end with
-       PREADY in the third. Nothing counts as an input stall in that cycle
+       PREADY in the third. Nothing counts as an input stall in that cycle.
+       ``dual_reset_mid`` and ``dual_counters`` offer a ray on each input in that cycle
    * - Every register is back at its reset value after a reset in traffic
      - ``reset_mid``, and the reset case of every unit test
    * - Reset in mid-save and mid-restore abandons the engine, clears SAVE_RECORDS and
@@ -1021,7 +1232,7 @@ observation point (``kg_in_valid``, ``kg_in_data``) in every cycle.
      - ``test-ath_dispatch_fp16`` (widening checked against the testbench's own function,
        output beats held under TREADY low, save data)
    * - CONFIG reads 1 in the FP16 build and 0 in the FP32 build, refuses writes with
-       PSLVERR whatever the strobes, and ID reads 0x4154_0104 in both builds
+       PSLVERR whatever the strobes, and ID reads 0x4154_0105 in both builds
      - ``test-ath_regs_fp16``, ``test-ath_regs``, ``fp16_registers`` in both builds
    * - The main path on the rounded ray: order, packets, batches and the ray targets
      - ``smoke``, ``random_traffic`` (random output backpressure and input gaps),
@@ -1083,6 +1294,14 @@ observation point (``kg_in_valid``, ``kg_in_data``) in every cycle.
    * - Reset in mid-traffic and at the first edge, and the first accesses after reset
      - ``reset_mid``, ``reset_edge``, ``fp16_reset_first_access`` (a ray, an APB access
        and a hit offered in the first cycle after reset ends)
+   * - Both inputs at full rate on the rounded ray
+     - ``dual_fp16_full_rate``: contexts 0 and 2 on input 0, 1 and 3 on input 1, context
+       2 in direction mode, and 3,000 rays on each input at full rate under the subset's
+       output backpressure. The first rays of input 1 hold a rounding corner in every
+       lane and the later ones in about a third of the lanes, and input 1's ray IDs start
+       at 0x8000 so that the rays of the two inputs are told apart. Every ray must leave
+       once as the rounded ray with its ID, context, flags [3:0], NaN flag and octant, and
+       with its context's owner in TDEST. The test prints ``MEASURE dual_fp16_full_rate``
    * - The dispatch delay while a save runs (both builds)
      - ``save_delay_bound``: a SAVE of a context holding 1,000 rays of one batch, a full
        batch of another context behind it, the write channel always ready and no output
@@ -1432,17 +1651,30 @@ Open items
   although every output ray passes the FATE_OUT arm and ``test-ath_dispatch`` drives
   every context state. The arms end in ``return``, which we suspect leaves the function
   before the arm is counted. They stay in the totals as not covered.
-* The top level does not check the round-robin rule by which the input takes the stream
-  and restore. The scoreboard takes the order from the key pipeline's observation point
-  and checks each batch against it, ties included, but it does not check the record
-  order of stream and restored ties in a save.
-* The scoreboard follows every ray through the observation points of the input head, the
-  key pipeline, the bypass FIFO and the slot frees, and the context states through
+* The top level checks the round robin of the four heads only in part. Admissions are not
+  checked against it, because the model does not decide whether a waiting ray could have
+  taken a slot in a given cycle, and two inputs that can both admit are told apart only by
+  the ray that enters the key pipeline. The check that no head ahead of the winner holds a
+  ray to discard leaves out the restore head, because a record may wait in the reader
+  while the restore head is busy and the model does not see the load. The model does not
+  see a marker move either. It places the move in the cycle before the marker enters the
+  key pipeline, unless a ray moved then, which is wrong when the key pipeline stalled in
+  between, and the check of the next move then rests on an assumed pointer. The
+  scoreboard takes the batch order from the key pipeline's observation point and checks
+  each batch against it, ties included, but it does not check the record order of
+  stream and restored ties in a save.
+* Restored records are not checked against markers. When a marker enters the key
+  pipeline the model checks the rays waiting at both inputs, but not a record in the
+  restore head.
+* The scoreboard follows every ray through the observation points of the heads, the key
+  pipeline, the bypass FIFO and the slot frees, and the context states through
   ``ctx_state``. So it decides each ray's admission, key, BYPASS value and fate in the
   cycle the specification gives, and counts CNT_RAYS_IN, CNT_NAN_RAYS, CNT_RAYS_RESTORED
-  and CNT_RAYS_DROPPED in the cycles of the counter table. One choice is left to the
-  model: when a stream ray and a restored record both wait and both are discarded, the
-  head's discard is given to the one offered first, which changes no count.
+  and CNT_RAYS_DROPPED in the cycles of the counter table. CNT_RAYS_IN1 and CNT_NAN_RAYS
+  are counted only once a move is placed on its head, so their reads have the slack
+  described under `Two ray inputs`_. One choice is left to the model: when several heads
+  hold a ray to discard, the discard is given to the first of them in round-robin order
+  from the last move the model knows, which changes no count of CNT_RAYS_DROPPED.
 * The scoreboard does not compare flags [7:4] of a restored ray with the record,
   because the specification does not say whether they are kept.
 * The scoreboard does not see the input take a restored record, so it treats an ABORT of
