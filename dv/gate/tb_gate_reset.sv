@@ -25,7 +25,7 @@ module tb_gate_reset;
   localparam int LOW_TO_CYCLE = RESET_EDGES;
 
   localparam logic [APB_DATA_W-1:0] ID_RELEASE = 32'h4154_0105;
-  localparam int N_CONTROL = 14;
+  localparam int N_CONTROL = 15;
 
   logic clk = 1'b0;
   always #(HALF_PERIOD) clk = ~clk;
@@ -35,10 +35,13 @@ module tb_gate_reset;
   logic ray_tvalid, ray_tready;
   logic [TDATA_W-1:0] ray_tdata;
   logic [TUSER_W-1:0] ray_tuser;
-  logic pkt_tvalid, pkt_tready, pkt_tlast;
+  logic ray1_tvalid, ray1_tready;
+  logic [TDATA_W-1:0] ray1_tdata;
+  logic [TUSER_W-1:0] ray1_tuser;
+  logic pkt_tvalid, pkt_tready, pkt_tlast, pkt_tdest;
   logic [TDATA_W-1:0] pkt_tdata;
   logic [TUSER_W-1:0] pkt_tuser;
-  logic hit_tvalid, hit_tready, hitpkt_tvalid, hitpkt_tready, hitpkt_tlast;
+  logic hit_tvalid, hit_tready, hitpkt_tvalid, hitpkt_tready, hitpkt_tlast, hitpkt_tdest;
   logic [HIT_DATA_W-1:0] hit_tdata, hitpkt_tdata;
   logic [HIT_USER_W-1:0] hit_tuser, hitpkt_tuser;
   logic psel, penable, pwrite, pready, pslverr;
@@ -65,11 +68,16 @@ module tb_gate_reset;
       .o_ray_tready (ray_tready),
       .i_ray_tdata  (ray_tdata),
       .i_ray_tuser  (ray_tuser),
+      .i_ray1_tvalid(ray1_tvalid),
+      .o_ray1_tready(ray1_tready),
+      .i_ray1_tdata (ray1_tdata),
+      .i_ray1_tuser (ray1_tuser),
       .o_pkt_tvalid (pkt_tvalid),
       .i_pkt_tready (pkt_tready),
       .o_pkt_tdata  (pkt_tdata),
       .o_pkt_tuser  (pkt_tuser),
       .o_pkt_tlast  (pkt_tlast),
+      .o_pkt_tdest  (pkt_tdest),
       .i_hit_tvalid (hit_tvalid),
       .o_hit_tready (hit_tready),
       .i_hit_tdata  (hit_tdata),
@@ -79,6 +87,7 @@ module tb_gate_reset;
       .o_hitpkt_tdata (hitpkt_tdata),
       .o_hitpkt_tuser (hitpkt_tuser),
       .o_hitpkt_tlast (hitpkt_tlast),
+      .o_hitpkt_tdest (hitpkt_tdest),
       .i_apb_psel   (psel),
       .i_apb_penable(penable),
       .i_apb_pwrite (pwrite),
@@ -128,24 +137,26 @@ module tb_gate_reset;
   // Control outputs, index 0 first
   logic [N_CONTROL-1:0] control;
   assign control = {hitpkt_tlast, hitpkt_tvalid, hit_tready, rready, arvalid, bready, wvalid,
-                    awvalid, irq, pslverr, pready, pkt_tlast, pkt_tvalid, ray_tready};
+                    awvalid, irq, pslverr, pready, pkt_tlast, pkt_tvalid, ray1_tready,
+                    ray_tready};
 
   function automatic string control_name(input int index);
     case (index)
       0: return "o_ray_tready";
-      1: return "o_pkt_tvalid";
-      2: return "o_pkt_tlast";
-      3: return "o_apb_pready";
-      4: return "o_apb_pslverr";
-      5: return "o_irq";
-      6: return "o_axi_awvalid";
-      7: return "o_axi_wvalid";
-      8: return "o_axi_bready";
-      9: return "o_axi_arvalid";
-      10: return "o_axi_rready";
-      11: return "o_hit_tready";
-      12: return "o_hitpkt_tvalid";
-      13: return "o_hitpkt_tlast";
+      1: return "o_ray1_tready";
+      2: return "o_pkt_tvalid";
+      3: return "o_pkt_tlast";
+      4: return "o_apb_pready";
+      5: return "o_apb_pslverr";
+      6: return "o_irq";
+      7: return "o_axi_awvalid";
+      8: return "o_axi_wvalid";
+      9: return "o_axi_bready";
+      10: return "o_axi_arvalid";
+      11: return "o_axi_rready";
+      12: return "o_hit_tready";
+      13: return "o_hitpkt_tvalid";
+      14: return "o_hitpkt_tlast";
       default: return "?";
     endcase
   endfunction
@@ -170,9 +181,9 @@ module tb_gate_reset;
     end
 
     // Each TLAST is low whenever its TVALID is
-    if (pkt_tvalid === 1'b0 && pkt_tlast !== 1'b0) fail(2, cycle, "expected low with TVALID low");
+    if (pkt_tvalid === 1'b0 && pkt_tlast !== 1'b0) fail(3, cycle, "expected low with TVALID low");
     if (hitpkt_tvalid === 1'b0 && hitpkt_tlast !== 1'b0)
-      fail(13, cycle, "expected low with TVALID low");
+      fail(14, cycle, "expected low with TVALID low");
   endtask
 
   // Idle inputs
@@ -181,6 +192,9 @@ module tb_gate_reset;
     ray_tvalid = 1'b0;
     ray_tdata = '0;
     ray_tuser = '0;
+    ray1_tvalid = 1'b0;
+    ray1_tdata = '0;
+    ray1_tuser = '0;
     pkt_tready = 1'b0;
     hit_tvalid = 1'b0;
     hit_tdata = '0;
