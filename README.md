@@ -1,8 +1,9 @@
 # Atherstone-RSU
 
 Atherstone-RSU is a ray stream reorderer for the ray-tracing block of a mobile GPU's
-shader cluster. It sits between the shaders and the traversal unit, takes one ray per
-cycle, keeps the 282-bit payloads in 2,048 SRAM slots (154 bits in the FP16 build) and
+shader cluster, or of a pair of clusters that share one instance. It sits between the
+shaders and the traversal unit, takes up to one ray per cycle from one or two ray inputs,
+keeps the 282-bit payloads in 2,048 SRAM slots (154 bits in the FP16 build) and
 sorts batches of up to 1,024
 rays by context, direction octant and the Morton code of their origins. Rays leave in
 packets of up to 16 that share a context, an octant and a neighbourhood, so the
@@ -14,19 +15,21 @@ by direction first, for glossy reflection rays that leave one small patch in a s
 directions, or by the treelet of the traversal unit's BVH whose top-level box holds the
 ray's origin, so each packet starts in one treelet.
 
-This is release 1.4, which adds the FP16 payload option to release 1.3 and its treelet
-keys, direction-bin keys and hit return path. A build with `PAYLOAD_FP16 = 1` keeps the
-eight floats of every ray as binary16 in a store of about half the size, and behaves
-exactly as the default build would on the ray rounded to binary16, with the same ports and
-the same cycle timing. The ID register reads 0x4154_0104 in both builds, the block code
-"AT" followed by major version 1 and minor version 4, and CONFIG.PAYLOAD_FP16 tells
-software which build it talks to. Both builds' layouts are closed: every unit passes on
-its own, and the assembled block times clean from the routed units.
+This is release 1.5, which adds a second ray input to release 1.4 and its FP16 payload
+option, treelet keys, direction-bin keys and hit return path. Two shader clusters can now
+share one block, each on its own AXI4-Stream ray input. Every context belongs to one input
+(CTX_CFG.PORT), and both packet outputs carry that input in TDEST. A build with
+`PAYLOAD_FP16 = 1` keeps the eight floats of every ray as binary16 in a store of about half
+the size, and behaves exactly as the default build would on the ray rounded to binary16,
+with the same ports and the same cycle timing. The ID register reads 0x4154_0105 in both
+builds, the block code "AT" followed by major version 1 and minor version 5, and
+CONFIG.PAYLOAD_FP16 tells software which build it talks to. The layout of this release is
+not closed (see "Layout" and "Known issues").
 
 ```
- rays (AXI4-Stream) ──► ath_ingest ──payload──► ath_store (4 banks) ◄──read── ath_dispatch ──► packets (AXI4-Stream)
-                          │  slot, fields                                   ▲    │
-                          ▼                                                 │    └─► slots freed
+ rays, input 0 ───────► ath_ingest ──payload──► ath_store (4 banks) ◄──read── ath_dispatch ──► packets, TDEST (AXI4-Stream)
+ rays, input 1 ──────┘    │  slot, fields                                   ▲    │
+ (AXI4-Stream)            ▼  4-head round robin                             │    └─► slots freed
                        ath_keygen ──► ath_batch ──► ath_rungen ──► ath_runmem bank 0 (runs of 16)
                        (5 stages)      │  bypass FIFO (32)            │ read scheduler, 8 leaf buffers
                                        │                              ▼
@@ -36,16 +39,19 @@ its own, and the assembled block times clean from the routed units.
  APB4 ──► ath_regs ──► ath_ctx (context states, close markers)
            └─ treelet table (16 boxes) ──► ath_keygen
                           ├─ ath_ctx_save: diverted rays ──► 48-byte records ──► AXI4 AW, W, B
-                          └─ ath_ctx_restore: AXI4 AR, R ──► records ──► ath_ingest restore port
+                          └─ ath_ctx_restore: AXI4 AR, R ──► records ──► ath_ingest restore head
 
  hits (AXI4-Stream) ──► ath_hit_gather ──record, link──► ath_hit_store (256 entries, 1R1W)
                           │ 32 bins in key order              ▲ list walk, one read per cycle
-                          └──── bin table at hand-over ──► ath_hit_drain ──► hit packets (AXI4-Stream)
+                          └──── bin table at hand-over ──► ath_hit_drain ──► hit packets, TDEST (AXI4-Stream)
                                                               └─► entries freed
 ```
 
-In the FP16 build, ath_ingest rounds every ray to binary16 between the head of its input
-buffer and its output stage, the store keeps 154-bit words, and ath_dispatch widens the
+ath_ingest keeps a two-entry buffer per ray input, a one-record restore head and a
+one-marker head, and moves one of the four heads per cycle, round robin among those that
+can move. A ray that waits for its context's quota holds up only its own input. In the FP16
+build, ath_ingest rounds every ray to binary16 on its way into an input buffer or the
+restore head, the store keeps 154-bit words, and ath_dispatch widens the
 read data back to singles before the output beat and the save writer. Neither adds a
 cycle.
 
@@ -86,6 +92,14 @@ cycle.
   path to 256 bits per slot. Rounding is roundTiesToEven with the specification's rules
   for overflow, underflow, single subnormals and NaN payloads, and widening is exact, so
   every output ray is the input ray rounded to binary16, bit-exact, in singles.
+- Second ray input for a cluster pair: each input has its own two-entry buffer and
+  TREADY, the block takes up to one ray per cycle from both, and a round robin over the two
+  input heads, a restore head and a marker head moves one per cycle. Each context belongs to
+  one input (CTX_CFG.PORT). A ray on the other input is discarded and flagged (WRONG_PORT),
+  a ray that waits for its context's quota holds up only its own input, and close markers
+  follow only the rays they must, so one cluster's quota never stalls the other. Both packet
+  outputs carry the owning input in TDEST. An integration with one cluster ties
+  `i_ray1_tvalid` low.
 - APB4 registers with one interrupt and event counters. The APB response comes from
   flip-flops with one wait state, and no input port reaches an output port
   combinationally. The C header is `sw/ath_rsu_regs.h`.
@@ -144,11 +158,15 @@ with `/usr/bin/time` on a machine shared with layout flows.
 | Top-level testbenches built per CI run | 4 | 2 |
 | Unit testbenches built per CI run | 56 | 20 |
 
-The time of `.ci/run` on this tree has not been measured. From the CPU time of its parts
-(about 32 minutes for both top-level builds, 23 for the twenty unit builds, 10 for the runs, 48
-for the 83 mutant rows, 30 for their six proofs, 9 for formal and under one for lint and
-elab, about 150 in all) we expect about 22 minutes on 8 cores and about 80 on a dedicated
-2-core machine, inside CI's 120.
+`.ci/run` on a clean clone of this release's final RTL and tests, with an empty HOME and
+`CI=true`, passed in 42 minutes 48 seconds on 8 cores: lint, elab, formal, 92 mutant rows
+(none surviving), coverage and 194 tests passed, 0 failed. That machine was not quiet: two
+unit layout flows and other builds ran beside it the whole time (load average about 23), so
+this is the best figure measured and it misses the 30-minute aim (see Known issues). The
+run used 125 CPU minutes (117 user, 8 system), against about 150 estimated for the same
+work before the reductions, which suggests about 20 minutes on a quiet 8-core machine and
+about 65 to 80 minutes on a dedicated 2-core machine. Neither of these two estimates was
+measured.
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla and Yices,
 eqy and Python 3 with NumPy are needed.
@@ -161,6 +179,9 @@ named test.
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Throughput, 16,384 rays from random contexts, full input rate, threshold 1024, no output backpressure | at least 0.45 rays per cycle | 0.467 | `make test` (`top-test-throughput`) |
+| Throughput, both inputs at full rate with random contexts split between them, 16,384 rays, no output backpressure | at least 0.45 rays per cycle, each input at least 45% of the admissions | 0.464, input 0 50.0% and input 1 50.0%, close to last dispatch at most 2,263 cycles | `make test` (`top-test-dual_throughput`) |
+| The same with input 1 idle | at least 0.45 rays per cycle, unchanged | 0.467, close to last dispatch at most 2,273 cycles | `make test` (`top-test-dual_input1_idle`) |
+| Input 1 at full rate while input 0's context is held at MAX 64, THRESHOLD 1024 (review row P1) | no PRESSURE close | 0.462 rays per cycle on input 1, all 8 batches closed by FILL. With input 1 stopped, 7 PRESSURE closes, each `ev_close` 17 cycles after the batch's last ray joined | `make test` (`top-test-dual_pressure_other_input`) |
 | The same with one bypass context, its rays coherent | | 0.535 | `make test` (`top-test-throughput_bypass`) |
 | The same with timeout 1,000 | | 0.467 | `make test` (`top-test-throughput_timeout`) |
 | The same with hit traffic at full rate on the hit ports | at least 0.45 rays per cycle | 0.468, with 0.969 hits per cycle beside it | `make test` (`top-test-throughput_hits`) |
@@ -180,36 +201,39 @@ named test.
 | The same with 16 shader IDs per context | | 0.876 | `make test` (`top-test-hit_throughput`) |
 | Cycles from a hit batch's hand-over to its last hit out, no backpressure | at most the batch's hits plus 32 | at most the batch's hits plus 3 | `make test` (`top-test-hit_throughput`), `make test-ath_hit_drain` |
 | Pass 1 and pass 2 of a 1,024-pair batch, random keys | about 1,024 plus a small latency | 1,079 and 1,088 cycles | `make test-ath_runmem` |
-| Storage per slot | at most 360 bits | 384.4 bits, above the limit (see Known issues): 763,392 macro bits and 23,875 flip-flops, of which the ray path holds 358.3 bits per slot and the hit path 26.1 | `make synth` |
-| Storage per slot, FP16 build | at most 360 bits | 256.0 bits: 501,248 macro bits (eight 256 x 128 and sixteen 256 x 32 macros in the store among them) and 23,137 flip-flops, of which the ray path holds 229.9 bits per slot and the hit path 26.1 | `make synth PAYLOAD_FP16=1` |
-| Hit path storage | at most 56,000 bits | 53,459 bits: six 128 x 64 register-file tiles (49,152 bits), 3,962 flip-flops in the three hit units and 345 in the register file (HIT_THRESHOLD, HIT_TIMEOUT, the hit-flush flag and the ten hit counters) | `make synth` |
+| Storage per slot | at most 360 bits | 384.9 bits, above the limit (see Known issues): 763,392 macro bits and 24,826 flip-flops, of which the ray path holds 358.8 bits per slot and the hit path 26.1. The second input added 0.5 bits per slot | `make synth` |
+| Storage per slot, FP16 build | at most 360 bits | 256.2 bits: 501,248 macro bits (eight 256 x 128 and sixteen 256 x 32 macros in the store among them) and 23,418 flip-flops, of which the ray path holds 230.1 bits per slot and the hit path 26.1 | `make synth PAYLOAD_FP16=1` |
+| Hit path storage | at most 56,000 bits | 53,464 bits: six 128 x 64 register-file tiles (49,152 bits) and the flip-flops of the three hit units and of the register file's hit registers and counters | `make synth` |
 | Input-to-output port paths | none | none | `make elab`, `make synth` |
-| Clock at the ASAP7 slow corner, FP16 build | 384 MHz | 461.9 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +438.8 ps, on the path from `i_apb_paddr` through the context register decode to CTX_QUOTA | `make synth PAYLOAD_FP16=1` |
+| Clock at the ASAP7 slow corner, FP16 build | 384 MHz | 480.1 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +521.3 ps, on the path from `i_apb_paddr` through the context register decode to CTX_QUOTA | `make synth PAYLOAD_FP16=1` |
 | Rounding and widening stages of the FP16 build at 384 MHz, WC | | rounding +1,887.8 ps (from the input buffer's head to the output stage), widening into the key pipeline +1,942.0 ps (from the output stage to keygen's first stage), widening into the beat buffer +1,846.7 ps (from the store's read register), all after floorplan | `make synth PAYLOAD_FP16=1` |
-| Clock at the ASAP7 slow corner | 384 MHz | 470.6 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +478.9 ps, on the path from `i_apb_pstrb` through the context register merge to CTX_BASE | `make synth` |
+| Clock at the ASAP7 slow corner | 384 MHz | 472.6 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +488.2 ps, on the path from `i_apb_paddr` through the context register decode to CTX_QUOTA | `make synth` |
+| Input round robin into the output stage at 384 MHz, WC | | +1,426.8 ps (FP32) and +1,436.5 ps (FP16) after floorplan, to the output stage's payload and slot. The worst path starts at the top's reset flip-flop and runs through the batch unit's and the key pipeline's ready chain into the move decision. In the FP16 build, rounding into the input buffers has +1,036.7 ps (from `i_ray1_tdata`) and into the restore head +1,452.2 ps | `make synth`, `make synth PAYLOAD_FP16=1` |
 | Treelet match stage and an APB write into the treelet table at 384 MHz, WC | | match +1,699.2 ps (from the stage-3 sums to the treelet register), APB write through the table's refusal check +1,214.1 ps, both after floorplan, the same in both builds | `make synth` |
 | Flip-flops added by treelet keys | at most 1,200 | 1,021: 1,008 for the table and 4 for the wider CTX_KEY.MODE in the register file, and 9 in ath_keygen (973 against 964). The removed CNT_HIT_CLOSE_ENTRIES took 32 away, so the block has 989 more than release 1.2 | `make synth` |
 | Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file, measured on release 1.2 | `make synth` |
-| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all thirteen | all thirteen on this release's RTL, FP32 build, and the FP16 build's four units whose RTL depends on the build (see "Layout") | `make pnr`, `make pnr PAYLOAD_FP16=1` |
-| Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | none. FP32 build: setup +235.2 ps at WC and +1,061.6 ps at BC, hold +57.9 ps at WC and +7.0 ps at BC, worst hold between units +33.2 ps at BC. FP16 build: setup +262.9 ps at WC and +1,066.1 ps at BC, hold +62.9 ps at WC and +9.7 ps at BC, worst hold between units +42.9 ps at BC | `make pnr-sta`, `make pnr-sta PAYLOAD_FP16=1` |
-| Netlist passes a top-level test | the smoke test | FP32 netlist: `smoke`, `random_traffic`, `treelet_corners`, `dirkey_corners` and six hit tests; FP16 netlist: `smoke`, `fp16_rounding_ports`, `fp16_round_trip` and `fp16_nan_rays` (seed 1) | `make gate-sim` |
+| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit whose RTL changed, in both builds where it depends on the build | ath_batch, ath_hit_drain and ath_dispatch (FP32) and ath_dispatch (FP16) pass on this release's RTL. ath_ingest and ath_regs of both builds were not finished (see "Layout" and Known issues). Release 1.4 passed all thirteen units and the FP16 build's four | `make pnr`, `make pnr PAYLOAD_FP16=1` |
+| Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | not run on this release (see Known issues). Release 1.4, FP32 build: setup +235.2 ps at WC and +1,061.6 ps at BC, hold +57.9 ps at WC and +7.0 ps at BC, worst hold between units +33.2 ps at BC. FP16 build: setup +262.9 ps at WC and +1,066.1 ps at BC, hold +62.9 ps at WC and +9.7 ps at BC, worst hold between units +42.9 ps at BC | `make pnr-sta`, `make pnr-sta PAYLOAD_FP16=1` |
+| Netlist passes a top-level test | the smoke test | On this release's netlists: FP32 `smoke`, `dual_tdest`, `dual_throughput` (0.464 rays per cycle, each input 0.500 of the moves), `dual_reset_mid` and `dual_wrong_port`; FP16 `smoke` and `dual_fp16_full_rate` under the FP16 subset's output backpressure (seed 1). With the wrapper of this release on the netlist of the commit before the second input, FP32 also passed `random_traffic`, `treelet_corners`, `dirkey_corners` and six hit tests, and FP16 `fp16_rounding_ports`, `fp16_round_trip` and `fp16_nan_rays` | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlists of both builds (ID 0x4154_0105) | `make gate-reset` |
-| RTL line and branch coverage | 90% | 99.7% of lines (2,454 of 2,462), 99.0% of branches (979 of 989), over every test of both builds merged, with two exclusions (the empty X arm of each converter's check block, which Verilator cannot reach), every cover point hit (86, the seven rounding classes among them) | `make coverage` |
-| Mutants | every row killed or proved equivalent | 83 rows, 13 of them drawn on this release's new and changed lines of the converters, ath_ingest, ath_dispatch, ath_store and the register file, and rows 70, 72, 73, 76 and 78 gone with their lines: 77 killed, 6 proved equivalent, 4 by eqy (sat strategy at depth 10, and abc pdr on the direction key of row 64) and rows 66 and 82 by sby after `equiv_make` (see Known issues), none waived | `make mutants` |
+| RTL line and branch coverage | 90% | 99.7% of lines (2,575 of 2,584), 98.8% of branches (1,017 of 1,029), over every test of both builds merged, with two exclusions (the empty X arm of each converter's check block, which Verilator cannot reach), every cover point hit (102, among them each input head winning, each pair of heads contending, a marker waiting on each source, a PRESSURE close by the wait term and a wrong-input discard on each input) | `make coverage` |
+| Mutants | every row killed or proved equivalent | 92 rows: rows 80 to 82 left with their lines, row 78 moved onto the one line that now serves both builds, and twelve rows (91 to 102) drawn on this release's new and changed lines of the input unit, the batch unit and the register file. None survived `make mutants` in the CI run, the equivalent rows proved by eqy (sat strategy at depth 10, and abc pdr on the direction key of row 64) and row 66 by sby after `equiv_make` (see Known issues), none waived | `make mutants` |
 | Merge cell proofs at 4-bit keys | | sortedness, counted permutation and progress unbounded | `make formal` |
 | Merge tree proofs at 4-bit keys | | sortedness unbounded; counts, tokens and ties bounded at depth 10; progress within 6 cycles, bounded at depth 20 | `make formal` |
 | Free-list conservation | | unbounded from reset at 16 slots; 2,048 slots bounded at depth 16 from a reachable state | `make formal` |
 | Hit gather entry conservation and ownership | | unbounded from reset at 8 entries and 2 bins | `make formal` |
 | Binary16 converters | | complete over every input (combinational, depth 1): rounding a widened value gives it back, NaNs by the quieting rule; rounding keeps the sign and makes no NaN; both converters equal independent models | `make formal` |
+| Input heads and close markers, 4 contexts, the real input buffers and arbiter | | unbounded from reset (abc pdr): one move per cycle, the exact round-robin winner, a head that can move in four cycles in a row moves in one of them, a marker never moves ahead of an entry it must follow and its follow bits are set exactly by the rule, nothing lost or duplicated; the same properties as SVA in a Verilator run on three seeds | `make formal` |
 | Binary16 converters against an independent model | | 4,590,510 checks: every binary16 value, every single exponent with mantissas around each rounding boundary, thresholds, NaN payloads and 4 million random singles, every rounding class reached | `make test` (`test-ath_fp16`) |
 
 Flip-flops per unit from `make synth`: ath_ctx 4,694 (save writer and restore reader
-included), runmem 2,487, regs 2,476 (1,008 of them the treelet table and 345 hit
-registers and counters), hit gather 2,364, rungen 1,859, merge 1,771, dispatch 1,771,
-store 1,475, hit drain 1,410, ingest 1,308, keygen 973, batch 726, hit store 188, and 373
-that the flow flattened into the top. In the FP16 build (`make synth PAYLOAD_FP16=1`) the
-store has 835, ingest 1,180 and dispatch 1,801, and the register file 2,476 as in the
-FP32 build.
+included), runmem 2,487, regs 2,546 (1,008 of them the treelet table and 345 hit
+registers and counters), hit gather 2,364, ingest 2,166 (1,308 in release 1.4, before the second
+input buffer and the restore head), rungen 1,859, dispatch
+1,785, merge 1,771, store 1,475, hit drain 1,415, keygen 973, batch 730, hit store 188, and
+373 that the flow flattened into the top. In the FP16 build (`make synth PAYLOAD_FP16=1`)
+ingest has 1,398, because its buffers and restore head keep the rounded halves, and the
+store 835. The other units are as in the FP32 build.
 
 ## Layout
 
@@ -231,6 +255,28 @@ moved right until a VDD and VSS pair lies over it. The other units are placed at
 utilization by the flow. The whole block's floorplan in `make synth` is placed at 38%,
 because at 40% the macro placer left a channel that the power grid could not repair, and
 there the 512 x 8 macros get M5 stripes of their own instead (`syn/pdn.tcl`).
+
+### Release 1.5
+
+The second input changes the RTL of ath_ingest, ath_batch, ath_regs, ath_dispatch and
+ath_hit_drain, and in the FP16 build of ath_ingest, ath_regs and ath_dispatch. This
+release's checkout started with no layout results, so `make pnr-sta` needs all thirteen
+units laid out again and could not be run in the time available (see Known issues). The
+units below were laid out on this release's RTL with `make pnr-unit-NAME`, one or two at
+a time beside other builds, from the RTL of the commit that brought in the new input unit.
+Later commits changed only a comment and a type cast in the input unit's submodules.
+
+| Unit | Build | Cells | Area (um^2) | DRC | Setup WNS WC | Setup WNS BC | Hold WNS WC | Hold WNS BC | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| ath_batch | FP32 | 4,496 | 592 | 0 | 533.8 | 726.0 | 29.0 | 11.8 | pass |
+| ath_hit_drain | FP32 | 9,710 | 1,268 | 0 | 519.5 | 730.8 | 97.3 | 30.4 | pass |
+| ath_dispatch | FP32 | 10,210 | 1,421 | 0 | 436.8 | 679.7 | 63.7 | 25.9 | pass |
+| ath_dispatch | FP16 | 11,267 | 1,496 | 0 | 527.9 | 726.5 | 65.6 | 32.2 | pass |
+
+Slack in ps, from `make pnr-report` on each build's work folder. No unit has global-route
+overflow or negative TNS. The tables and the text that follow give release 1.4's layouts.
+
+### Release 1.4
 
 <!-- pnr table start -->
 Each unit laid out on its own by `make pnr` (OpenROAD flow, ASAP7, 2,604 ps clock, corners WC and BC). Slack in ps.
@@ -345,6 +391,37 @@ was run on these netlists.
 
 ## Known issues
 
+- The layout of release 1.5 is not closed. This release's checkout started with no layout
+  results, and on a machine shared with the design and test work the unit flows ran at a
+  third of their usual speed (ath_batch, 4,500 cells, took 43 minutes). ath_batch,
+  ath_hit_drain and ath_dispatch (FP32) and ath_dispatch (FP16) pass. ath_ingest and
+  ath_regs of both builds were started but not finished, and the eight units whose RTL did
+  not change (ath_store, ath_runmem, ath_ctx, ath_merge, ath_rungen, ath_keygen,
+  ath_hit_gather, ath_hit_store) were not laid out again, so `make pnr-sta` was not run on
+  either build. Two first attempts at ath_keygen and ath_merge were stopped to make room,
+  and ath_hit_store was stopped by the out-of-memory killer in detailed routing. The
+  figures of release 1.4 stand in the tables for the unchanged units.
+- A read of the RTL estimated the path from the context states through the round robin to
+  the input unit's admission outputs (`o_admit`, the event outputs) at +153 ps in the FP16
+  build and +219 ps in the FP32 build against the unit's port budgets, with Yosys and ideal
+  wires, about 220 ps less than in release 1.4. These outputs feed the context unit and the
+  counters in the same cycle, so they were not registered. The unit's layout, which would
+  time them with wires, was not finished.
+- `.ci/run` took 42 minutes 48 seconds on 8 cores, against the aim of 30, on a machine
+  shared with two layout flows and other builds. Its 125 CPU minutes suggest about 20
+  minutes on a quiet 8-core machine, which was not measured.
+- The proof of the input heads uses the real input buffers and arbiter, but the restore
+  head's few registers are copied into the harness from ath_ingest's own logic, so a change
+  there must be copied by hand (`dv/formal/ingest_heads.sv`).
+- The top-level model tells which head moved from the key pipeline's input. In two rare
+  cases it cannot know for sure and takes the likely one: a marker that moves while the key
+  pipeline stalls, and a restored record that waits in the reader while the restore head is
+  busy. It does not check restored records against markers. `dual_port_writes` does not
+  cover a SAVING context and `dual_wrong_port` not an ABORTING one. Input 1's rate while a
+  context of input 0 sits at its maximum (review row P1) is printed, not held to a bound.
+- A FLUSH marker follows every earlier ray, so it waits for a ray that its quota holds at
+  either input, and later markers wait behind it. The specification states this, and
+  `dual_abort_save_other_waits` shows a FLUSH waiting 400 cycles.
 - The block's timing from routed units (`make pnr-sta`) has no top-level parasitics. The
   top's glue is not laid out, so its reset flip-flop is timed with an ideal clock, and the
   wires between units carry only pin loads. The worst hold path between units is +33.2 ps
@@ -370,10 +447,10 @@ was run on these netlists.
   their D input gets at the same edge), so `make gate-sim` simulates the netlist as the
   Liberty functions of its cells, mapped by Yosys. `make gate-reset` runs the cell
   models themselves in Icarus.
-- Storage is 384.4 bits per slot, 24.4 above the specification's limit of 360, because
-  the hit path adds 26.1 bits per slot (53,459 bits, mostly the 256-record hit store,
+- Storage is 384.9 bits per slot, 24.9 above the specification's limit of 360, because
+  the hit path adds 26.1 bits per slot (53,464 bits, mostly the 256-record hit store,
   with the register file's hit registers and counters counted in it) to the ray path's
-  358.3, which includes the 442 flip-flops of the direction-bin keys and the 1,021 of the
+  358.8, which includes the second input's buffer and restore head (0.5 bits per slot), the 442 flip-flops of the direction-bin keys and the 1,021 of the
   treelet keys. The ray path alone leaves about 3,500 bits of margin, so the limit cannot
   be met with the hit path inside the block and the same ray path. `make synth` reports
   the miss and fails on it.
@@ -390,13 +467,12 @@ was run on these netlists.
   from cycle 6 and `o_axi_awvalid` and `o_axi_wvalid` from cycles 11 and 12. So whether
   every control output leaves reset known in Icarus depends on how the netlist is
   structured. The cause was not traced.
-- Mutant rows 66 and 82 are proved equivalent with sby after Yosys `equiv_make`
-  (`dv/mutants/sby.txt`), not with eqy like the other four. Row 66 is proved through a
+- Mutant row 66 is proved equivalent with sby after Yosys `equiv_make`
+  (`dv/mutants/sby.txt`), not with eqy like the others. Row 66 is proved through a
   harness that holds DIR_BITS of every context in 1 to 5, as the register file does. That
   is more than the key generator's own assertion, which holds only for rays in direction
   mode, and without it the internal direction key of an origin-mode ray differs for
-  DIR_BITS 6 or 7. Row 82 is proved at `ath_regs_counters` with `rd_slot` unmatched. Both
-  proofs start every flip-flop at zero, as eqy does.
+  DIR_BITS 6 or 7. The proof starts every flip-flop at zero, as eqy does.
 - The key generator always runs five division steps and keeps the top b bits of the
   quotient, which gives the same bin as b steps. The two-step stage was timed on its own
   at 1,097 ps at WC after synthesis (`doc/design/keygen.rst`).
@@ -437,17 +513,24 @@ was run on these netlists.
   wait stay in the module, because as class methods they changed the order in which the
   tests draw random numbers and with it their figures on the same seed.
 - Flip-flops above their unit budgets in the plan: ath_ctx 4,694 (budget 2,500, the two
-  engines' record buffers), ath_dispatch 1,771 (budget 1,200). The ray path's total of
-  18,547 is within its budget of 23,040.
+  engines' record buffers), ath_dispatch 1,785 (budget 1,200). Release 1.4's ray path
+  total of 18,547 was within its budget of 23,040. The block now has 951 more flip-flops
+  than release 1.4 (24,826 against 23,875 in `make synth`), 858 of them in ath_ingest, and
+  the plan budgeted about 1,000 for the second input.
 - The merge tree's counted permutation (counts, tokens and ties) is bounded at depth 10
   and its progress at depth 20, because abc pdr and k-induction did not converge on
   them in 14 to 29 minutes. The free list is unbounded only at 16 slots. See
   `doc/formal.rst`.
 - When a context starts or stops admitting rays, the input unit holds every headroom
   grant in that cycle and the next, until its headroom flags have caught up, also when
-  the change frees reserved slots. Contexts below their own minimum still get slots.
+  the change frees reserved slots. Contexts below their own minimum still get slots. The
+  specification now states this, and a ray that waits in those cycles counts for the wait
+  term of PRESSURE, so an open batch that has stopped growing for 16 cycles can close then.
   This costs at most two slot grants per state change and was not measured.
-- CI runs every test on seed 1 only. On this release `make regress` ran every top-level
+- CI runs every test on seed 1 only. On release 1.5 the eighteen two-input tests (the
+  seventeen `dual_*` tests and `dual_fp16_full_rate` in the FP16 build) also passed on
+  seeds 2 to 5 (72 runs, 0 failed), run from the CI run's testbenches. The other tests were
+  not run on other seeds on this release. On release 1.4 `make regress` ran every top-level
   test of both builds (120 FP32, 33 FP16) on seeds 2 to 5 with 632 passed and 0 failed,
   together with the unit tests of ath_merge, ath_rungen, ath_runmem, ath_keygen and
   ath_ingest, and the top-level tests alone passed on seeds 2 to 14 (FP32, 1,560 runs) and
