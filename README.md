@@ -212,7 +212,7 @@ named test.
 | Treelet match stage and an APB write into the treelet table at 384 MHz, WC | | match +1,699.2 ps (from the stage-3 sums to the treelet register), APB write through the table's refusal check +1,214.1 ps, both after floorplan, the same in both builds | `make synth` |
 | Flip-flops added by treelet keys | at most 1,200 | 1,021: 1,008 for the table and 4 for the wider CTX_KEY.MODE in the register file, and 9 in ath_keygen (973 against 964). The removed CNT_HIT_CLOSE_ENTRIES took 32 away, so the block has 989 more than release 1.2 | `make synth` |
 | Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file, measured on release 1.2 | `make synth` |
-| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit whose RTL changed, in both builds where it depends on the build | ath_batch, ath_hit_drain and ath_dispatch (FP32), and ath_dispatch and ath_regs (FP16) pass on this release's RTL. ath_ingest of both builds and ath_regs of the FP32 build were not finished (see "Layout" and Known issues). Release 1.4 passed all thirteen units and the FP16 build's four | `make pnr`, `make pnr PAYLOAD_FP16=1` |
+| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit whose RTL changed, in both builds where it depends on the build | ath_batch, ath_hit_drain, ath_dispatch and ath_ingest (FP32), and ath_dispatch, ath_regs and ath_ingest (FP16) pass on this release's RTL. ath_regs of the FP32 build was not finished (see "Layout" and Known issues). Release 1.4 passed all thirteen units and the FP16 build's four | `make pnr`, `make pnr PAYLOAD_FP16=1` |
 | Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | not run on this release (see Known issues). Release 1.4, FP32 build: setup +235.2 ps at WC and +1,061.6 ps at BC, hold +57.9 ps at WC and +7.0 ps at BC, worst hold between units +33.2 ps at BC. FP16 build: setup +262.9 ps at WC and +1,066.1 ps at BC, hold +62.9 ps at WC and +9.7 ps at BC, worst hold between units +42.9 ps at BC | `make pnr-sta`, `make pnr-sta PAYLOAD_FP16=1` |
 | Netlist passes a top-level test | the smoke test | On this release's netlists: FP32 `smoke`, `dual_tdest`, `dual_throughput` (0.464 rays per cycle, each input 0.500 of the moves), `dual_reset_mid` and `dual_wrong_port`; FP16 `smoke` and `dual_fp16_full_rate` under the FP16 subset's output backpressure (seed 1). With the wrapper of this release on the netlist of the commit before the second input, FP32 also passed `random_traffic`, `treelet_corners`, `dirkey_corners` and six hit tests, and FP16 `fp16_rounding_ports`, `fp16_round_trip` and `fp16_nan_rays` | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlists of both builds (ID 0x4154_0105) | `make gate-reset` |
@@ -271,11 +271,16 @@ Later commits changed only a comment and a type cast in the input unit's submodu
 | ath_batch | FP32 | 4,496 | 592 | 0 | 533.8 | 726.0 | 29.0 | 11.8 | pass |
 | ath_hit_drain | FP32 | 9,710 | 1,268 | 0 | 519.5 | 730.8 | 97.3 | 30.4 | pass |
 | ath_dispatch | FP32 | 10,210 | 1,421 | 0 | 436.8 | 679.7 | 63.7 | 25.9 | pass |
+| ath_ingest | FP32 | 15,190 | 3,133 | 0 | 35.4 | 488.6 | 79.4 | 6.9 | pass |
 | ath_dispatch | FP16 | 11,267 | 1,496 | 0 | 527.9 | 726.5 | 65.6 | 32.2 | pass |
 | ath_regs | FP16 | 18,946 | 2,555 | 0 | 199.4 | 761.5 | 105.7 | 41.9 | pass |
+| ath_ingest | FP16 | 17,602 | 3,188 | 0 | 45.2 | 480.1 | 80.5 | 12.0 | pass |
 
 Slack in ps, from `make pnr-report` on each build's work folder. No unit has global-route
-overflow or negative TNS. The tables and the text that follow give release 1.4's layouts.
+overflow or negative TNS. ath_ingest's worst setup path at WC ends at `o_admit[3]`, from the
+context states through the round robin, with +35.4 ps in the FP32 build (+212.3 ps in
+release 1.4), and its hold at BC is +6.9 ps against the 200 ps that its store write port
+holds for. The tables and the text that follow give release 1.4's layouts.
 
 ### Release 1.4
 
@@ -395,20 +400,19 @@ was run on these netlists.
 - The layout of release 1.5 is not closed. This release's checkout started with no layout
   results, and on a machine shared with the design and test work the unit flows ran at a
   third of their usual speed (ath_batch, 4,500 cells, took 43 minutes). ath_batch,
-  ath_hit_drain and ath_dispatch (FP32), and ath_dispatch and ath_regs (FP16) pass.
-  ath_ingest of both builds was started but not finished, ath_regs of the FP32 build was
-  not started, and the eight units whose RTL did
+  ath_hit_drain, ath_dispatch and ath_ingest (FP32), and ath_dispatch, ath_regs and
+  ath_ingest (FP16) pass. ath_regs of the FP32 build was started but not finished, and the eight units whose RTL did
   not change (ath_store, ath_runmem, ath_ctx, ath_merge, ath_rungen, ath_keygen,
   ath_hit_gather, ath_hit_store) were not laid out again, so `make pnr-sta` was not run on
   either build. Two first attempts at ath_keygen and ath_merge were stopped to make room,
   and ath_hit_store was stopped by the out-of-memory killer in detailed routing. The
   figures of release 1.4 stand in the tables for the unchanged units.
-- A read of the RTL estimated the path from the context states through the round robin to
-  the input unit's admission outputs (`o_admit`, the event outputs) at +153 ps in the FP16
-  build and +219 ps in the FP32 build against the unit's port budgets, with Yosys and ideal
-  wires, about 220 ps less than in release 1.4. These outputs feed the context unit and the
-  counters in the same cycle, so they were not registered. The unit's layout, which would
-  time them with wires, was not finished.
+- The path from the context states through the round robin to the input unit's admission
+  outputs (`o_admit`, the event outputs) is the unit's worst: +35.4 ps at WC in the FP32
+  layout and +45.2 ps in the FP16 one, against +212.3 ps in release 1.4, with the block's
+  port budgets on both ends. These outputs feed the context unit and the counters in the
+  same cycle, so they were not registered. How much of the two port budgets the real
+  neighbours use is what `make pnr-sta` would show, and it was not run.
 - `.ci/run` took 42 minutes 48 seconds on 8 cores, against the aim of 30, on a machine
   shared with two layout flows and other builds. Its 125 CPU minutes suggest about 20
   minutes on a quiet 8-core machine, which was not measured.
