@@ -1958,6 +1958,12 @@ testbench can check invariants that the ports cannot show. They keep their names
        cycle the counter table gives. ``ev_ray_in`` is high when a ray takes a slot, with
        ``ev_restored`` also high for a restored record, and ``ev_drop_in`` when a ray is
        discarded. At most one of ``ev_ray_in`` and ``ev_drop_in`` is high in a cycle
+   * - ``in_move`` (4 bits, one-hot or zero)
+     - The head that moves in this cycle, by ``ath_pkg::ingest_head_e``: bit 0 input 0,
+       bit 1 input 1, bit 2 the restore head and bit 3 the marker head. A ray's bit is high
+       in the cycle of its ``ev_ray_in`` or ``ev_drop_in`` pulse, and the marker's bit in
+       the cycle the marker leaves its head for the output stage, one cycle before it can
+       be handed to the key pipeline
    * - ``kg_in_valid``, ``kg_in_ready``, ``kg_in_data`` (``ath_pkg::kg_in_t``)
      - Hand-over of an admitted ray or a close marker to the key pipeline, in the cycle
        both valid and ready are high. Rays pass in the order of their decisions at the input

@@ -59,6 +59,7 @@ module ath_ingest
     output logic                                        o_ev_nan,
     output logic                                        o_ev_in_stall,
     output logic                                        o_ev_in1_stall,
+    output logic        [           N_INGEST_HEADS-1:0] o_ev_move,
     output logic        [                    N_CTX-1:0] o_admit
 );
 
@@ -96,10 +97,10 @@ module ath_ingest
 
   // Restore head
   entry_t restore_entry;
-  logic restore_valid_r;
-  logic restore_follow_r;
-  entry_t restore_head_r;
-  logic restore_take;
+  logic restore_valid;
+  logic [CTX_W-1:0] restore_ctx;
+  logic restore_follow;
+  entry_t restore_head;
 
   // Arbiter
   logic [ENTRIES-1:0] entry_valid;
@@ -173,8 +174,6 @@ module ath_ingest
   end
 
   // Restore head
-  // A record is judged from the cycle after its handshake, so a state that an abort sets at
-  // the end of the handshake cycle already applies to it.
   ath_ingest_entry #(
       .PAYLOAD_FP16(PAYLOAD_FP16)
   ) u_restore_entry (
@@ -182,29 +181,22 @@ module ath_ingest
       .o_entry  (restore_entry)
   );
 
-  assign o_restore_ready = i_rst_n && !restore_valid_r;
-  assign restore_take = i_restore_valid && o_restore_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      restore_valid_r  <= 1'b0;
-      restore_follow_r <= 1'b0;
-    end else if (restore_take) begin
-      restore_valid_r  <= 1'b1;
-      restore_follow_r <= 1'b0;
-    end else if (move[HEAD_RESTORE]) begin
-      restore_valid_r  <= 1'b0;
-      restore_follow_r <= 1'b0;
-    end else begin
-      restore_follow_r <= restore_follow_r || follow_set[RESTORE];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (restore_take) begin
-      restore_head_r <= restore_entry;
-    end
-  end
+  ath_ingest_restore #(
+      .WIDTH  (ENTRY_W),
+      .CTX_LSB(CTX_LSB)
+  ) u_restore (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (i_restore_valid),
+      .o_ready     (o_restore_ready),
+      .i_data      (restore_entry),
+      .o_valid     (restore_valid),
+      .o_ctx       (restore_ctx),
+      .o_follow    (restore_follow),
+      .o_data      (restore_head),
+      .i_pop       (move[HEAD_RESTORE]),
+      .i_follow_set(follow_set[RESTORE])
+  );
 
   // Entries as the arbiter sees them
   always_comb begin
@@ -219,10 +211,10 @@ module ath_ingest
       buffer_follow_set[port][SECOND] = follow_set[RAY_HEADS+port];
       head_entry[port] = buffer_head[port];
     end
-    entry_valid[RESTORE] = i_rst_n && restore_valid_r;
-    entry_ctx[RESTORE] = restore_head_r[CTX_LSB+:CTX_W];
-    entry_follow[RESTORE] = i_rst_n && restore_follow_r;
-    head_entry[RESTORE] = restore_head_r;
+    entry_valid[RESTORE] = restore_valid;
+    entry_ctx[RESTORE] = restore_ctx;
+    entry_follow[RESTORE] = restore_follow;
+    head_entry[RESTORE] = restore_head;
   end
 
   always_comb begin
@@ -371,6 +363,7 @@ module ath_ingest
   assign o_ev_wrong_port = wrong_port;
   assign o_ev_in_stall = i_rst_n && i_ray_valid && !o_ray_ready;
   assign o_ev_in1_stall = i_rst_n && i_ray1_valid && !o_ray1_ready;
+  assign o_ev_move = move;
 
   // Admission per context, so a save never completes in the cycle one of its rays takes a slot
   always_comb begin
@@ -414,7 +407,7 @@ module ath_ingest
       sim_entries += int'(entry_valid[entry]);
     end
     sim_takes = int'(i_ray_valid && o_ray_ready) + int'(i_ray1_valid && o_ray1_ready)
-        + int'(restore_take);
+        + int'(i_restore_valid && o_restore_ready);
     sim_ray_moves = int'(alloc) + int'(drop);
   end
 
@@ -444,8 +437,6 @@ module ath_ingest
   ));
   a_marker_after_followed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) move[HEAD_MARK] |-> entry_follow == '0);
-  a_restore_follow_on_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) restore_follow_r |-> restore_valid_r);
   a_store_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_store_wr_valid && !i_store_wr_ready |=>

@@ -16,6 +16,7 @@ rtl/ath_fp16_widen.sv
 rtl/ath_ingest_entry.sv
 rtl/ath_ingest_buffer.sv
 rtl/ath_ingest_arbiter.sv
+rtl/ath_ingest_restore.sv
 rtl/ath_ingest.sv
 rtl/ath_keygen.sv
 rtl/ath_store.sv

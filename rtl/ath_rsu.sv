@@ -197,6 +197,7 @@ module ath_rsu
   logic ev_nan;
   logic ev_in_stall;
   logic ev_in1_stall;
+  logic [N_INGEST_HEADS-1:0] in_move;
   logic ev_close;
   close_cause_e ev_close_cause;
   logic ev_ray_out;
@@ -516,6 +517,7 @@ module ath_rsu
       .o_ev_nan        (ev_nan),
       .o_ev_in_stall   (ev_in_stall),
       .o_ev_in1_stall  (ev_in1_stall),
+      .o_ev_move       (in_move),
       .o_admit         (ray_admit)
   );
 

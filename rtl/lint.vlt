@@ -16,3 +16,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_rungen_stage.sv" -match "*'second_co
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_hit_drain.sv" -match "*'beat_push_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_hit_drain.sv" -match "*'beat_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_rsu.sv" -match "*'hit_drain_entries'*"
+// The head-move observation point is read only by the testbench
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ath_rsu.sv" -match "*'in_move'*"

@@ -75,7 +75,7 @@ $(FORMAL_DIR)/sim_freelist/Vsim_freelist $(FORMAL_DIR)/sim_freelist_small/Vsim_f
 		$(FORMAL_FREELIST_RTL) $(FORMAL_SRC)/sim_freelist.sv
 	@$(call verilate,$(@D),sim_freelist,$(FORMAL_SIM_$*) $^)
 
-FORMAL_INGEST_RTL := rtl/ath_pkg.sv rtl/ath_ingest_buffer.sv rtl/ath_ingest_arbiter.sv
+FORMAL_INGEST_RTL := rtl/ath_pkg.sv rtl/ath_ingest_buffer.sv rtl/ath_ingest_arbiter.sv rtl/ath_ingest_restore.sv
 
 $(FORMAL_DIR)/sim_ingest/Vsim_ingest: $(FORMAL_INGEST_RTL) $(FORMAL_SRC)/ingest_heads.sv $(FORMAL_SRC)/sim_ingest.sv
 	@$(call verilate,$(@D),sim_ingest,$^)

@@ -18,14 +18,15 @@ cover: smtbmc bitwuzla
 cover_slot: smtbmc bitwuzla
 
 [script]
-prove: read_slang --top fv_ingest -G CONTEXTS=4 -G DATA_W=2 ath_pkg.sv ath_ingest_buffer.sv ath_ingest_arbiter.sv ingest_heads.sv fv_ingest.sv
-cover: read_slang --top fv_ingest -G CONTEXTS=4 -G DATA_W=2 ath_pkg.sv ath_ingest_buffer.sv ath_ingest_arbiter.sv ingest_heads.sv fv_ingest.sv
-cover_slot: read_slang --top fv_ingest -G CONTEXTS=4 -G DATA_W=2 -G SLOT_ONLY=1 ath_pkg.sv ath_ingest_buffer.sv ath_ingest_arbiter.sv ingest_heads.sv fv_ingest.sv
+prove: read_slang --top fv_ingest -G CONTEXTS=4 -G DATA_W=2 ath_pkg.sv ath_ingest_buffer.sv ath_ingest_arbiter.sv ath_ingest_restore.sv ingest_heads.sv fv_ingest.sv
+cover: read_slang --top fv_ingest -G CONTEXTS=4 -G DATA_W=2 ath_pkg.sv ath_ingest_buffer.sv ath_ingest_arbiter.sv ath_ingest_restore.sv ingest_heads.sv fv_ingest.sv
+cover_slot: read_slang --top fv_ingest -G CONTEXTS=4 -G DATA_W=2 -G SLOT_ONLY=1 ath_pkg.sv ath_ingest_buffer.sv ath_ingest_arbiter.sv ath_ingest_restore.sv ingest_heads.sv fv_ingest.sv
 prep -top fv_ingest
 
 [files]
 ../../rtl/ath_pkg.sv
 ../../rtl/ath_ingest_buffer.sv
 ../../rtl/ath_ingest_arbiter.sv
+../../rtl/ath_ingest_restore.sv
 ingest_heads.sv
 fv_ingest.sv

@@ -1,6 +1,5 @@
 // Ingest heads as ath_ingest builds them, with the bookkeeping of the arbitration proofs.
-// The two input buffers and the arbiter are the RTL. The restore head is a few registers
-// inside ath_ingest, so it is written here again in the same form. A ray entry is
+// The two input buffers, the restore head and the arbiter are the RTL. A ray entry is
 // {payload, mark, context}, and the environment sets the mark on at most one entry inside
 // at a time, the token that the proof follows.
 module ingest_heads
@@ -76,9 +75,10 @@ module ingest_heads
   entry_t buffer_second[N_RAY_INPUTS];
 
   // Restore head
-  logic restore_valid_r;
-  logic restore_follow_r;
-  entry_t restore_head_r;
+  logic restore_valid;
+  logic [CTX_W-1:0] restore_ctx;
+  logic restore_follow;
+  entry_t restore_head;
   logic restore_take;
 
   // Arbiter
@@ -135,30 +135,25 @@ module ingest_heads
     assign buffer_second[port] = u_buffer.second_data_r;
   end
 
-  // Restore head, as in ath_ingest
-  assign o_restore_ready = i_rst_n && !restore_valid_r;
+  // Restore head
+  ath_ingest_restore #(
+      .WIDTH  (ENTRY_W),
+      .CTX_LSB(0)
+  ) u_restore (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (i_restore_valid),
+      .o_ready     (o_restore_ready),
+      .i_data      (i_restore_data),
+      .o_valid     (restore_valid),
+      .o_ctx       (restore_ctx),
+      .o_follow    (restore_follow),
+      .o_data      (restore_head),
+      .i_pop       (move[HEAD_RESTORE]),
+      .i_follow_set(follow_set[RESTORE])
+  );
+
   assign restore_take = i_restore_valid && o_restore_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      restore_valid_r  <= 1'b0;
-      restore_follow_r <= 1'b0;
-    end else if (restore_take) begin
-      restore_valid_r  <= 1'b1;
-      restore_follow_r <= 1'b0;
-    end else if (move[HEAD_RESTORE]) begin
-      restore_valid_r  <= 1'b0;
-      restore_follow_r <= 1'b0;
-    end else begin
-      restore_follow_r <= restore_follow_r || follow_set[RESTORE];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (restore_take) begin
-      restore_head_r <= i_restore_data;
-    end
-  end
 
   // Entries as the arbiter sees them
   always_comb begin
@@ -174,10 +169,10 @@ module ingest_heads
       buffer_follow_set[port][0] = follow_set[port];
       buffer_follow_set[port][1] = follow_set[RAY_HEADS+port];
     end
-    entry_valid[RESTORE] = i_rst_n && restore_valid_r;
-    entry_ctx[RESTORE] = CONTEXT_W'(restore_head_r[CTX_W-1:0]);
-    entry_follow[RESTORE] = i_rst_n && restore_follow_r;
-    entry_data[RESTORE] = restore_head_r;
+    entry_valid[RESTORE] = restore_valid;
+    entry_ctx[RESTORE] = CONTEXT_W'(restore_ctx);
+    entry_follow[RESTORE] = restore_follow;
+    entry_data[RESTORE] = restore_head;
   end
 
   ath_ingest_arbiter #(

@@ -10,5 +10,6 @@ rtl/ath_ingest_quota.sv
 rtl/ath_ingest_entry.sv
 rtl/ath_ingest_buffer.sv
 rtl/ath_ingest_arbiter.sv
+rtl/ath_ingest_restore.sv
 rtl/ath_ingest.sv
 dv/unit/ath_ingest/tb_ath_ingest.sv

@@ -78,6 +78,7 @@ module tb_ath_ingest
     logic ev_nan;
     logic [N_CTX-1:0] admit;
     logic [N_CTX-1:0] ctx_wait;
+    logic [N_INGEST_HEADS-1:0] ev_move;
     bit room;
     int free_count;
   } snap_t;
@@ -118,6 +119,7 @@ module tb_ath_ingest
   logic ev_ray_in;
   logic ev_ray_in1;
   logic ev_restored;
+  logic [N_INGEST_HEADS-1:0] ev_move;
   logic ev_drop;
   logic ev_wrong_port;
   logic ev_nan;
@@ -168,6 +170,7 @@ module tb_ath_ingest
       .o_ev_nan        (ev_nan),
       .o_ev_in_stall   (ev_in_stall),
       .o_ev_in1_stall  (ev_in1_stall),
+      .o_ev_move       (ev_move),
       .o_admit         (admit)
   );
 
@@ -609,6 +612,7 @@ module tb_ath_ingest
     now.ev_nan = ev_nan;
     now.admit = admit;
     now.ctx_wait = ctx_wait;
+    now.ev_move = ev_move;
     // The output stage holds an item exactly when it offers the store or keygen
     now.room = !(store_valid || kg_valid) || (kg_valid && kg_ready);
     now.free_count = int'(free_count);
@@ -714,6 +718,12 @@ module tb_ath_ingest
       end else begin
         winner = MARK;
       end
+    end
+
+    // The move output names the same head
+    if (s.ev_move != ((winner >= 0) ? N_INGEST_HEADS'(1) << winner : '0)) begin
+      fail($sformatf("move output %b, but %s moved", s.ev_move,
+                     (winner >= 0) ? head_name(winner) : "no head"));
     end
 
     // Round robin from the head after the last winner
