@@ -339,9 +339,8 @@ Ingest heads
 ``ath_ingest`` moves at most one of four heads per cycle: the heads of the two input
 buffers, the restore head and the marker head. The harness ``fv_ingest.sv`` builds them
 through ``ingest_heads.sv`` as ``ath_ingest`` does, from two ``ath_ingest_buffer``
-instances and ``ath_ingest_arbiter``. The restore head is a few registers inside
-``ath_ingest``, so ``ingest_heads.sv`` repeats them in the same form. The simulation
-shares ``ingest_heads.sv``.
+instances, ``ath_ingest_restore`` and ``ath_ingest_arbiter``, so every head and the
+arbiter are the RTL. The simulation shares ``ingest_heads.sv``.
 
 The quotas, the free list and the output stage are not in the model. Each context's
 grant, admit flag (ACTIVE or SAVING) and PORT bit, the free list's slot and the output
@@ -737,11 +736,10 @@ What is not proved
 - The binary16 converters are proved as modules. Their eight instances in
   ``ath_ingest`` and ``ath_dispatch``, the lane order and the cycles they sit in are
   checked by the unit and top-level testbenches of the FP16 build.
-- The ingest proof composes the two buffers and the arbiter with a copy of the restore
-  head, not ``ath_ingest`` itself. How ``ath_ingest`` wires its entries to the arbiter,
-  its output stage and its events are checked by its own assertions
-  (``a_no_ray_lost_or_duplicated`` and others) in the unit and top-level testbenches. A
-  change to the restore head in ``ath_ingest`` must be copied into ``ingest_heads.sv``.
+- The ingest proof composes the two buffers, the restore head and the arbiter, not
+  ``ath_ingest`` itself. How ``ath_ingest`` wires its entries to the arbiter, its output
+  stage and its events are checked by its own assertions
+  (``a_no_ray_lost_or_duplicated`` and others) in the unit and top-level testbenches.
 - The quotas, the free list and the output stage are free inputs of the ingest proof,
   so it says nothing about when a ray gets its slot. A ray that its quota holds may wait
   for ever, and no proof shows that a ray or marker eventually leaves. The order of the

@@ -14,7 +14,9 @@ The unit is split into these files.
    * - Module
      - Contents
    * - ``ath_ingest``
-     - Restore head, output stage, key fields, events and the instances below
+     - Output stage, key fields, events and the instances below
+   * - ``ath_ingest_restore``
+     - One-record restore head with its follow bit
    * - ``ath_ingest_entry``
      - NaN flag and, in the FP16 build, binary16 rounding of a ray on its way in (three
        instances, one per input and one for the restore port)
