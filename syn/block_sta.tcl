@@ -405,10 +405,52 @@ foreach {check delay} {setup max hold min} {
   puts ""
   puts "Worst $check paths between registers through a unit port"
   puts [format "%10s %-6s %-30s %s" "slack (ps)" corner units "startpoint -> endpoint"]
-  foreach row [lrange [lsort -real -index 0 $rows] 0 9] {
+  set rows [lsort -real -index 0 $rows]
+  foreach row [lrange $rows 0 9] {
     lassign $row slack corner owners startpoint endpoint
     puts [format "%10.1f %-6s %-30s %s -> %s" $slack $corner $owners $startpoint $endpoint]
   }
+  foreach corner $::env(CORNERS) {
+    set row [lsearch -inline -exact -index 1 $rows $corner]
+    if { $row eq "" } {
+      fail "no $check path between units at $corner"
+      continue
+    }
+    lassign $row slack corner owners startpoint endpoint
+    puts [format "block sta: worst %s between units at %s %.1f ps, %s, %s -> %s" $check $corner \
+      $slack $owners $startpoint $endpoint]
+  }
+}
+
+# Watched paths, worst setup at WC. Each names the unit pins it runs through, in order.
+set watched {
+  {"input unit admission (review row H7)" {u_ingest/o_admit*}}
+  {"context states through the input round robin to its admission" {u_ingest/i_ctx_state* u_ingest/o_admit*}}
+}
+puts ""
+foreach entry $watched {
+  lassign $entry label patterns
+  set through_args {}
+  foreach pattern $patterns {
+    set pins [get_pins -quiet $pattern]
+    if { [llength $pins] == 0 } {
+      fail "no pins match $pattern"
+      continue
+    }
+    lappend through_args -through $pins
+  }
+  if { [llength $through_args] != 2 * [llength $patterns] } {
+    continue
+  }
+  set path [find_timing_paths {*}$through_args -path_delay max -scenes WC]
+  if { [llength $path] == 0 } {
+    fail "no timed path for $label"
+    continue
+  }
+  puts [format "watched path: %s, slack %.1f ps at WC, %s to %s" $label [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+  report_checks {*}$through_args -path_delay max -scenes WC -format full_clock_expanded \
+    -fields {capacitance slew fanout} -digits 1 >> $path_report
 }
 
 puts ""
