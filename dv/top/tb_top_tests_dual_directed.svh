@@ -226,6 +226,8 @@ function automatic bit directed_left(input payload_t ray);
   return 0;
 endfunction
 
+localparam real DIRECTED_INPUT1_RATE = 0.45;
+
 // Context 0 on input 0 held at a maximum of 64 slots, contexts 1 to 3 on input 1. While input
 // 1 runs, every batch grows and closes on FILL. With input 1 stopped, each batch stops
 // growing once context 0 waits again, and closes 16 cycles after its last ray.
@@ -267,6 +269,9 @@ task automatic dual_test_pressure_other_input();
            name, rate, accepted1, last_accept - first_accept + 1, fills,
            directed_count(directed_stalls[0], phase_start + 1, phase_end),
            u_scoreboard.min_free_count);
+  if (rate < DIRECTED_INPUT1_RATE)
+    $fatal(1, "%s: input 1 took %0.3f rays per cycle with context 0 at its maximum, expected at least %0.2f",
+           name, rate, DIRECTED_INPUT1_RATE);
 
   // Input 1 stopped: context 0 alone, each batch closed 16 cycles after its last ray
   u_source.wait_idle(100_000);
@@ -877,12 +882,34 @@ task automatic dual_test_hit_port_change();
   directed_check_ray_dest(name, rays_first);
 endtask
 
+// Input discards and their flags
+localparam logic [31:0] DIRECTED_DROP_BITS = (32'(1) << IRQ_RAY_DROPPED) |
+                                             (32'(1) << IRQ_WRONG_PORT);
+
+task automatic directed_expect_drops(input string name, input string moment,
+                                     input int drops, input logic [31:0] irq_bits,
+                                     input bit irq_level);
+  repeat (30) @(posedge clk);
+  expect_count(name, REG_CNT_RAYS_DROPPED, $sformatf("CNT_RAYS_DROPPED %s", moment), drops);
+  u_apb.read_check(REG_IRQ_STATUS, irq_bits, DIRECTED_DROP_BITS);
+  if (irq !== irq_level)
+    $fatal(1, "%s: o_irq is %0d %s with IRQ_ENABLE 0x%05h, expected %0d", name, irq, moment,
+           32'(1) << IRQ_WRONG_PORT, irq_level);
+  reg_write(REG_IRQ_STATUS, DIRECTED_DROP_BITS);
+  repeat (4) @(posedge clk);
+  if (irq !== 1'b0) $fatal(1, "%s: o_irq stays high %s after the clear", name, moment);
+endtask
+
 // PORT writes refused while the context is not DISABLED, holds slots or holds hits, and
-// taken while it is idle. A write that keeps PORT may change BYPASS.
+// taken while it is idle. A write that keeps PORT may change BYPASS, also while saving.
 task automatic dual_test_port_writes();
   string name;
   longint start;
   int rays_first;
+  payload_t saved[$];
+  logic [31:0] value, irq_before, dropped_before, saved_before;
+  longint empty;
+  bit error;
   name = "dual_port_writes";
   start_test(150_000);
   for (int c = 0; c < N_CTX; c++) begin
@@ -965,38 +992,117 @@ task automatic dual_test_port_writes();
   drain(20_000);
   directed_set_port(3, 1);
 
-  // The moved contexts take rays on input 1 and send them out with TDEST 1
+  // SAVING, first with its rays held behind the stalled output. Write responses come 600
+  // cycles after the last beat, so the save still runs once its last ray has left its slot.
+  memory_setup(600, 600, 100, 0);
+  reg_write(REG_IRQ_ENABLE, 32'(1) << IRQ_WRONG_PORT);
+  directed_set_port(2, 1);
+  enable(0);
+  enable(2);
+  u_sink.set_never();
+  directed_send(0, 4'b0001, 20);
+  u_source.wait_idle(1_000);
+  command(OP_FLUSH, 0);
+  start = cycle;
+  while (pkt_tvalid !== 1'b1) begin
+    @(posedge clk);
+    if (cycle - start > 2_000) $fatal(1, "testbench: no packet offered");
+  end
+  saved.delete();
+  for (int i = 0; i < 20; i++) begin
+    saved.push_back(make_ray(2, 20));
+    u_source1.push(saved[$]);
+  end
+  u_source1.wait_idle(1_000);
+  repeat (20) @(posedge clk);
+  command(OP_FLUSH, 0);
+  repeat (20) @(posedge clk);
+  reg_read(REG_CNT_RAYS_DROPPED, dropped_before);
+  reg_read(REG_CNT_RAYS_SAVED, saved_before);
+  reg_write(REG_IRQ_STATUS, '1);
+  start_save(2, 32'h0002_0000);
+  repeat (4) @(posedge clk);
+  if (u_dut.ctx_state[2] != CTX_SAVING || u_dut.occupancy[2] != 20)
+    $fatal(1, "testbench: context 2 is %s with %0d slots after the SAVE, expected 20",
+           u_dut.ctx_state[2].name(), u_dut.occupancy[2]);
+  reg_read(REG_IRQ_STATUS, irq_before);
+  expect_port_refused(2, 0);
+  u_apb.read_check(REG_IRQ_STATUS, irq_before);
+  u_apb.read_check(ctx_reg(2, REG_CTX_CFG), 32'h32, 32'h33);
+  reg_write(ctx_reg(2, REG_CTX_CFG), 32'h3);
+  u_apb.read_check(ctx_reg(2, REG_CTX_CFG), 32'h33, 32'h33);
+
+  // PORT is still 1: input 0 discards a ray of context 2, input 1 admits one for the save
+  u_source.push(make_ray(2));
+  u_source.wait_idle(100);
+  directed_expect_drops(name, "after a ray of saving context 2 on input 0", dropped_before + 1,
+                        DIRECTED_DROP_BITS, 1);
+  saved.push_back(make_ray(2));
+  u_source1.push(saved[$]);
+  u_source1.wait_idle(100);
+  repeat (20) @(posedge clk);
+  u_apb.read_check(ctx_reg(2, REG_CTX_OCC), 21, 32'hFFF);
+  u_apb.read_check(REG_IRQ_STATUS, 0, DIRECTED_DROP_BITS);
+  expect_count(name, REG_CNT_RAYS_DROPPED, "CNT_RAYS_DROPPED after a ray of saving context 2 on input 1",
+               dropped_before + 1);
+
+  // Still SAVING with every ray diverted, while the last write responses are due
+  u_sink.set_always();
+  start = cycle;
+  do begin
+    @(negedge clk);
+    if (u_dut.ctx_state[2] != CTX_SAVING || cycle - start > 5_000)
+      $fatal(1, "testbench: context 2 is %s with %0d slots, no cycle found SAVING with none",
+             u_dut.ctx_state[2].name(), u_dut.occupancy[2]);
+  end while (u_dut.occupancy[2] != 0);
+  empty = cycle;
+  expect_port_refused(2, 0);
+  reg_write(ctx_reg(2, REG_CTX_CFG), 32'h2);
+  if (u_dut.ctx_state[2] != CTX_SAVING)
+    $fatal(1, "testbench: the save of context 2 ended before the writes to its CTX_CFG");
+  u_apb.read_check(ctx_reg(2, REG_CTX_CFG), 32'h32, 32'h33);
+
+  // The save holds every ray of input 1, and none left on the packet output
+  wait_save_end(2, 20_000, error);
+  if (error) $fatal(1, "%s: SAVE_ERROR on the save of context 2", name);
+  expect_count(name, REG_SAVE_RECORDS, "SAVE_RECORDS", 21);
+  reg_read(REG_CNT_RAYS_SAVED, value);
+  if (value - saved_before != 21)
+    $fatal(1, "%s: CNT_RAYS_SAVED rose by %0d over the save of context 2, expected 21", name,
+           value - saved_before);
+  expect_count(name, REG_CNT_RAYS_DROPPED, "CNT_RAYS_DROPPED after the save of context 2",
+               dropped_before + 1);
+  check_area(name, 32'h0002_0000, 21, saved);
+  foreach (saved[i])
+    if (directed_left(saved[i]))
+      $fatal(1, "%s: ray ID 0x%04h of saving context 2 left on the packet output", name,
+             saved[i].user.ray_id);
+  $display("%s: PORT refused while context 2 was SAVING with 20 slots and again with none from cycle %0d, 21 records saved by cycle %0d",
+           name, empty, cycle);
+  reg_write(REG_IRQ_ENABLE, 0);
+  reg_write(REG_IRQ_STATUS, '1);
+  drain(20_000);
+  directed_set_port(2, 0);
+
+  // The moved contexts take rays on their new inputs and send them out with that TDEST
   enable(1);
+  enable(2);
   enable(3);
   rays_first = u_sink.received.size();
   directed_send(1, 4'b1010, 40);
+  directed_send(0, 4'b0100, 20);
   directed_flush_and_drain(20_000);
-  if (u_sink.received.size() - rays_first != 40)
-    $fatal(1, "%s: %0d of 40 rays left after the moves", name, u_sink.received.size() - rays_first);
+  if (u_sink.received.size() - rays_first != 60)
+    $fatal(1, "%s: %0d of 60 rays left after the moves", name, u_sink.received.size() - rays_first);
   directed_check_ray_dest(name, rays_first);
 endtask
 
-// Wrong-input discards on both inputs, for an active, a disabled and a saving context
-localparam logic [31:0] DIRECTED_DROP_BITS = (32'(1) << IRQ_RAY_DROPPED) |
-                                             (32'(1) << IRQ_WRONG_PORT);
-
-task automatic directed_expect_drops(input string name, input string moment,
-                                     input int drops, input logic [31:0] irq_bits,
-                                     input bit irq_level);
-  repeat (30) @(posedge clk);
-  expect_count(name, REG_CNT_RAYS_DROPPED, $sformatf("CNT_RAYS_DROPPED %s", moment), drops);
-  u_apb.read_check(REG_IRQ_STATUS, irq_bits, DIRECTED_DROP_BITS);
-  if (irq !== irq_level)
-    $fatal(1, "%s: o_irq is %0d %s with IRQ_ENABLE 0x%05h, expected %0d", name, irq, moment,
-           32'(1) << IRQ_WRONG_PORT, irq_level);
-  reg_write(REG_IRQ_STATUS, DIRECTED_DROP_BITS);
-  repeat (4) @(posedge clk);
-  if (irq !== 1'b0) $fatal(1, "%s: o_irq stays high %s after the clear", name, moment);
-endtask
-
+// Wrong-input discards on both inputs, for an active, a disabled, a saving and an aborting
+// context
 task automatic dual_test_wrong_port();
   string name;
-  payload_t wrong;
+  payload_t wrong, right, held[$];
+  logic [31:0] in_before, in1_before;
   int drops, heads;
   longint start;
   bit error;
@@ -1084,6 +1190,78 @@ task automatic dual_test_wrong_port();
   wait_save_end(3, 20_000, error);
   if (error) $fatal(1, "%s: SAVE_ERROR on the save of context 3", name);
   expect_count(name, REG_SAVE_RECORDS, "SAVE_RECORDS", 11);
+  directed_flush_and_drain(20_000);
+
+  // Aborting context 3 held behind the stalled output: discarded on either input, and
+  // flagged WRONG_PORT only on input 0
+  enable(3);
+  u_sink.set_never();
+  directed_send(0, 4'b0001, 20);
+  u_source.wait_idle(1_000);
+  command(OP_FLUSH, 0);
+  start = cycle;
+  while (pkt_tvalid !== 1'b1) begin
+    @(posedge clk);
+    if (cycle - start > 2_000) $fatal(1, "testbench: no packet offered");
+  end
+  held.delete();
+  for (int i = 0; i < 12; i++) begin
+    held.push_back(make_ray(3, 20));
+    u_source1.push(held[$]);
+  end
+  u_source1.wait_idle(1_000);
+  repeat (20) @(posedge clk);
+  command(OP_FLUSH, 0);
+  repeat (20) @(posedge clk);
+  command(OP_ABORT, 3);
+  repeat (4) @(posedge clk);
+  if (u_dut.ctx_state[3] != CTX_ABORTING || u_dut.occupancy[3] != 12)
+    $fatal(1, "testbench: context 3 is %s with %0d slots after the ABORT, expected 12",
+           u_dut.ctx_state[3].name(), u_dut.occupancy[3]);
+  reg_read(REG_CNT_RAYS_IN, in_before);
+  reg_read(REG_CNT_RAYS_IN1, in1_before);
+  directed_log_clear();
+  wrong = make_ray(3);
+  u_source.push(wrong);
+  u_source.wait_idle(100);
+  drops++;
+  directed_expect_drops(name, "after a ray of aborting context 3 on input 0", drops,
+                        DIRECTED_DROP_BITS, 1);
+  right = make_ray(3);
+  u_source1.push(right);
+  u_source1.wait_idle(100);
+  drops++;
+  directed_expect_drops(name, "after a ray of aborting context 3 on input 1", drops,
+                        32'(1) << IRQ_RAY_DROPPED, 0);
+
+  // Both discards move within four cycles and take no slot
+  if (directed_head_cycles.size() != 2 || directed_head_admitted[0] || directed_head_admitted[1])
+    $fatal(1, "%s: %0d head decisions for the two rays of aborting context 3, expected two discards",
+           name, directed_head_cycles.size());
+  if (directed_head_cycles[0] - u_source.accept_cycle[$] > 4 ||
+      directed_head_cycles[1] - u_source1.accept_cycle[$] > 4)
+    $fatal(1, "%s: rays of aborting context 3 accepted at cycles %0d and %0d, discarded at %0d and %0d",
+           name, u_source.accept_cycle[$], u_source1.accept_cycle[$], directed_head_cycles[0],
+           directed_head_cycles[1]);
+  u_apb.read_check(ctx_reg(3, REG_CTX_OCC), 12, 32'hFFF);
+  expect_count(name, REG_CNT_RAYS_IN, "CNT_RAYS_IN after the discards of context 3", in_before);
+  expect_count(name, REG_CNT_RAYS_IN1, "CNT_RAYS_IN1 after the discards of context 3", in1_before);
+  $display("%s: rays of aborting context 3 discarded at cycles %0d (input 0, WRONG_PORT) and %0d (input 1)",
+           name, directed_head_cycles[0], directed_head_cycles[1]);
+
+  // The held rays are dropped at dispatch, which sets RAY_DROPPED but not WRONG_PORT
+  u_sink.set_always();
+  wait_irq_bit(IRQ_ABORT_DONE_LSB + 3, 20_000);
+  u_scoreboard.note_abort_done(3);
+  drops += 12;
+  directed_expect_drops(name, "after the abort of context 3", drops, 32'(1) << IRQ_RAY_DROPPED, 0);
+  held.push_back(wrong);
+  held.push_back(right);
+  foreach (held[i])
+    if (directed_left(held[i]))
+      $fatal(1, "%s: ray ID 0x%04h of aborting context 3 left on the packet output", name,
+             held[i].user.ray_id);
+  reg_write(REG_IRQ_STATUS, '1);
   reg_write(REG_IRQ_ENABLE, 0);
   directed_flush_and_drain(20_000);
 endtask
