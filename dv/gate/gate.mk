@@ -1,8 +1,14 @@
 # Gate-level simulation of the synthesized block (outside CI, needs FLOW_HOME)
 
-# PAYLOAD_FP16=1 takes the FP16 build, in folders of its own
-GATE_DIR := $(BUILD)/$(if $(BUILD_FP16),gate_fp16,gate)
-GATE_SYN_NETLIST := $(BUILD)/syn/results/asap7/ath_rsu/$(SYNTH_VARIANT)/1_2_yosys.v
+# PAYLOAD_FP16=1 takes the FP16 build, in folders of its own. GATE_KEEP=1 takes a netlist
+# with ath_ingest and ath_dispatch named in SYNTH_KEEP_MODULES too, which flattens their own
+# submodules into them, synthesized in a flow variant of its own.
+GATE_KEEP ?= 0
+GATE_KEEP_ON := $(filter 1,$(GATE_KEEP))
+GATE_VARIANT := $(SYNTH_VARIANT)$(if $(GATE_KEEP_ON),_keep)
+GATE_KEEP_CONFIG := $(if $(GATE_KEEP_ON),dv/gate/keep_config.mk)
+GATE_DIR := $(BUILD)/$(if $(BUILD_FP16),gate_fp16,gate)$(if $(GATE_KEEP_ON),_keep)
+GATE_SYN_NETLIST := $(BUILD)/syn/results/asap7/ath_rsu/$(GATE_VARIANT)/1_2_yosys.v
 GATE_NETLIST ?= $(GATE_SYN_NETLIST)
 GATE_WRAPPER ?= dv/gate/tb_gate_rsu.sv
 GATE_TEST ?= smoke
@@ -24,9 +30,7 @@ GATE_RAM_LIBS = $(addprefix $(GATE_LIB_DIR)/,fakeram7_256x256.lib fakeram7_256x3
 
 # Units whose ports tb_gate_rsu reads. The hit units stay modules through SYNTH_KEEP_MODULES
 # and the others by the platform's minimum keep size, and the mapping step stops if one is
-# missing. We leave ath_ingest and ath_dispatch to the size rule, because naming them in
-# SYNTH_KEEP_MODULES flattens their own submodules into them, and that netlist left
-# o_pkt_tvalid at X after reset in make gate-reset.
+# missing.
 GATE_PROBE_UNITS = ingest keygen batch dispatch hit_gather hit_drain
 
 GATE_SIM_DIR := $(GATE_DIR)/sim
@@ -49,8 +53,8 @@ gate-flow-home:
 
 # The flow's synthesis step only, which redoes itself when the RTL has changed. A netlist
 # given in GATE_NETLIST is taken as it is.
-$(GATE_SYN_NETLIST): $(shell cat $(RTL_F)) | gate-flow-home
-	$(SYNTH_FLOW) synth
+$(GATE_SYN_NETLIST): $(shell cat $(RTL_F)) $(GATE_KEEP_CONFIG) | gate-flow-home
+	$(SYNTH_FLOW) $(if $(GATE_KEEP_ON),FLOW_VARIANT=$(GATE_VARIANT) DESIGN_CONFIG=$(CURDIR)/$(GATE_KEEP_CONFIG)) synth
 
 # Content keys of the netlist and of the wrapper. A time stamp alone would take an older
 # netlist or wrapper given by path for the one already built. Each key file is rewritten only
@@ -116,13 +120,18 @@ gate-sim: $(GATE_SIM_BIN)
 # Icarus: four-state reset from X with no initial values, on the PDK's cell models. Specify
 # blocks are dropped, so the flip-flop models see their own clock and data in place of the
 # delayed copies.
+# A block input that the testbench leaves unconnected floats, and its X enters the units once
+# reset is released. The build stops on Icarus's warning for it, so that such an X is not taken
+# for a reset fault of the netlist.
 gate-reset: $(GATE_NETLIST) dv/gate/tb_gate_reset.sv | gate-flow-home
 	@mkdir -p $(GATE_RESET_DIR)
 	@start=$$(date +%s); \
-	iverilog -g2012 -gno-specify -s tb_gate_reset -Ptb_gate_reset.PAYLOAD_FP16=$(if $(BUILD_FP16),1,0) \
-		-o $(GATE_RESET_DIR)/tb_gate_reset.vvp \
+	iverilog -g2012 -gno-specify -Wportbind -s tb_gate_reset \
+		-Ptb_gate_reset.PAYLOAD_FP16=$(if $(BUILD_FP16),1,0) -o $(GATE_RESET_DIR)/tb_gate_reset.vvp \
 		rtl/ath_pkg.sv $(GATE_NETLIST) $(GATE_MODELS) dv/gate/tb_gate_reset.sv \
 		> $(GATE_RESET_DIR)/build.log 2>&1 || { tail -40 $(GATE_RESET_DIR)/build.log; exit 1; }; \
+	if grep 'dangling input port' $(GATE_RESET_DIR)/build.log; then \
+		echo "gate-reset: an input of the block is not connected"; exit 1; fi; \
 	vvp -n $(GATE_RESET_DIR)/tb_gate_reset.vvp 2>&1 | tee $(GATE_RESET_DIR)/run.log; \
 	status=$${PIPESTATUS[0]}; \
 	echo "gate-reset: took $$(( $$(date +%s) - start )) s"; \
