@@ -95,6 +95,7 @@ module tb_gate_rsu
   logic                   ev_ray_in;
   logic                   ev_restored;
   logic                   ev_drop_in;
+  logic [N_INGEST_HEADS-1:0] in_move;
   logic                   kg_in_valid;
   logic                   kg_in_ready;
   kg_in_t                 kg_in_data;
@@ -118,6 +119,7 @@ module tb_gate_rsu
   assign ev_ray_in          = u_netlist.u_ingest.o_ev_ray_in;
   assign ev_restored        = u_netlist.u_ingest.o_ev_restored;
   assign ev_drop_in         = u_netlist.u_ingest.o_ev_drop;
+  assign in_move            = u_netlist.u_ingest.o_ev_move;
 
   assign kg_in_valid        = u_netlist.u_keygen.i_valid;
   assign kg_in_ready        = u_netlist.u_keygen.o_ready;
@@ -169,6 +171,7 @@ module tb_gate_rsu
   initial begin
     check_width("free_count", $bits(u_netlist.u_ingest.o_free_count), COUNT_W);
     check_width("occupancy", $bits(u_netlist.u_ingest.o_occupancy), N_CTX * COUNT_W);
+    check_width("in_move", $bits(u_netlist.u_ingest.o_ev_move), N_INGEST_HEADS);
     check_width("kg_in_data", $bits(u_netlist.u_keygen.i_data), $bits(kg_in_t));
     check_width("kg_out_data", $bits(u_netlist.u_keygen.o_data), $bits(kg_out_t));
     check_width("ev_close_cause", $bits(u_netlist.u_batch.o_ev_close_cause),

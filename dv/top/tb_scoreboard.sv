@@ -54,6 +54,7 @@ module tb_scoreboard
     input logic                  ev_ray_in,
     input logic                  ev_restored,
     input logic                  ev_drop_in,
+    input logic [N_INGEST_HEADS-1:0] in_move,
     input logic                  kg_in_valid,
     input logic                  kg_in_ready,
     input kg_in_t                kg_in_data,
@@ -131,6 +132,8 @@ module tb_scoreboard
     longint head_cycle;
     longint key_cycle;
     longint exit_cycle;
+    // Move of a close marker that must follow this restored record, or -1
+    longint follow_marker;
     // Cycle dispatch took it, the fate of that cycle, and its save run and record number
     longint arrival;
     longint take_cycle;
@@ -180,13 +183,6 @@ module tb_scoreboard
     longint cycle;
     bit value;
   } port_change_t;
-
-  // A move at the heads as the events show it, placed on a head once the model can tell which
-  typedef struct {
-    longint cycle;
-    bit admitted;
-    bit restored;
-  } head_event_t;
 
   // Heads in the round robin's cyclic order, after the two inputs
   localparam int HEAD_RESTORE = 2;
@@ -248,14 +244,28 @@ module tb_scoreboard
   int in_bypass[$];
   int bypass_taken[$];
   int slot_owner[int];
-  head_event_t head_events[$];
-  kg_in_t kg_rays[$];
-  longint kg_ray_cycles[$];
+  // What the key pipeline takes next, in move order: 0 for an admitted ray, 1 for a marker
+  bit keygen_order[$];
   int last_winner;
-  longint last_move_cycle;
-  // Moves told apart by the key pipeline, and moves checked against the round robin
-  longint placed_by_key = 0;
+  longint last_restore_move;
+  // Marker moves not yet handed to the key pipeline, each with the move of the marker before
+  // it, the cycle after the restore head's last move, and the rays that had not moved
+  longint marker_moves[$];
+  longint marker_previous[$];
+  longint marker_restore_free[$];
+  int marker_waiting_count[$];
+  int marker_waiting[$];
+  longint last_marker_move;
+  // Decode cycles of the commands that send a marker, and markers moved since reset
+  longint marker_decodes[$];
+  int markers_moved;
+  // Moves placed by in_move over the run, and moves checked against the round robin
+  longint placed_by_move = 0;
+  longint placed_markers = 0;
   longint order_checks = 0;
+  // Markers that moved while a stream ray or a restored record of their rule still waited
+  longint markers_past_rays = 0;
+  longint markers_past_records = 0;
   longint flush_commands[$];
   longint marker_commands[N_CTX][$];
   longint marker_cycle[N_CTX];
@@ -283,8 +293,6 @@ module tb_scoreboard
   longint count_discarded, count_dispatch_dropped;
   longint count_in_stall, count_out_stall;
   longint count_in1, count_in1_stall, count_wrong_port;
-  longint counters_cleared = -1;
-  int counter_slack;
   longint count_close[5];
   longint count_saved, count_restored;
 
@@ -416,11 +424,17 @@ module tb_scoreboard
     rays.delete();
     id_map.delete();
     foreach (waiting_input[i]) waiting_input[i].delete();
-    head_events.delete();
-    kg_rays.delete();
-    kg_ray_cycles.delete();
+    keygen_order.delete();
     last_winner = HEAD_MARKER;
-    last_move_cycle = -10;
+    last_restore_move = -10;
+    marker_moves.delete();
+    marker_previous.delete();
+    marker_restore_free.delete();
+    marker_waiting_count.delete();
+    marker_waiting.delete();
+    last_marker_move = -10;
+    marker_decodes.delete();
+    markers_moved = 0;
     flush_commands.delete();
     waiting_restore.delete();
     to_keygen.delete();
@@ -613,10 +627,6 @@ module tb_scoreboard
       if (rays[to_keygen[i]].payload.user.ctx == c)
         $fatal(1, "scoreboard: context %0d completed at cycle %0d while %s waits for the key pipeline",
                c, when, ray_text(to_keygen[i]));
-    foreach (kg_rays[i])
-      if (kg_rays[i].ctx == c)
-        $fatal(1, "scoreboard: context %0d completed at cycle %0d while its ray entered the key pipeline at cycle %0d",
-               c, when, kg_ray_cycles[i]);
 
     // A stopped restore ends with the abort. Records it had not handed to the input were
     // discarded in the reader's buffer, which is not a drop.
@@ -786,10 +796,7 @@ module tb_scoreboard
     end
 
     if (a == REG_CTRL) begin
-      if (strb[0] && data[0]) begin
-        clear_counters();
-        counters_cleared = when;
-      end
+      if (strb[0] && data[0]) clear_counters();
       return 0;
     end
     if (a == REG_CMD) begin
@@ -810,11 +817,15 @@ module tb_scoreboard
         if (state[target] == CTX_ACTIVE && !(restore_busy && restore_ctx == target)) begin
           set_state(target, CTX_DISABLED, when + 2);
         end else if (state[target] != CTX_DISABLED) cmd_errors++;
-        4'd3: flush_commands.push_back(when);
+        4'd3: begin
+          flush_commands.push_back(when);
+          marker_decodes.push_back(when);
+        end
         4'd7: ;
         4'd4:
         if (state[target] == CTX_ACTIVE) begin
           marker_commands[target].push_back(when);
+          marker_decodes.push_back(when);
           set_state(target, CTX_ABORTING, when + 2);
           abort_from_save[target] = 0;
           if (restore_busy && restore_ctx == target && !restore_stopped) stop_restore(when);
@@ -822,6 +833,7 @@ module tb_scoreboard
         4'd5:
         if (state[target] == CTX_ACTIVE && !save_busy && !(restore_busy && restore_ctx == target)) begin
           marker_commands[target].push_back(when);
+          marker_decodes.push_back(when);
           start_save(target, when);
         end
         else cmd_errors++;
@@ -1048,6 +1060,7 @@ module tb_scoreboard
     ray.head_cycle = -1;
     ray.key_cycle = -1;
     ray.exit_cycle = -1;
+    ray.follow_marker = -1;
     ray.arrival = -1;
     ray.take_cycle = -1;
     ray.fate = FATE_NONE;
@@ -1071,16 +1084,18 @@ module tb_scoreboard
   endfunction
 
   // The ray waiting at a head in a cycle, or -1. A ray accepted in cycle t is at its head
-  // from t + 1 on.
+  // from t + 1 on. A record whose third beat arrives in cycle a is offered from a + 1 and
+  // judged from the cycle after its take, so it cannot move before a + 2.
   function automatic int head_front(input int head, input longint when);
     int seq;
     seq = -1;
     if (head < N_RAY_INPUTS) begin
       if (waiting_input[head].size() != 0) seq = waiting_input[head][0];
+      if (seq >= 0 && rays[seq].accept_cycle >= when) seq = -1;
     end else if (head == HEAD_RESTORE && waiting_restore.size() != 0) begin
       seq = waiting_restore[0];
+      if (rays[seq].accept_cycle + 1 >= when) seq = -1;
     end
-    if (seq >= 0 && rays[seq].accept_cycle >= when) seq = -1;
     return seq;
   endfunction
 
@@ -1090,32 +1105,6 @@ module tb_scoreboard
 
   function automatic bit discarded_at(input int seq, input int head, input longint when);
     return discards(seq, when) || wrong_port(seq, head, when);
-  endfunction
-
-  // Admission or discard at the heads, counted in its cycle. Which input a stream ray came
-  // from is not an event of its own, so with both inputs able to move the decision waits for
-  // the ray to show at the key pipeline's input.
-  function automatic void head_decision(input bit admitted, input bit restored, input longint when);
-    head_event_t decision;
-    decision.cycle = when;
-    decision.admitted = admitted;
-    decision.restored = restored;
-    if (admitted) begin
-      count_in++;
-      if (restored) count_restored++;
-    end else begin
-      input_discard();
-    end
-    head_events.push_back(decision);
-    place_decisions();
-  endfunction
-
-  // Stream admissions not yet placed on an input
-  function automatic int unplaced_admissions();
-    int count;
-    count = 0;
-    foreach (head_events[i]) if (head_events[i].admitted && !head_events[i].restored) count++;
-    return count;
   endfunction
 
   function automatic bit kg_matches(input kg_in_t item, input int seq);
@@ -1134,127 +1123,154 @@ module tb_scoreboard
     endcase
   endfunction
 
-  // Place the decisions on heads, in order, as far as the model can tell them apart
-  function automatic void place_decisions();
-    while (head_events.size() != 0) begin
-      head_event_t decision;
-      int winner, seq;
-      int candidates[$];
-      decision = head_events[0];
-      candidates.delete();
-      winner = -1;
-
-      // Heads that could have made this move, in round-robin order after the last winner
-      for (int k = 1; k <= N_HEADS; k++) begin
-        int head, front;
-        head = (last_winner + k) % N_HEADS;
-        if (head == HEAD_MARKER) continue;
-        if (decision.admitted && decision.restored != (head == HEAD_RESTORE)) continue;
-        front = head_front(head, decision.cycle);
-        if (front < 0) continue;
-        if (discarded_at(front, head, decision.cycle) == decision.admitted) continue;
-        candidates.push_back(head);
-      end
-      if (candidates.size() == 0)
-        $fatal(1, "scoreboard: a ray is %s at the heads at cycle %0d, but no head holds a ray that the model %s then (input 0 holds %0d rays, input 1 %0d, restore %0d)",
-               decision.admitted ? (decision.restored ? "admitted from the restore head" : "admitted") : "discarded",
-               decision.cycle, decision.admitted ? "admits" : "discards", waiting_input[0].size(),
-               waiting_input[1].size(), waiting_restore.size());
-
-      // A discard can always move, so the first one in round-robin order wins. Two inputs
-      // that can both admit are told apart by the ray that enters the key pipeline.
-      if (!decision.admitted || candidates.size() == 1) begin
-        winner = candidates[0];
-      end else begin
-        kg_in_t item;
-        if (kg_rays.size() <= to_keygen.size()) break;
-        item = kg_rays[to_keygen.size()];
-        foreach (candidates[i])
-          if (winner < 0 && kg_matches(item, head_front(candidates[i], decision.cycle)))
-            winner = candidates[i];
-        placed_by_key++;
-        if (winner < 0)
-          $fatal(1, "scoreboard: the key pipeline takes a ray of context %0d at cycle %0d that is the head of neither input, %s or %s",
-                 item.ctx, kg_ray_cycles[to_keygen.size()],
-                 ray_text(head_front(candidates[0], decision.cycle)),
-                 ray_text(head_front(candidates[1], decision.cycle)));
-      end
-
-      // With a move in the cycle before, the round robin's pointer is known, and no head ahead
-      // of the winner may hold a ray to discard
-      if (last_move_cycle == decision.cycle - 1) order_checks++;
-      if (last_move_cycle == decision.cycle - 1)
-        for (int k = 1; k < N_HEADS; k++) begin
-          int head, front;
-          head = (last_winner + k) % N_HEADS;
-          if (head == winner) break;
-          // A record may wait in the reader until the restore head is free, so only inputs
-          if (head >= N_RAY_INPUTS) continue;
-          front = head_front(head, decision.cycle);
-          if (front >= 0 && discarded_at(front, head, decision.cycle))
-            $fatal(1, "scoreboard: %s moved at cycle %0d while %s at %s waited to be discarded, which comes first in the round robin",
-                   head_name(winner), decision.cycle, ray_text(front), head_name(head));
-        end
-
-      seq = head_front(winner, decision.cycle);
-      if (winner == HEAD_RESTORE) void'(waiting_restore.pop_front());
-      else void'(waiting_input[winner].pop_front());
-      move_ray(seq, winner, decision.admitted, decision.cycle);
-      last_winner = winner;
-      last_move_cycle = decision.cycle;
-      void'(head_events.pop_front());
+  // An input head holding a ray to discard in a cycle, or -1
+  function automatic int discard_waiting(input int first, input int last, input longint when);
+    for (int k = first; k <= last; k++) begin
+      int head, front;
+      head = (last_winner + k) % N_HEADS;
+      if (head >= N_RAY_INPUTS) continue;
+      front = head_front(head, when);
+      if (front >= 0 && discarded_at(front, head, when)) return head;
     end
+    return -1;
+  endfunction
+
+  // The moves of one cycle as in_move names them, checked against the pulses of the counter
+  // table. Admissions and discards are counted in this cycle.
+  function automatic void head_move(input logic [N_INGEST_HEADS-1:0] move, input bit admitted,
+                                    input bit restored, input bit dropped, input longint when);
+    int winner, ahead;
+    if ($countones(move) > 1 || (move[HEAD_RESTORE:0] != 0) != (admitted || dropped) ||
+        restored != (move[HEAD_RESTORE] && admitted))
+      $fatal(1, "scoreboard: in_move %04b with ev_ray_in %0d, ev_restored %0d and ev_drop_in %0d at cycle %0d",
+             move, admitted, restored, dropped, when);
+
+    // A ray to discard can always move, so a cycle without a move has none at an input head
+    if (move == 0) begin
+      ahead = discard_waiting(1, N_HEADS, when);
+      if (ahead >= 0)
+        $fatal(1, "scoreboard: no head moved at cycle %0d while %s at %s waited to be discarded",
+               when, ray_text(head_front(ahead, when)), head_name(ahead));
+      return;
+    end
+
+    winner = 0;
+    for (int head = 0; head < N_HEADS; head++) if (move[head]) winner = head;
+    placed_by_move++;
+
+    // Round robin from the head after the last one that moved
+    ahead = -1;
+    for (int k = 1; k <= N_HEADS; k++)
+      if ((last_winner + k) % N_HEADS == winner) begin
+        ahead = discard_waiting(1, k - 1, when);
+        break;
+      end
+    order_checks++;
+    if (ahead >= 0)
+      $fatal(1, "scoreboard: %s moved at cycle %0d while %s at %s waited to be discarded, which comes first in the round robin",
+             head_name(winner), when, ray_text(head_front(ahead, when)), head_name(ahead));
+
+    if (winner == HEAD_MARKER) marker_moved(when);
+    else begin
+      int seq;
+      seq = head_front(winner, when);
+      if (seq < 0)
+        $fatal(1, "scoreboard: %s %s a ray at cycle %0d, but the model holds none there (input 0 holds %0d rays, input 1 %0d, restore %0d)",
+               head_name(winner), admitted ? "admits" : "discards", when, waiting_input[0].size(),
+               waiting_input[1].size(), waiting_restore.size());
+      if (winner == HEAD_RESTORE) begin
+        void'(waiting_restore.pop_front());
+        last_restore_move = when;
+      end else void'(waiting_input[winner].pop_front());
+      if (admitted) begin
+        count_in++;
+        if (restored) count_restored++;
+      end else begin
+        input_discard();
+      end
+      move_ray(seq, winner, admitted, when);
+    end
+    last_winner = winner;
   endfunction
 
   function automatic void move_ray(input int seq, input int head, input bit admitted,
                                    input longint when);
     ctx_state_e now;
-    bit counted;
     now = state_at(int'(rays[seq].payload.user.ctx), when);
-    counted = when > counters_cleared;
     if (admitted != ((now == CTX_ACTIVE || now == CTX_SAVING) && !wrong_port(seq, head, when)))
       $fatal(1, "scoreboard: %s was %s at %s at cycle %0d while its context was %s with PORT %0d",
              ray_text(seq), admitted ? "admitted" : "discarded", head_name(head), when, now.name(),
              port_at(int'(rays[seq].payload.user.ctx), when));
+    if (rays[seq].follow_marker >= 0)
+      $fatal(1, "scoreboard: restored %s moved at cycle %0d, after the marker of its context that moved at cycle %0d and must follow it",
+             ray_text(seq), when, rays[seq].follow_marker);
     rays[seq].head_cycle = when;
     if (rays[seq].restored && rays[seq].restore_run == restore_run) restore_taken++;
     if (admitted) begin
       rays[seq].admission = ADMIT;
-      if (rays[seq].nan && counted) count_nan++;
-      if (head == 1 && counted) count_in1++;
+      if (rays[seq].nan) count_nan++;
+      if (head == 1) count_in1++;
       to_keygen.push_back(seq);
+      keygen_order.push_back(0);
     end else begin
-      if (wrong_port(seq, head, when) && counted) count_wrong_port++;
+      if (wrong_port(seq, head, when)) count_wrong_port++;
       rays[seq].admission = DISCARD;
       rays[seq].done = 1;
       forget_id(seq);
     end
   endfunction
 
+  // A marker leaves its head. Its command is known only when it reaches the key pipeline, so
+  // the rays that had not moved yet are kept with it until then.
+  function automatic void marker_moved(input longint when);
+    int count;
+    if (markers_moved >= marker_decodes.size() || marker_decodes[markers_moved] > when - 3)
+      $fatal(1, "scoreboard: the marker head moves at cycle %0d, but no FLUSH, ABORT or SAVE decoded by cycle %0d waits for its marker (%0d markers moved, %0d commands)",
+             when, when - 3, markers_moved, marker_decodes.size());
+    markers_moved++;
+    placed_markers++;
+    marker_moves.push_back(when);
+    marker_previous.push_back(last_marker_move);
+    marker_restore_free.push_back(last_restore_move + 1);
+    count = 0;
+    for (int i = 0; i < N_RAY_INPUTS; i++)
+      foreach (waiting_input[i][n]) begin
+        marker_waiting.push_back(waiting_input[i][n]);
+        count++;
+      end
+    foreach (waiting_restore[n]) begin
+      marker_waiting.push_back(waiting_restore[n]);
+      count++;
+    end
+    marker_waiting_count.push_back(count);
+    keygen_order.push_back(1);
+    last_marker_move = when;
+  endfunction
+
   function automatic logic [FLOAT_W-1:0] lane(input int seq, input int index);
     return rays[seq].payload.data[FLOAT_W*index+:FLOAT_W];
   endfunction
 
-  // Hand-over to the key pipeline. Rays enter in the order of their moves at the heads.
+  // Hand-over to the key pipeline, in the order of the moves at the heads
   function automatic void key_entry(input kg_in_t item, input longint when);
-    if (item.marker) begin
-      marker_entry(item, when);
-      return;
-    end
-    kg_rays.push_back(item);
-    kg_ray_cycles.push_back(when);
-    place_decisions();
-    while (kg_rays.size() != 0 && to_keygen.size() != 0)
-      enter_keypipe(kg_rays.pop_front(), kg_ray_cycles.pop_front());
-    if (kg_rays.size() != 0)
-      $fatal(1, "scoreboard: a ray enters the key pipeline at cycle %0d, but no admitted ray waits",
-             when);
+    if (keygen_order.size() == 0)
+      $fatal(1, "scoreboard: the key pipeline takes a %s at cycle %0d, but nothing has moved at the heads",
+             item.marker ? "marker" : "ray", when);
+    if (keygen_order[0] != item.marker)
+      $fatal(1, "scoreboard: the key pipeline takes a %s at cycle %0d, but a %s moved at the heads before it",
+             item.marker ? "marker" : "ray", when, item.marker ? "ray" : "marker");
+    void'(keygen_order.pop_front());
+    if (item.marker) marker_entry(item, when);
+    else enter_keypipe(item, when);
   endfunction
 
-  // A marker follows every ray accepted on either input up to the cycle after its command's
-  // decode cycle, or for ABORT and SAVE those of its own context
+  // A marker taken into its head in cycle t must follow the rays in the input buffers and
+  // the restore head in t. The model knows t only from below: the command's decode cycle plus
+  // two, and the move of the marker before it.
   function automatic void marker_entry(input kg_in_t item, input longint when);
-    longint decoded;
+    longint decoded, moved, taken, restore_free;
+    int count;
+    bit first_record, passed_ray, passed_record;
     if (item.cause != MARK_FLUSH) marker_cycle[item.ctx] = when;
     if (item.cause == MARK_FLUSH) begin
       if (flush_commands.size() == 0)
@@ -1267,21 +1283,60 @@ module tb_scoreboard
                item.cause == MARK_ABORT ? "abort" : "save", item.ctx, when);
       decoded = marker_commands[item.ctx].pop_front();
     end
-    for (int i = 0; i < N_RAY_INPUTS; i++)
-      foreach (waiting_input[i][n]) begin
-        int seq;
-        seq = waiting_input[i][n];
-        if (rays[seq].accept_cycle <= decoded + 1 &&
-            (item.cause == MARK_FLUSH || rays[seq].payload.user.ctx == item.ctx))
-          $fatal(1, "scoreboard: the marker of the command decoded at cycle %0d enters the key pipeline at cycle %0d ahead of %s, accepted at cycle %0d on input %0d",
-                 decoded, when, ray_text(seq), rays[seq].accept_cycle, i);
+
+    moved = marker_moves.pop_front();
+    taken = marker_previous.pop_front();
+    if (taken < decoded + 2) taken = decoded + 2;
+    restore_free = marker_restore_free.pop_front();
+    count = marker_waiting_count.pop_front();
+    if (when < moved + 1)
+      $fatal(1, "scoreboard: the marker that moved at cycle %0d enters the key pipeline in the same cycle",
+             moved);
+
+    // Rays and records that had not moved when the marker did
+    first_record = 1;
+    passed_ray = 0;
+    passed_record = 0;
+    for (int n = 0; n < count; n++) begin
+      int seq;
+      bit follows;
+      seq = marker_waiting.pop_front();
+      follows = item.cause == MARK_FLUSH || rays[seq].payload.user.ctx == item.ctx;
+      if (follows && rays[seq].restored) passed_record = 1;
+      else if (follows) passed_ray = 1;
+      if (!rays[seq].restored) begin
+        if (follows && rays[seq].accept_cycle <= taken - 1)
+          $fatal(1, "scoreboard: the marker of the command decoded at cycle %0d moved at cycle %0d ahead of %s, accepted at cycle %0d on input %0d",
+                 decoded, moved, ray_text(seq), rays[seq].accept_cycle, rays[seq].source);
+        continue;
       end
 
-    // The marker moved in the cycle before, unless a ray moved then
-    if (last_move_cycle < when - 1) begin
-      last_winner = HEAD_MARKER;
-      last_move_cycle = when - 1;
+      // No record of the context is taken after an accepted ABORT or SAVE is decided, so
+      // every one that moves later was in the restore head ahead of the marker
+      if (item.cause != MARK_FLUSH && follows) begin
+        if (rays[seq].head_cycle >= 0)
+          $fatal(1, "scoreboard: restored %s moved at cycle %0d, after the marker of the command decoded at cycle %0d that moved at cycle %0d",
+                 ray_text(seq), rays[seq].head_cycle, decoded, moved);
+        rays[seq].follow_marker = moved;
+      end
+
+      // A flush follows the oldest record left if the restore head had surely taken it. A
+      // whole record is offered from the cycle after its third beat, and the head takes it
+      // then or in the cycle after its last move, whichever is later. A stopped restore
+      // discards the records it had not handed over by the cycle after the ABORT.
+      if (item.cause == MARK_FLUSH && first_record) begin
+        longint loaded;
+        first_record = 0;
+        loaded = rays[seq].accept_cycle + 1;
+        if (loaded < restore_free) loaded = restore_free;
+        if (loaded <= taken - 1 &&
+            !(restore_stopped && rays[seq].restore_run == restore_run && loaded > restore_stop_cycle + 1))
+          $fatal(1, "scoreboard: the flush marker of the FLUSH decoded at cycle %0d moved at cycle %0d ahead of restored %s, in the restore head from cycle %0d at the latest",
+                 decoded, moved, ray_text(seq), loaded + 1);
+      end
     end
+    if (passed_ray) markers_past_rays++;
+    if (passed_record) markers_past_records++;
   endfunction
 
   function automatic void enter_keypipe(input kg_in_t item, input longint when);
@@ -1696,11 +1751,7 @@ module tb_scoreboard
         // A counter read returns the events of the cycles before its decode cycle, so the
         // count is taken ahead of this cycle's events
         if (psel === 1'b1 && penable === 1'b1 && !apb_decoded && pwrite !== 1'b1) begin
-          if (ray_counter(paddr)) begin
-            counter_read = counter_count(paddr);
-            counter_slack = (paddr == REG_CNT_RAYS_IN1 || paddr == REG_CNT_NAN_RAYS) ?
-                unplaced_admissions() : 0;
-          end
+          if (ray_counter(paddr)) counter_read = counter_count(paddr);
           records_taken_read = restore_taken;
         end
 
@@ -1766,16 +1817,15 @@ module tb_scoreboard
           count_in1_stall++;
           last_in_stall_cycle = event_cycle;
         end
-        if ($isunknown({ev_ray_in, ev_restored, ev_drop_in, kg_in_valid, kg_in_ready, kg_out_valid,
-                        kg_out_ready, byp_valid, byp_ready, free_valid}))
+        if ($isunknown({ev_ray_in, ev_restored, ev_drop_in, in_move, kg_in_valid, kg_in_ready,
+                        kg_out_valid, kg_out_ready, byp_valid, byp_ready, free_valid}))
           $fatal(1, "scoreboard: X on an input or dispatch observation point at cycle %0d",
                  event_cycle);
-        if (ev_ray_in + ev_drop_in > 1 || (ev_restored && !ev_ray_in))
+        if (ev_ray_in + ev_drop_in > 1)
           $fatal(1, "scoreboard: input head events %b%b%b at cycle %0d", ev_ray_in, ev_restored,
                  ev_drop_in, event_cycle);
-        if (kg_in_valid && kg_in_ready && kg_in_data.marker) key_entry(kg_in_data, event_cycle);
-        if (ev_ray_in || ev_drop_in) head_decision(ev_ray_in, ev_restored, event_cycle);
-        if (kg_in_valid && kg_in_ready && !kg_in_data.marker) key_entry(kg_in_data, event_cycle);
+        head_move(in_move, ev_ray_in, ev_restored, ev_drop_in, event_cycle);
+        if (kg_in_valid && kg_in_ready) key_entry(kg_in_data, event_cycle);
         if (kg_out_valid && kg_out_ready) key_exit(kg_out_data, event_cycle);
 
         // Close pulses
@@ -1878,10 +1928,9 @@ module tb_scoreboard
             if (!apb_error && ((prdata ^ apb_data) & apb_mask) != 0)
               $fatal(1, "scoreboard: read of 0x%03h gave 0x%08h, the model predicts 0x%08h under mask 0x%08h",
                      paddr, prdata, apb_data, apb_mask);
-            if (!apb_error && ray_counter(paddr) &&
-                (prdata < 32'(counter_read) || prdata > 32'(counter_read + counter_slack)))
-              $fatal(1, "scoreboard: counter at 0x%03h read %0d in the access decoded at cycle %0d, the model counts %0d (%0d more possible)",
-                     paddr, prdata, apb_decode_cycle, counter_read, counter_slack);
+            if (!apb_error && ray_counter(paddr) && prdata != 32'(counter_read))
+              $fatal(1, "scoreboard: counter at 0x%03h read %0d in the access decoded at cycle %0d, the model counts %0d",
+                     paddr, prdata, apb_decode_cycle, counter_read);
             if (!apb_error) engine_read(paddr, prdata, event_cycle);
           end
         end
@@ -2183,6 +2232,7 @@ module tb_scoreboard
     ray.head_cycle = -1;
     ray.key_cycle = -1;
     ray.exit_cycle = -1;
+    ray.follow_marker = -1;
     ray.arrival = -1;
     ray.take_cycle = -1;
     ray.fate = FATE_NONE;
@@ -2411,8 +2461,9 @@ module tb_scoreboard
     if (waiting_input[0].size() != 0 || waiting_input[1].size() != 0 || waiting_restore.size() != 0)
       $fatal(1, "scoreboard: %0d rays of input 0, %0d of input 1 and %0d records never reached a decision at their heads",
              waiting_input[0].size(), waiting_input[1].size(), waiting_restore.size());
-    if (head_events.size() != 0 || kg_rays.size() != 0)
-      $fatal(1, "scoreboard: %0d moves at the heads were never placed on a head", head_events.size());
+    if (marker_moves.size() != 0)
+      $fatal(1, "scoreboard: %0d markers moved at the heads and never entered the key pipeline",
+             marker_moves.size());
     if (to_keygen.size() != 0 || in_keypipe.size() != 0)
       $fatal(1, "scoreboard: %0d admitted rays never passed the key pipeline",
              to_keygen.size() + in_keypipe.size());
@@ -2437,6 +2488,8 @@ module tb_scoreboard
       $fatal(1, "scoreboard: %0d closed batches never reached dispatch", close_cycles.size());
     if (in_packet) $fatal(1, "scoreboard: a packet was left open");
     check_save_order();
+    $display("scoreboard: %0d moves placed by in_move, %0d of them markers, %0d checked against the round robin, %0d markers moved past waiting rays and %0d past waiting records",
+             placed_by_move, placed_markers, order_checks, markers_past_rays, markers_past_records);
 
     // Sorted rays dropped or diverted after the last output beat
     while (expected_sorted.size() != 0) begin

@@ -280,6 +280,7 @@ module tb_top #(
       .ev_ray_in     (u_dut.ev_ray_in),
       .ev_restored   (u_dut.ev_restored),
       .ev_drop_in    (u_dut.ev_drop_in),
+      .in_move       (u_dut.in_move),
       .kg_in_valid   (u_dut.kg_in_valid),
       .kg_in_ready   (u_dut.kg_in_ready),
       .kg_in_data    (u_dut.kg_in_data),
