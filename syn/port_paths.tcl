@@ -63,7 +63,7 @@ set watched {
 if { $fp16_build } {
   lappend watched \
     {"binary16 rounding into the input buffers" {ports i_ray*_tdata*} u_ingest/g_input*data_r*} \
-    {"binary16 rounding into the restore head" {} u_ingest/restore_head_r*} \
+    {"binary16 rounding into the restore head" {} u_ingest/u_restore.o_data*} \
     {"widening into keygen" {cells u_ingest/o_store_wr_data* 0 127}
       {u_keygen/tag1_r* u_keygen/axis1_r* u_keygen/dominant1_r*}} \
     {"widening into the beat buffer" {cells u_store/o_rd_data* 0 127}
