@@ -952,26 +952,28 @@ Two ray inputs
 ~~~~~~~~~~~~~~
 
 The scoreboard follows both ray inputs in every top-level test. A ray accepted at an
-input joins that input's queue in the model, and every move at the heads (``ev_ray_in``,
-``ev_restored``, ``ev_drop_in``) is placed on the head it came from. Which input a stream
-ray came from is not an event of its own, so when both inputs hold a ray that can be
-admitted, the model waits for the ray to enter the key pipeline and matches it against the
-two heads. A ray on the input that does not own its context must be discarded whatever the
+input joins that input's queue in the model, and every move at the heads is placed on the
+head that ``in_move`` names, in the cycle of the move. ``in_move`` is checked against
+``ev_ray_in``, ``ev_restored`` and ``ev_drop_in`` in every cycle, and the head that moves
+must hold a ray of the fate it gets, or for the marker head an outstanding FLUSH, ABORT or
+SAVE decoded at least three cycles before. Rays and markers must enter the key pipeline in
+the order they moved. A ray on the input that does not own its context must be discarded whatever the
 context's state. The model keeps each context's PORT from the cycle after the write's
 decode cycle, and predicts PSLVERR for every CTX_CFG write that changes PORT unless the
 context is DISABLED with no slot and no hit in the decode cycle. Every packet beat must
 carry in TDEST the PORT of its context in the cycle dispatch took the ray, and every hit
 packet beat the PORT in the cycle the drain took the hit.
 
-When a close marker enters the key pipeline, no ray that it must follow may still wait at
-either input. For a FLUSH decoded in d these are the rays accepted up to d + 1, and for an
-ABORT or SAVE the rays of its own context among them. The round robin is checked where the
-model can tell the pointer, which is after a move in the cycle before. A ray to discard can
-always move, so no input head ahead of the winner may then hold one. CNT_RAYS_IN1 and
-CNT_IN1_STALL are counted with the other ray counters. A read of CNT_RAYS_IN1 or
-CNT_NAN_RAYS may exceed the model's count by the stream admissions that the model has not
-yet placed on an input, and every other ray counter read must be exact. The limits of these
-checks are listed under `Open items`_.
+When a close marker moves, no ray that it must follow may still wait at either input. For a
+FLUSH decoded in d these are the rays accepted up to d + 1 (and no earlier than the
+previous marker's move), and for an ABORT or SAVE the rays of its own context among them.
+Restored records are checked the same way. An ABORT or SAVE marker must not pass a waiting
+record of its own context, and a FLUSH must not pass the oldest waiting record that the
+restore head had surely taken before the marker was picked up. The round-robin pointer is
+known at every move, and a ray to discard can always move, so no input head ahead of the
+winner, and none in a cycle without a move, may hold one. CNT_RAYS_IN1, CNT_IN1_STALL and
+CNT_NAN_RAYS are counted with the other ray counters, and every ray counter read must be
+exact. The limits of these checks are listed under `Open items`_.
 
 .. list-table::
    :header-rows: 1
@@ -986,7 +988,7 @@ checks are listed under `Open items`_.
        configurations. It fails below 0.45 rays per cycle, above 3,500 cycles from close
        to dispatch, or when either input made less than 45% of the moves made while both
        inputs still had rays to send. It prints ``MEASURE dual_throughput`` with both
-       shares and the number of moves placed by the key pipeline and checked against the
+       shares and the number of moves placed by ``in_move`` and checked against the
        round robin. ``dual_input1_idle`` sends the same 16,384 rays on input 0 alone with
        every context on input 0, under the same targets, and fails on any move of input 1
        or any admission that the model counts for CNT_RAYS_IN1
@@ -1018,8 +1020,13 @@ checks are listed under `Open items`_.
        output. Each refused write flips BYPASS too and must leave CTX_CFG unchanged.
        Writes that keep PORT change BYPASS while the context is ACTIVE and while it is
        DISABLED with slots held. Once each context is idle again the change is taken, and
-       the moved contexts send 40 rays on input 1 that must leave with TDEST 1. A SAVING
-       context is not covered
+       the moved contexts send 40 rays on input 1 that must leave with TDEST 1. Context 2
+       is then moved to input 1 and saved. The change is refused while it is SAVING, first
+       with 20 slots held behind the stalled output and again with no slot while its last
+       write responses are due, and CTX_CFG and IRQ_STATUS must be unchanged, while writes
+       that keep PORT still change BYPASS. A ray of context 2 on input 0 must then be a
+       WRONG_PORT discard and one on input 1 must be saved, so SAVE_RECORDS, CNT_RAYS_SAVED
+       and the save area hold all 21 rays before the move back to input 0 is taken
    * - A ray on the input that does not own its context is discarded at that input's head
        whatever its context's state, counts in CNT_RAYS_DROPPED and sets RAY_DROPPED and
        WRONG_PORT
@@ -1030,16 +1037,19 @@ checks are listed under `Open items`_.
        bits must be set and ``o_irq`` high until the W1C clear. A ray of disabled context 2
        sets both bits on input 1 and only RAY_DROPPED on input 0, where ``o_irq`` stays
        low. With context 3 SAVING behind the stalled output, its ray on input 0 is
-       discarded and its ray on input 1 admitted and saved (SAVE_RECORDS 11). An ABORTING
-       context is not covered
+       discarded and its ray on input 1 admitted and saved (SAVE_RECORDS 11). With context 3
+       ABORTING behind the stalled output, its ray on input 0 is discarded with RAY_DROPPED
+       and WRONG_PORT and its ray on input 1 with RAY_DROPPED alone. Each adds one to
+       CNT_RAYS_DROPPED and leaves CTX_OCC, CNT_RAYS_IN and CNT_RAYS_IN1 unchanged, and the
+       12 held rays are then dropped at dispatch without WRONG_PORT before ABORT_DONE
    * - A wait for quota on one input does not close the batches that the other input
        keeps filling (review row P1)
      - ``dual_pressure_other_input``: context 0 on input 0 at a maximum of 64, contexts 1
        to 3 on input 1, THRESHOLD 1024. While input 1 sends 8,000 rays at full rate beside
        1,000 rays of context 0, context 0 must reach 64 slots and stall input 0, at least
        four batches must close, every one by FILL, and CNT_CLOSE_PRESSURE must read 0.
-       Input 1's rate is printed in ``MEASURE dual_pressure_other_input`` but has no
-       bound. With input 1 stopped, context 0 alone must close at least three batches by
+       Input 1 must take at least 0.45 rays per cycle, printed in
+       ``MEASURE dual_pressure_other_input``. With input 1 stopped, context 0 alone must close at least three batches by
        PRESSURE within 2,000 cycles, each pulse 17 cycles after the batch's last join, and
        only the first batch after input 1 stopped may close by FILL
    * - An ABORT or SAVE marker follows only the rays of its own context, and a FLUSH
@@ -1653,28 +1663,20 @@ Open items
   before the arm is counted. They stay in the totals as not covered.
 * The top level checks the round robin of the four heads only in part. Admissions are not
   checked against it, because the model does not decide whether a waiting ray could have
-  taken a slot in a given cycle, and two inputs that can both admit are told apart only by
-  the ray that enters the key pipeline. The check that no head ahead of the winner holds a
-  ray to discard leaves out the restore head, because a record may wait in the reader
-  while the restore head is busy and the model does not see the load. The model does not
-  see a marker move either. It places the move in the cycle before the marker enters the
-  key pipeline, unless a ray moved then, which is wrong when the key pipeline stalled in
-  between, and the check of the next move then rests on an assumed pointer. The
-  scoreboard takes the batch order from the key pipeline's observation point and checks
-  each batch against it, ties included, but it does not check the record order of
-  stream and restored ties in a save.
-* Restored records are not checked against markers. When a marker enters the key
-  pipeline the model checks the rays waiting at both inputs, but not a record in the
-  restore head.
+  taken a slot in a given cycle or whether there was room behind the heads. Only input
+  heads holding a ray to discard are checked ahead of the winner, because the model does
+  not see when the restore and marker heads load. The scoreboard takes the batch order
+  from the key pipeline's observation point and checks each batch against it, ties
+  included, but it does not check the record order of stream and restored ties in a save.
+* A FLUSH is checked against restored records only for the oldest waiting record that the
+  restore head had surely taken, counted from the cycle after the record's third read
+  beat. A FLUSH marker is matched to the oldest outstanding FLUSH, so when flushes merge
+  the check of the later ones is looser.
 * The scoreboard follows every ray through the observation points of the heads, the key
   pipeline, the bypass FIFO and the slot frees, and the context states through
   ``ctx_state``. So it decides each ray's admission, key, BYPASS value and fate in the
-  cycle the specification gives, and counts CNT_RAYS_IN, CNT_NAN_RAYS, CNT_RAYS_RESTORED
-  and CNT_RAYS_DROPPED in the cycles of the counter table. CNT_RAYS_IN1 and CNT_NAN_RAYS
-  are counted only once a move is placed on its head, so their reads have the slack
-  described under `Two ray inputs`_. One choice is left to the model: when several heads
-  hold a ray to discard, the discard is given to the first of them in round-robin order
-  from the last move the model knows, which changes no count of CNT_RAYS_DROPPED.
+  cycle the specification gives, and counts CNT_RAYS_IN, CNT_RAYS_IN1, CNT_NAN_RAYS,
+  CNT_RAYS_RESTORED and CNT_RAYS_DROPPED in the cycles of the counter table.
 * The scoreboard does not compare flags [7:4] of a restored ray with the record,
   because the specification does not say whether they are kept.
 * The scoreboard does not see the input take a restored record, so it treats an ABORT of
