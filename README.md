@@ -145,28 +145,12 @@ slower than many small ones. The C++ that runs only once, such as construction a
 of coverage points, is compiled without optimization. At `-O1` gcc took 9 CPU minutes on the
 top-level coverage table alone, and 11 seconds at `-O0`.
 
-On release 1.4, `.ci/run` took 42 minutes on 8 cores. It built the two top-level and twenty
-unit testbenches twice, for `make test` and with coverage counters for `make coverage`, and
-sixteen unit testbenches a third time as the mutant bases. The top-level builds of
-`make test` shared two compile jobs. The table gives the CPU time of single builds, measured
-with `/usr/bin/time` on a machine shared with layout flows.
-
-| Build | Release 1.4 | Now |
-|---|---|---|
-| Top-level testbench, FP32 | 705 s for `make test`, and a second build with coverage for `make coverage` | 890 s, with coverage, for both (1,317 s with the run-once C++ at `-O1`) |
-| Unit testbench (ath_batch) | 47 s for `make test`, 57 s for `make coverage`, 54 s as a mutant base | 70 s, with coverage, for all three |
-| Top-level testbenches built per CI run | 4 | 2 |
-| Unit testbenches built per CI run | 56 | 20 |
-
-`.ci/run` on a clean clone of this release's final RTL and tests, with an empty HOME and
-`CI=true`, passed in 42 minutes 48 seconds on 8 cores: lint, elab, formal, 92 mutant rows
-(none surviving), coverage and 194 tests passed, 0 failed. That machine was not quiet: two
-unit layout flows and other builds ran beside it the whole time (load average about 23), so
-this is the best figure measured and it misses the 30-minute aim (see Known issues). The
-run used 125 CPU minutes (117 user, 8 system), against about 150 estimated for the same
-work before the reductions, which suggests about 20 minutes on a quiet 8-core machine and
-about 65 to 80 minutes on a dedicated 2-core machine. Neither of these two estimates was
-measured.
+`.ci/run` on a clean clone of release 1.5's landed tree, with an empty HOME and `CI=true`,
+passed in 6 minutes 18 seconds on an otherwise idle 8-core machine, using 49 CPU minutes
+(44 user, 5 system): lint, elab, formal, 92 mutant rows (none surviving), coverage and 194
+tests passed, 0 failed. On release 1.4 it took 42 minutes, when every testbench was built
+twice or three times. From the CPU time, a dedicated 2-core machine would need about 25 to
+35 minutes. That is an estimate and was not measured.
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla and Yices,
 eqy and Python 3 with NumPy are needed.
@@ -413,18 +397,11 @@ was run on these netlists.
   port budgets on both ends. These outputs feed the context unit and the counters in the
   same cycle, so they were not registered. How much of the two port budgets the real
   neighbours use is what `make pnr-sta` would show, and it was not run.
-- `.ci/run` took 42 minutes 48 seconds on 8 cores, against the aim of 30, on a machine
-  shared with two layout flows and other builds. Its 125 CPU minutes suggest about 20
-  minutes on a quiet 8-core machine, which was not measured.
-- The proof of the input heads uses the real input buffers and arbiter, but the restore
-  head's few registers are copied into the harness from ath_ingest's own logic, so a change
-  there must be copied by hand (`dv/formal/ingest_heads.sv`).
-- The top-level model tells which head moved from the key pipeline's input. In two rare
-  cases it cannot know for sure and takes the likely one: a marker that moves while the key
-  pipeline stalls, and a restored record that waits in the reader while the restore head is
-  busy. It does not check restored records against markers. `dual_port_writes` does not
-  cover a SAVING context and `dual_wrong_port` not an ABORTING one. Input 1's rate while a
-  context of input 0 sits at its maximum (review row P1) is printed, not held to a bound.
+- The top-level model places every move at the heads on the head that `in_move` names, but
+  it checks the round robin only against input heads that hold a ray to discard, because it
+  does not decide whether a waiting ray could have taken a slot. A FLUSH is checked against
+  restored records only for the oldest waiting record that the restore head had surely
+  taken.
 - A FLUSH marker follows every earlier ray, so it waits for a ray that its quota holds at
   either input, and later markers wait behind it. The specification states this, and
   `dual_abort_save_other_waits` shows a FLUSH waiting 400 cycles.
@@ -467,12 +444,13 @@ was run on these netlists.
 - `make gate-sim` runs a list of top-level tests on one seed (see "Layout"), not the whole
   suite. Its testbench needs ath_ingest, ath_keygen, ath_batch and ath_dispatch to stay
   modules in the block's netlist, which the flow does because each is above the platform's
-  minimum keep size. Naming ath_ingest and ath_dispatch in `SYNTH_KEEP_MODULES` as well
-  flattens their own submodules (the free list, the quota unit and the beat buffer) into
-  them, and `make gate-reset` on that netlist found `o_pkt_tvalid` and `o_pkt_tlast` at X
-  from cycle 6 and `o_axi_awvalid` and `o_axi_wvalid` from cycles 11 and 12. So whether
-  every control output leaves reset known in Icarus depends on how the netlist is
-  structured. The cause was not traced.
+  minimum keep size. The X that `make gate-reset` once found after reset on a netlist with
+  ath_ingest and ath_dispatch named in `SYNTH_KEEP_MODULES` as well came from a reset
+  testbench that left the second ray input unconnected. The floating `i_ray1_tvalid`
+  reached input 1's buffer valid flip-flop (`g_input[1].u_buffer.head_valid_r`) at the
+  first edge after reset, and from there the packet and write channel valids, on either
+  netlist structure. The testbench now drives every input and stops on an unconnected one,
+  and both structures pass (`make gate-reset GATE_KEEP=1` runs the kept one).
 - Mutant row 66 is proved equivalent with sby after Yosys `equiv_make`
   (`dv/mutants/sby.txt`), not with eqy like the others. Row 66 is proved through a
   harness that holds DIR_BITS of every context in 1 to 5, as the register file does. That
