@@ -706,6 +706,18 @@ Save and restore
        and set RESTORE_DONE. Every round checks the context DISABLED and the restore engine
        free after ABORT_DONE, the last read beat ahead of the completion, no ray on the
        output, and CNT_RAYS_RESTORED and CNT_RAYS_DROPPED
+   * - A FLUSH marker follows every record that the restore head holds when the FLUSH is
+       decoded, as it follows stream rays
+     - ``flush_waiting_records``: six rounds with the output stalled. A target context is
+       held at its quota maximum, so the first of 4 to 12 restored records waits in the
+       restore head, and one or two FLUSH commands are decoded while it waits. In two
+       rounds a ray of a second held context also waits at input 0's head. No marker may
+       move while the record waits, and after the release the first marker must follow
+       the record (and the ray), with one marker per FLUSH. The batches rebuilt from the
+       key pipeline's output, the close causes, CNT_CLOSE_MARKER, CNT_CLOSE_PRESSURE,
+       CNT_RAYS_RESTORED, RESTORE_RECORDS and RESTORE_DONE are checked, and each batch
+       must leave as its expected set of ray IDs. A model that lets the marker pass the
+       record stops it on seeds 1 to 5
    * - The records of a save follow the saved context's key mode, and restored rays
        take the key mode of the context they are restored into
      - ``dirkey_save_restore``: a direction-mode context saved and restored into an

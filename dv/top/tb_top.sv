@@ -442,6 +442,7 @@ module tb_top #(
       "hit_held_out": fork test_hit_held_out(); join
       "hit_threshold_raise": fork test_hit_threshold_raise(); join
       "abort_restore_end": fork test_abort_restore_end(); join
+      "flush_waiting_records": fork test_flush_waiting_records(); join
       "treelet_registers": fork test_treelet_registers(); join
       "treelet_examples": fork test_treelet_examples(); join
       "treelet_corners": fork test_treelet_corners(); join

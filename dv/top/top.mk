@@ -33,7 +33,7 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 	bypass_nan_packets save_error_held_hits command_meets_end markers_held save_restore_rekey \
 	irq_set_meets_clear restore_done_waiting \
 	hit_drop_clear hit_held_drop hit_out_clear hit_held_out \
-	hit_threshold_raise abort_restore_end \
+	hit_threshold_raise abort_restore_end flush_waiting_records \
 	treelet_registers treelet_examples treelet_corners treelet_mixed_batch treelet_random \
 	treelet_write_rules treelet_grid_rules treelet_save_restore throughput_treelet treelet_workload \
 	fp16_registers save_delay_bound $(TOP_TWO_INPUT_TESTS)
