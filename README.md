@@ -148,7 +148,9 @@ top-level coverage table alone, and 11 seconds at `-O0`.
 `.ci/run` on a clean clone of release 1.5's landed tree, with an empty HOME and `CI=true`,
 passed in 6 minutes 18 seconds on an otherwise idle 8-core machine, using 49 CPU minutes
 (44 user, 5 system): lint, elab, formal, 92 mutant rows (none surviving), coverage and 194
-tests passed, 0 failed. On release 1.4 it took 42 minutes, when every testbench was built
+tests passed, 0 failed. On the final tree of this release, with the new top-level test, it
+passed in 7 minutes 17 seconds with 56 CPU minutes and 195 tests passed, on the same
+machine with two layout flows stopped beside it (their processes held, not running). On release 1.4 it took 42 minutes, when every testbench was built
 twice or three times. From the CPU time, a dedicated 2-core machine would need about 25 to
 35 minutes. That is an estimate and was not measured.
 
@@ -189,17 +191,17 @@ named test.
 | Storage per slot, FP16 build | at most 360 bits | 256.2 bits: 501,248 macro bits (eight 256 x 128 and sixteen 256 x 32 macros in the store among them) and 23,418 flip-flops, of which the ray path holds 230.1 bits per slot and the hit path 26.1 | `make synth PAYLOAD_FP16=1` |
 | Hit path storage | at most 56,000 bits | 53,464 bits: six 128 x 64 register-file tiles (49,152 bits) and the flip-flops of the three hit units and of the register file's hit registers and counters | `make synth` |
 | Input-to-output port paths | none | none | `make elab`, `make synth` |
-| Clock at the ASAP7 slow corner, FP16 build | 384 MHz | 480.1 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +521.3 ps, on the path from `i_apb_paddr` through the context register decode to CTX_QUOTA | `make synth PAYLOAD_FP16=1` |
-| Rounding and widening stages of the FP16 build at 384 MHz, WC | | rounding +1,887.8 ps (from the input buffer's head to the output stage), widening into the key pipeline +1,942.0 ps (from the output stage to keygen's first stage), widening into the beat buffer +1,846.7 ps (from the store's read register), all after floorplan | `make synth PAYLOAD_FP16=1` |
-| Clock at the ASAP7 slow corner | 384 MHz | 472.6 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +488.2 ps, on the path from `i_apb_paddr` through the context register decode to CTX_QUOTA | `make synth` |
-| Input round robin into the output stage at 384 MHz, WC | | +1,426.8 ps (FP32) and +1,436.5 ps (FP16) after floorplan, to the output stage's payload and slot. The worst path starts at the top's reset flip-flop and runs through the batch unit's and the key pipeline's ready chain into the move decision. In the FP16 build, rounding into the input buffers has +1,036.7 ps (from `i_ray1_tdata`) and into the restore head +1,452.2 ps | `make synth`, `make synth PAYLOAD_FP16=1` |
-| Treelet match stage and an APB write into the treelet table at 384 MHz, WC | | match +1,699.2 ps (from the stage-3 sums to the treelet register), APB write through the table's refusal check +1,214.1 ps, both after floorplan, the same in both builds | `make synth` |
+| Clock at the ASAP7 slow corner, FP16 build | 384 MHz | 477.6 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +510.0 ps, on the path from `i_apb_paddr` through the context register decode to CTX_BASE | `make synth PAYLOAD_FP16=1` |
+| Widening stages of the FP16 build at 384 MHz, WC | | into the key pipeline +1,948.9 ps (from the output stage to keygen's first stage), into the beat buffer +1,800.9 ps (from the store's read register), both after floorplan | `make synth PAYLOAD_FP16=1` |
+| Clock at the ASAP7 slow corner | 384 MHz | 471.3 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +482.0 ps, on the path from `i_apb_paddr` through the context register decode to CTX_BASE | `make synth` |
+| Input round robin into the output stage at 384 MHz, WC | | +1,389.6 ps (FP32) and +1,399.8 ps (FP16) after floorplan, to the output stage's payload and slot. The worst path starts at the top's reset flip-flop and runs through the batch unit's and the key pipeline's ready chain into the move decision. In the FP16 build, rounding into the input buffers has +1,036.7 ps (from `i_ray1_tdata`) and into the restore head +1,452.2 ps | `make synth`, `make synth PAYLOAD_FP16=1` |
+| Treelet match stage and an APB write into the treelet table at 384 MHz, WC | | match +1,663.9 ps (from the stage-3 sums to the treelet register), APB write through the table's refusal check +1,214.1 ps, both after floorplan, the same in both builds | `make synth` |
 | Flip-flops added by treelet keys | at most 1,200 | 1,021: 1,008 for the table and 4 for the wider CTX_KEY.MODE in the register file, and 9 in ath_keygen (973 against 964). The removed CNT_HIT_CLOSE_ENTRIES took 32 away, so the block has 989 more than release 1.2 | `make synth` |
 | Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file, measured on release 1.2 | `make synth` |
 | Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit whose RTL changed, in both builds where it depends on the build | ath_batch, ath_hit_drain, ath_dispatch and ath_ingest (FP32), and ath_dispatch, ath_regs and ath_ingest (FP16) pass on this release's RTL. ath_regs of the FP32 build was not finished (see "Layout" and Known issues). Release 1.4 passed all thirteen units and the FP16 build's four | `make pnr`, `make pnr PAYLOAD_FP16=1` |
 | Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | not run on this release (see Known issues). Release 1.4, FP32 build: setup +235.2 ps at WC and +1,061.6 ps at BC, hold +57.9 ps at WC and +7.0 ps at BC, worst hold between units +33.2 ps at BC. FP16 build: setup +262.9 ps at WC and +1,066.1 ps at BC, hold +62.9 ps at WC and +9.7 ps at BC, worst hold between units +42.9 ps at BC | `make pnr-sta`, `make pnr-sta PAYLOAD_FP16=1` |
-| Netlist passes a top-level test | the smoke test | On this release's netlists: FP32 `smoke`, `dual_tdest`, `dual_throughput` (0.464 rays per cycle, each input 0.500 of the moves), `dual_reset_mid` and `dual_wrong_port`; FP16 `smoke` and `dual_fp16_full_rate` under the FP16 subset's output backpressure (seed 1). With the wrapper of this release on the netlist of the commit before the second input, FP32 also passed `random_traffic`, `treelet_corners`, `dirkey_corners` and six hit tests, and FP16 `fp16_rounding_ports`, `fp16_round_trip` and `fp16_nan_rays` | `make gate-sim` |
-| Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlists of both builds (ID 0x4154_0105) | `make gate-reset` |
+| Netlist passes a top-level test | the smoke test | On this release's final netlists (seed 1): FP32 `smoke`, `random_traffic`, `treelet_corners`, `dirkey_corners`, `hit_one_key`, `hit_stream`, `hit_disable`, `hit_abort_save`, `hit_state_edge`, `hit_ray_mixed`, `dual_tdest`, `dual_throughput` (0.464 rays per cycle, each input 0.500 of the moves, every move placed by `in_move`), `dual_reset_mid` and `dual_wrong_port`; FP16 `smoke`, `fp16_rounding_ports`, `fp16_round_trip`, `fp16_nan_rays` and `dual_fp16_full_rate` under the FP16 subset's output backpressure | `make gate-sim` |
+| Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlists of both builds (ID 0x4154_0105), and on the netlists with ath_ingest and ath_dispatch kept as modules too | `make gate-reset`, `make gate-reset GATE_KEEP=1` |
 | RTL line and branch coverage | 90% | 99.7% of lines (2,575 of 2,584), 98.8% of branches (1,017 of 1,029), over every test of both builds merged, with two exclusions (the empty X arm of each converter's check block, which Verilator cannot reach), every cover point hit (102, among them each input head winning, each pair of heads contending, a marker waiting on each source, a PRESSURE close by the wait term and a wrong-input discard on each input) | `make coverage` |
 | Mutants | every row killed or proved equivalent | 92 rows: rows 80 to 82 left with their lines, row 78 moved onto the one line that now serves both builds, and twelve rows (91 to 102) drawn on this release's new and changed lines of the input unit, the batch unit and the register file. None survived `make mutants` in the CI run, the equivalent rows proved by eqy (sat strategy at depth 10, and abc pdr on the direction key of row 64) and row 66 by sby after `equiv_make` (see Known issues), none waived | `make mutants` |
 | Merge cell proofs at 4-bit keys | | sortedness, counted permutation and progress unbounded | `make formal` |
@@ -354,7 +356,9 @@ The gate-level checks ran on the netlists of both builds from the flow's synthes
 both: every control output, the hit ports' among them, is low from the first edge with
 `i_rst_n` low through the first cycle after reset and known from then on, each TLAST is low
 whenever its TVALID is, the ID register reads 0x4154_0105 and CONFIG bit 0 matches the
-build.
+build. It passes as well on the netlists of both builds with ath_ingest and ath_dispatch
+named in `SYNTH_KEEP_MODULES` too (`GATE_KEEP=1`), which flattens their own submodules into
+them. The build of the reset testbench stops on a block input that it leaves unconnected.
 
 The gate-level testbench reads every observation point of the specification at a port of a
 unit that drives or takes it (`dv/gate/tb_gate_rsu.sv`). For example `kg_in_data` is the
@@ -371,13 +375,14 @@ the contexts of all three reversed stops `smoke` at its first context state chec
 build's key generator takes the widened floats on `i_data` as in the RTL, so both builds
 share the wrapper.
 
-`make gate-sim` passes on seed 1 with `smoke`, `random_traffic`, `treelet_corners`,
-`dirkey_corners`, `hit_one_key`, `hit_stream`, `hit_disable`, `hit_abort_save`,
-`hit_state_edge` and `hit_ray_mixed` on the FP32 netlist, and with `smoke`,
-`fp16_rounding_ports`, `fp16_round_trip` and `fp16_nan_rays` on the FP16 netlist
-(`PAYLOAD_FP16=1`). On a machine shared with layout flows the mapping took about 80 s, the
-Verilator build 6 to 10 minutes and `random_traffic` 80 to 154 s. No other top-level test
-was run on these netlists.
+On this release's final netlists, `make gate-sim` passes on seed 1 with `smoke`,
+`random_traffic`, `treelet_corners`, `dirkey_corners`, `hit_one_key`, `hit_stream`,
+`hit_disable`, `hit_abort_save`, `hit_state_edge`, `hit_ray_mixed`, `dual_tdest`,
+`dual_throughput`, `dual_reset_mid` and `dual_wrong_port` on the FP32 netlist, and with
+`smoke`, `fp16_rounding_ports`, `fp16_round_trip`, `fp16_nan_rays` and
+`dual_fp16_full_rate` on the FP16 netlist (`PAYLOAD_FP16=1`). The mapping took 35 to 44 s,
+the Verilator build 3 to 4 minutes and `random_traffic` 16 s. No other top-level test was
+run on these netlists.
 
 ## Known issues
 
