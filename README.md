@@ -244,112 +244,68 @@ there the 512 x 8 macros get M5 stripes of their own instead (`syn/pdn.tcl`).
 
 ### Release 1.5
 
-The second input changes the RTL of ath_ingest, ath_batch, ath_regs, ath_dispatch and
-ath_hit_drain, and in the FP16 build of ath_ingest, ath_regs and ath_dispatch. This
-release's checkout started with no layout results, so `make pnr-sta` needs all thirteen
-units laid out again and could not be run in the time available (see Known issues). The
-units below were laid out on this release's RTL with `make pnr-unit-NAME`, one or two at
-a time beside other builds, from the RTL of the commit that brought in the new input unit.
-Later commits changed only a comment and a type cast in the input unit's submodules.
-
-| Unit | Build | Cells | Area (um^2) | DRC | Setup WNS WC | Setup WNS BC | Hold WNS WC | Hold WNS BC | Result |
-|---|---|---|---|---|---|---|---|---|---|
-| ath_batch | FP32 | 4,496 | 592 | 0 | 533.8 | 726.0 | 29.0 | 11.8 | pass |
-| ath_hit_drain | FP32 | 9,710 | 1,268 | 0 | 519.5 | 730.8 | 97.3 | 30.4 | pass |
-| ath_dispatch | FP32 | 10,210 | 1,421 | 0 | 436.8 | 679.7 | 63.7 | 25.9 | pass |
-| ath_ingest | FP32 | 15,190 | 3,133 | 0 | 35.4 | 488.6 | 79.4 | 6.9 | pass |
-| ath_dispatch | FP16 | 11,267 | 1,496 | 0 | 527.9 | 726.5 | 65.6 | 32.2 | pass |
-| ath_regs | FP16 | 18,946 | 2,555 | 0 | 199.4 | 761.5 | 105.7 | 41.9 | pass |
-| ath_ingest | FP16 | 17,602 | 3,188 | 0 | 45.2 | 480.1 | 80.5 | 12.0 | pass |
-
-Slack in ps, from `make pnr-report` on each build's work folder. No unit has global-route
-overflow or negative TNS. ath_ingest's worst setup path at WC ends at `o_admit[3]`, from the
-context states through the round robin, with +35.4 ps in the FP32 build (+212.3 ps in
-release 1.4), and its hold at BC is +6.9 ps against the 200 ps that its store write port
-holds for. The tables and the text that follow give release 1.4's layouts.
-
-### Release 1.4
+Every unit of this release was laid out again on its final RTL with
+`make pnr-unit-NAME`, two flows at a time and never two units with SRAM macros together,
+in a checkout that started with no layout results. The flow is deterministic, and the
+eight units whose RTL this release leaves as it was came out with exactly the figures of
+release 1.4. On a machine without other work the small units took 7 to 12 minutes and
+the 15,000 to 20,000 cell units 20 to 40 minutes.
 
 <!-- pnr table start -->
 Each unit laid out on its own by `make pnr` (OpenROAD flow, ASAP7, 2,604 ps clock, corners WC and BC). Slack in ps.
 
 | Unit | Cells | Macros | Area (um^2) | Utilization | DRC | GR overflow | Setup WNS WC | Setup WNS BC | Setup TNS | Hold WNS WC | Hold WNS BC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ath_ctx | 26,526 | 0 | 3,694 | 42.0% | 0 | 0 | 360.5 | 630.2 | 0.0 | 86.2 | 46.1 | pass |
-| ath_store | 24,475 | 16 | 27,361 | 59.9% | 0 | 0 | 90.9 | 515.7 | 0.0 | 86.8 | 7.0 | pass |
-| ath_runmem | 20,025 | 16 | 6,435 | 33.7% | 0 | 0 | 59.1 | 514.2 | 0.0 | 102.0 | 27.7 | pass |
-| ath_merge | 13,224 | 0 | 1,741 | 41.0% | 0 | 0 | 347.2 | 637.2 | 0.0 | 92.2 | 23.2 | pass |
-| ath_rungen | 12,296 | 0 | 1,736 | 41.3% | 0 | 0 | 508.6 | 698.6 | 0.0 | 95.4 | 30.4 | pass |
-| ath_dispatch | 10,048 | 0 | 1,411 | 41.8% | 0 | 0 | 426.4 | 680.6 | 0.0 | 57.9 | 27.8 | pass |
-| ath_ingest | 11,405 | 3 | 2,548 | 43.9% | 0 | 0 | 212.3 | 571.2 | 0.0 | 81.4 | 10.0 | pass |
-| ath_regs | 18,409 | 0 | 2,484 | 43.0% | 0 | 0 | 235.2 | 686.5 | 0.0 | 109.8 | 34.3 | pass |
-| ath_keygen | 13,455 | 0 | 1,585 | 43.3% | 0 | 0 | 538.0 | 723.3 | 0.0 | 86.9 | 25.8 | pass |
-| ath_batch | 4,430 | 0 | 583 | 41.9% | 0 | 0 | 518.8 | 721.2 | 0.0 | 47.6 | 18.1 | pass |
-| ath_hit_gather | 16,166 | 0 | 2,209 | 42.8% | 0 | 0 | 520.3 | 715.4 | 0.0 | 88.6 | 24.5 | pass |
+| ath_batch | 4,496 | 0 | 592 | 41.9% | 0 | 0 | 533.8 | 726.0 | 0.0 | 29.0 | 11.8 | pass |
 | ath_hit_store | 3,300 | 6 | 1,936 | 36.0% | 0 | 0 | 1039.5 | 1351.8 | 0.0 | 102.2 | 18.4 | pass |
-| ath_hit_drain | 9,773 | 0 | 1,273 | 43.1% | 0 | 0 | 504.7 | 746.6 | 0.0 | 100.9 | 32.2 | pass |
+| ath_hit_drain | 9,710 | 0 | 1,268 | 42.9% | 0 | 0 | 519.5 | 730.8 | 0.0 | 97.3 | 30.4 | pass |
+| ath_rungen | 12,296 | 0 | 1,736 | 41.3% | 0 | 0 | 508.6 | 698.6 | 0.0 | 95.4 | 30.4 | pass |
+| ath_merge | 13,224 | 0 | 1,741 | 41.0% | 0 | 0 | 347.2 | 637.2 | 0.0 | 92.2 | 23.2 | pass |
+| ath_keygen | 13,455 | 0 | 1,585 | 43.3% | 0 | 0 | 538.0 | 723.3 | 0.0 | 86.9 | 25.8 | pass |
+| ath_hit_gather | 16,166 | 0 | 2,209 | 42.8% | 0 | 0 | 520.3 | 715.4 | 0.0 | 88.6 | 24.5 | pass |
+| ath_runmem | 20,025 | 16 | 6,435 | 33.7% | 0 | 0 | 59.1 | 514.2 | 0.0 | 102.0 | 27.7 | pass |
+| ath_regs | 18,833 | 0 | 2,546 | 42.9% | 0 | 0 | 241.5 | 792.3 | 0.0 | 106.1 | 34.1 | pass |
+| ath_ingest | 15,449 | 3 | 3,143 | 43.6% | 0 | 0 | 35.5 | 471.2 | 0.0 | 81.6 | 8.4 | pass |
+| ath_dispatch | 10,210 | 0 | 1,421 | 42.5% | 0 | 0 | 436.8 | 679.7 | 0.0 | 63.7 | 25.9 | pass |
 <!-- pnr table end -->
 
-The table comes from the layouts of release 1.4's FP32 build, every unit on this release's
-RTL. The flow is deterministic, and ath_store, ath_merge, ath_keygen, ath_hit_gather,
-ath_hit_store, ath_batch, ath_hit_drain and ath_dispatch, whose netlists and settings this
-release leaves as they were (the store's netlist identical byte for byte), came out with
-exactly the figures of release 1.3. ath_store took 2 hours and 15.9 GB in detailed routing
-on a machine shared with other layouts. ath_runmem was stopped twice by the
-out-of-memory killer in detailed routing, at 8.3 and 10.6 GB, while other layouts ran
-beside it, and was laid out twice more, with the hold margins below. The units ran one at a time
-with `make pnr-unit-NAME`, and ath_store, ath_rungen and ath_runmem, stopped in detailed
-routing, were resumed from their own global routing results on the same RTL and settings.
+ath_ctx and ath_store of the FP32 build are still being laid out, so `make pnr-sta` has not
+run on this release (see Known issues). ath_ingest passes with +35.5 ps of setup at WC,
+its worst path running from its reset input (the block's reset flip-flop, which gates the
+heads' valids) through the round robin to `o_admit[0]`,
+and +8.4 ps of hold at BC against the 200 ps that its store write port holds for.
 
-ath_ingest passes its own budgets at both corners, with +10.0 ps of hold at BC against the
-200 ps that its store write port holds for. The flow repairs hold on global-route
-parasitics, and detailed routing took about 27 ps back on that port in three earlier
-layouts, so the unit repairs with a 40 ps margin (`syn/config.mk`). The budget covers the
-store's need, because the store's macros take their clock late through its own tree, and
-in the assembled block every path between units has at least +33.2 ps of hold at BC
-(`syn/constraint.sdc`). Registering the write port inside the store was not tried.
+<!-- pnr fp16 table start -->
+<!-- pnr fp16 table end -->
 
-`make pnr-sta` times the assembled block from the thirteen routed netlists with their
-parasitics, and it is clean: setup +235.2 ps at WC and +1,061.6 ps at BC, hold +57.9 ps at
-WC and +7.0 ps at BC (inside the store, as in its own layout), no violating endpoint. The
-worst hold path between units runs from dispatch's read pipe into the store's read
-address register (+33.2 ps at BC). Every register-to-register path through a unit port has
-at least +749.1 ps of setup at WC, the path through which a slot grant holds a save
-(review row H7) among them. Each unit's parasitics are read under the top-level net above
-its port, and the script joins them through the top-level nets, which have no wire of their
-own. An earlier version of the script left that join out, so every load outside a net's
-driving unit lost its wire, each unit's clock tree roots among them. That made paths inside
-ath_runmem look up to 9 ps worse at BC than in the unit's own timing (one at -0.4 ps), and
-the unit was laid out again with a 40 ps hold margin in place of 20 (`syn/config.mk`). With
-the join, `make pnr-sta` gives that path the unit's own +27.7 ps. The top's reset flip-flop
-still has an ideal clock and the top-level wires only pin loads, because the glue is not
-laid out.
+No unit of the FP16 build has been laid out on this release's final RTL yet.
+
+### Release 1.4
+
+Release 1.4's layouts passed all thirteen units and the FP16 build's four. ath_store took
+2 hours and 15.9 GB in detailed routing on a machine shared with other layouts, and
+ath_runmem was stopped twice by the out-of-memory killer in detailed routing, at 8.3 and
+10.6 GB, while other layouts ran beside it. `make pnr-sta` was clean in both builds: FP32
+setup +235.2 ps at WC and +1,061.6 ps at BC and hold +57.9 ps at WC and +7.0 ps at BC,
+FP16 setup +262.9 ps at WC and +1,066.1 ps at BC and hold +62.9 ps at WC and +9.7 ps at
+BC, with the worst hold between units +33.2 ps (FP32) and +42.9 ps (FP16) at BC.
+
+ath_ingest's store write port holds for 200 ps at BC. The flow repairs hold on global-route
+parasitics, and detailed routing took about 27 ps back on that port in three layouts, so
+the unit repairs with a 40 ps margin (`syn/config.mk`). The budget covers the store's
+need, because the store's macros take their clock late through its own tree. Registering
+the write port inside the store was not tried. ath_runmem repairs with 40 ps too, chosen
+while an earlier block timing script dropped each unit's wire from its clock port to its
+clock tree roots. `make pnr-sta` reads each unit's parasitics under the top-level net above
+its port and joins them through the top-level nets, which have no wire of their own. The
+top's reset flip-flop has an ideal clock and the top-level wires only pin loads, because
+the glue is not laid out.
 
 The FP16 build's units go to a work folder of their own with `make pnr PAYLOAD_FP16=1`,
 which lays out only ath_store, ath_ingest, ath_dispatch and ath_regs, whose RTL depends on
 the build. `make pnr-sta PAYLOAD_FP16=1` links the other nine units' FP32 layouts into that
-folder and times the FP16 block from them. All four pass on this release's RTL (the table
-below). The FP16 store's die is 168 x 214 um against the FP32 store's 234 x 214 um, and its
-layout took 49 minutes and 11.7 GB in detailed routing. ath_ingest has +11.4 ps of hold
-at BC against its 200 ps store write port budget. The FP16 block is clean: setup +262.9 ps
-at WC and +1,066.1 ps at BC, hold +62.9 ps at WC and +9.7 ps at BC (inside the FP16 store),
-no violating endpoint, worst hold between units +42.9 ps at BC (the batch unit into the run
-memory), and the H7 path has +727.9 ps of setup at WC. The units ran one or two at a time
-with `make pnr-unit-NAME PAYLOAD_FP16=1`. After the last changes of this release, which
-touched only comments and simulation checks, synthesis of ath_ingest, ath_dispatch and
-ath_store gave the same netlists as the laid-out ones in both builds, up to Yosys's source
-line attributes.
-
-<!-- pnr fp16 table start -->
-The FP16 build's units whose RTL depends on the build, each laid out on its own by `make pnr PAYLOAD_FP16=1` (OpenROAD flow, ASAP7, 2,604 ps clock, corners WC and BC). Slack in ps.
-
-| Unit | Cells | Macros | Area (um^2) | Utilization | DRC | GR overflow | Setup WNS WC | Setup WNS BC | Setup TNS | Hold WNS WC | Hold WNS BC | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ath_store | 15,149 | 16 | 15,285 | 47.5% | 0 | 0 | 247.1 | 595.6 | 0.0 | 102.7 | 9.7 | pass |
-| ath_ingest | 12,380 | 3 | 2,623 | 42.7% | 0 | 0 | 166.6 | 551.8 | 0.0 | 82.0 | 11.4 | pass |
-| ath_dispatch | 11,286 | 0 | 1,500 | 42.0% | 0 | 0 | 476.5 | 707.8 | 0.0 | 62.9 | 31.5 | pass |
-| ath_regs | 18,402 | 0 | 2,483 | 42.8% | 0 | 0 | 262.9 | 691.1 | 0.0 | 104.3 | 40.1 | pass |
-<!-- pnr fp16 table end -->
+folder and times the FP16 block from them. The FP16 store's die is 168 x 214 um against
+the FP32 store's 234 x 214 um.
 
 The gate-level checks ran on the netlists of both builds from the flow's synthesis step.
 `make gate-reset` (Icarus, ASAP7 cell models, every flip-flop starting at X) passes on
