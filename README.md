@@ -24,7 +24,8 @@ the size, and behaves exactly as the default build would on the ray rounded to b
 with the same ports and the same cycle timing. The ID register reads 0x4154_0105 in both
 builds, the block code "AT" followed by major version 1 and minor version 5, and
 CONFIG.PAYLOAD_FP16 tells software which build it talks to. The layout of this release is
-not closed (see "Layout" and "Known issues").
+closed for the FP32 build, with the assembled block's timing clean, but not yet for the FP16
+build (see "Layout" and "Known issues").
 
 ```
  rays, input 0 ───────► ath_ingest ──payload──► ath_store (4 banks) ◄──read── ath_dispatch ──► packets, TDEST (AXI4-Stream)
@@ -198,8 +199,8 @@ named test.
 | Treelet match stage and an APB write into the treelet table at 384 MHz, WC | | match +1,663.9 ps (from the stage-3 sums to the treelet register), APB write through the table's refusal check +1,214.1 ps, both after floorplan, the same in both builds | `make synth` |
 | Flip-flops added by treelet keys | at most 1,200 | 1,021: 1,008 for the table and 4 for the wider CTX_KEY.MODE in the register file, and 9 in ath_keygen (973 against 964). The removed CNT_HIT_CLOSE_ENTRIES took 32 away, so the block has 989 more than release 1.2 | `make synth` |
 | Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file, measured on release 1.2 | `make synth` |
-| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit whose RTL changed, in both builds where it depends on the build | ath_batch, ath_hit_drain, ath_dispatch and ath_ingest (FP32), and ath_dispatch, ath_regs and ath_ingest (FP16) pass on this release's RTL. ath_regs of the FP32 build was not finished (see "Layout" and Known issues). Release 1.4 passed all thirteen units and the FP16 build's four | `make pnr`, `make pnr PAYLOAD_FP16=1` |
-| Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | not run on this release (see Known issues). Release 1.4, FP32 build: setup +235.2 ps at WC and +1,061.6 ps at BC, hold +57.9 ps at WC and +7.0 ps at BC, worst hold between units +33.2 ps at BC. FP16 build: setup +262.9 ps at WC and +1,066.1 ps at BC, hold +62.9 ps at WC and +9.7 ps at BC, worst hold between units +42.9 ps at BC | `make pnr-sta`, `make pnr-sta PAYLOAD_FP16=1` |
+| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit, in both builds where it depends on the build | all thirteen units of the FP32 build, and ath_ingest of the FP16 build, pass on this release's final RTL. The FP16 build's ath_dispatch, ath_regs and ath_store were not laid out on it (see Known issues) | `make pnr`, `make pnr PAYLOAD_FP16=1` |
+| Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | FP32 build: setup +282.9 ps at WC and +1,047.5 ps at BC, hold +63.7 ps at WC and +7.0 ps at BC, worst setup between units +449.3 ps at WC (review row H7, through ath_ingest's `o_admit`), worst hold between units +32.3 ps at BC, context states through the input round robin to `o_admit` +875.5 ps at WC. FP16 build not run on this release (see Known issues) | `make pnr-sta`, `make pnr-sta PAYLOAD_FP16=1` |
 | Netlist passes a top-level test | the smoke test | On this release's final netlists (seed 1): FP32 `smoke`, `random_traffic`, `treelet_corners`, `dirkey_corners`, `hit_one_key`, `hit_stream`, `hit_disable`, `hit_abort_save`, `hit_state_edge`, `hit_ray_mixed`, `dual_tdest`, `dual_throughput` (0.464 rays per cycle, each input 0.500 of the moves, every move placed by `in_move`), `dual_reset_mid` and `dual_wrong_port`; FP16 `smoke`, `fp16_rounding_ports`, `fp16_round_trip`, `fp16_nan_rays` and `dual_fp16_full_rate` under the FP16 subset's output backpressure | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlists of both builds (ID 0x4154_0105), and on the netlists with ath_ingest and ath_dispatch kept as modules too | `make gate-reset`, `make gate-reset GATE_KEEP=1` |
 | RTL line and branch coverage | 90% | 99.7% of lines (2,575 of 2,584), 98.8% of branches (1,017 of 1,029), over every test of both builds merged, with two exclusions (the empty X arm of each converter's check block, which Verilator cannot reach), every cover point hit (102, among them each input head winning, each pair of heads contending, a marker waiting on each source, a PRESSURE close by the wait term and a wrong-input discard on each input) | `make coverage` |
@@ -244,9 +245,9 @@ there the 512 x 8 macros get M5 stripes of their own instead (`syn/pdn.tcl`).
 
 ### Release 1.5
 
-Every unit of this release was laid out again on its final RTL with
+Every unit of the FP32 build was laid out again on this release's final RTL with
 `make pnr-unit-NAME`, two flows at a time and never two units with SRAM macros together,
-in a checkout that started with no layout results. The flow is deterministic, and the
+in a checkout that started with no layout results. All thirteen pass. The flow is deterministic, and the
 eight units whose RTL this release leaves as it was came out with exactly the figures of
 release 1.4. On a machine without other work the small units took 7 to 12 minutes and
 the 15,000 to 20,000 cell units 20 to 40 minutes.
@@ -256,29 +257,50 @@ Each unit laid out on its own by `make pnr` (OpenROAD flow, ASAP7, 2,604 ps cloc
 
 | Unit | Cells | Macros | Area (um^2) | Utilization | DRC | GR overflow | Setup WNS WC | Setup WNS BC | Setup TNS | Hold WNS WC | Hold WNS BC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
+| ath_ctx | 26,526 | 0 | 3,694 | 42.0% | 0 | 0 | 360.5 | 630.2 | 0.0 | 86.2 | 46.1 | pass |
+| ath_store | 24,475 | 16 | 27,361 | 59.9% | 0 | 0 | 90.9 | 515.7 | 0.0 | 86.8 | 7.0 | pass |
+| ath_runmem | 20,025 | 16 | 6,435 | 33.7% | 0 | 0 | 59.1 | 514.2 | 0.0 | 102.0 | 27.7 | pass |
+| ath_merge | 13,224 | 0 | 1,741 | 41.0% | 0 | 0 | 347.2 | 637.2 | 0.0 | 92.2 | 23.2 | pass |
+| ath_rungen | 12,296 | 0 | 1,736 | 41.3% | 0 | 0 | 508.6 | 698.6 | 0.0 | 95.4 | 30.4 | pass |
+| ath_dispatch | 10,210 | 0 | 1,421 | 42.5% | 0 | 0 | 436.8 | 679.7 | 0.0 | 63.7 | 25.9 | pass |
+| ath_ingest | 15,449 | 3 | 3,143 | 43.6% | 0 | 0 | 35.5 | 471.2 | 0.0 | 81.6 | 8.4 | pass |
+| ath_regs | 18,833 | 0 | 2,546 | 42.9% | 0 | 0 | 241.5 | 792.3 | 0.0 | 106.1 | 34.1 | pass |
+| ath_keygen | 13,455 | 0 | 1,585 | 43.3% | 0 | 0 | 538.0 | 723.3 | 0.0 | 86.9 | 25.8 | pass |
 | ath_batch | 4,496 | 0 | 592 | 41.9% | 0 | 0 | 533.8 | 726.0 | 0.0 | 29.0 | 11.8 | pass |
+| ath_hit_gather | 16,166 | 0 | 2,209 | 42.8% | 0 | 0 | 520.3 | 715.4 | 0.0 | 88.6 | 24.5 | pass |
 | ath_hit_store | 3,300 | 6 | 1,936 | 36.0% | 0 | 0 | 1039.5 | 1351.8 | 0.0 | 102.2 | 18.4 | pass |
 | ath_hit_drain | 9,710 | 0 | 1,268 | 42.9% | 0 | 0 | 519.5 | 730.8 | 0.0 | 97.3 | 30.4 | pass |
-| ath_rungen | 12,296 | 0 | 1,736 | 41.3% | 0 | 0 | 508.6 | 698.6 | 0.0 | 95.4 | 30.4 | pass |
-| ath_merge | 13,224 | 0 | 1,741 | 41.0% | 0 | 0 | 347.2 | 637.2 | 0.0 | 92.2 | 23.2 | pass |
-| ath_keygen | 13,455 | 0 | 1,585 | 43.3% | 0 | 0 | 538.0 | 723.3 | 0.0 | 86.9 | 25.8 | pass |
-| ath_hit_gather | 16,166 | 0 | 2,209 | 42.8% | 0 | 0 | 520.3 | 715.4 | 0.0 | 88.6 | 24.5 | pass |
-| ath_runmem | 20,025 | 16 | 6,435 | 33.7% | 0 | 0 | 59.1 | 514.2 | 0.0 | 102.0 | 27.7 | pass |
-| ath_regs | 18,833 | 0 | 2,546 | 42.9% | 0 | 0 | 241.5 | 792.3 | 0.0 | 106.1 | 34.1 | pass |
-| ath_ingest | 15,449 | 3 | 3,143 | 43.6% | 0 | 0 | 35.5 | 471.2 | 0.0 | 81.6 | 8.4 | pass |
-| ath_dispatch | 10,210 | 0 | 1,421 | 42.5% | 0 | 0 | 436.8 | 679.7 | 0.0 | 63.7 | 25.9 | pass |
 <!-- pnr table end -->
 
-ath_ctx and ath_store of the FP32 build are still being laid out, so `make pnr-sta` has not
-run on this release (see Known issues). ath_ingest passes with +35.5 ps of setup at WC,
-its worst path running from its reset input (the block's reset flip-flop, which gates the
-heads' valids) through the round robin to `o_admit[0]`,
-and +8.4 ps of hold at BC against the 200 ps that its store write port holds for.
+ath_ctx was stopped once in detailed routing to make room for the store beside it, and was
+resumed from its own global routing result. ath_ingest passes with +35.5 ps of setup at
+WC, its worst path running from its reset input (the block's reset flip-flop, which gates
+the heads' valids) through the round robin to `o_admit[0]`, and +8.4 ps of hold at BC
+against the 200 ps that its store write port holds for.
+
+`make pnr-sta` times the assembled FP32 block from the thirteen routed netlists with their
+parasitics, and it is clean: setup +282.9 ps at WC and +1,047.5 ps at BC, hold +63.7 ps at
+WC and +7.0 ps at BC (inside the store, as in its own layout), no violating endpoint. The
+worst setup path between units has +449.3 ps at WC and is the path through which a slot
+grant holds a save (review row H7): from keygen's output through the batch unit's and the
+key pipeline's ready chain and ath_ingest's round robin and `o_admit` into the save
+writer. The path from the context states through the round robin to `o_admit` has
++875.5 ps at WC in the block, so the thin margins of the unit's own layout come from its
+port budgets, not from its neighbours. The worst hold path between units runs from
+dispatch's read pipe into the store's read address (+32.3 ps at BC).
 
 <!-- pnr fp16 table start -->
+The FP16 build's units whose RTL depends on the build, each laid out on its own by `make pnr PAYLOAD_FP16=1` (OpenROAD flow, ASAP7, 2,604 ps clock, corners WC and BC). Slack in ps.
+
+| Unit | Cells | Macros | Area (um^2) | Utilization | DRC | GR overflow | Setup WNS WC | Setup WNS BC | Setup TNS | Hold WNS WC | Hold WNS BC | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| ath_ingest | 17,334 | 3 | 3,176 | 41.9% | 0 | 0 | 41.5 | 485.3 | 0.0 | 77.1 | 5.4 | pass |
 <!-- pnr fp16 table end -->
 
-No unit of the FP16 build has been laid out on this release's final RTL yet.
+Of the FP16 build's four units, ath_ingest passes on this release's final RTL (+41.5 ps of
+setup at WC from the context states to `o_admit[1]`, +5.4 ps of hold at BC). ath_dispatch,
+ath_regs and ath_store were not laid out on it in the time of this release, so
+`make pnr-sta PAYLOAD_FP16=1` was not run (see Known issues).
 
 ### Release 1.4
 
@@ -342,22 +364,19 @@ run on these netlists.
 
 ## Known issues
 
-- The layout of release 1.5 is not closed. This release's checkout started with no layout
-  results, and on a machine shared with the design and test work the unit flows ran at a
-  third of their usual speed (ath_batch, 4,500 cells, took 43 minutes). ath_batch,
-  ath_hit_drain, ath_dispatch and ath_ingest (FP32), and ath_dispatch, ath_regs and
-  ath_ingest (FP16) pass. ath_regs of the FP32 build was started but not finished, and the eight units whose RTL did
-  not change (ath_store, ath_runmem, ath_ctx, ath_merge, ath_rungen, ath_keygen,
-  ath_hit_gather, ath_hit_store) were not laid out again, so `make pnr-sta` was not run on
-  either build. Two first attempts at ath_keygen and ath_merge were stopped to make room,
-  and ath_hit_store was stopped by the out-of-memory killer in detailed routing. The
-  figures of release 1.4 stand in the tables for the unchanged units.
-- The path from the context states through the round robin to the input unit's admission
-  outputs (`o_admit`, the event outputs) is the unit's worst: +35.4 ps at WC in the FP32
-  layout and +45.2 ps in the FP16 one, against +212.3 ps in release 1.4, with the block's
-  port budgets on both ends. These outputs feed the context unit and the counters in the
-  same cycle, so they were not registered. How much of the two port budgets the real
-  neighbours use is what `make pnr-sta` would show, and it was not run.
+- The layout of release 1.5 is closed for the FP32 build but not for the FP16 build. All
+  thirteen FP32 units pass and `make pnr-sta` is clean on them. Of the FP16 build's four
+  units only ath_ingest was laid out on the final RTL. ath_dispatch and ath_regs were
+  started last and did not finish, and ath_store was not started, so
+  `make pnr-sta PAYLOAD_FP16=1` was not run. The FP16 ath_dispatch and ath_regs passed in
+  an earlier checkout's layout of the same RTL (the table that release 1.5 first gave), whose
+  results are not here, and the FP16 store last passed in release 1.4.
+- ath_ingest's own layout has +35.5 ps of setup at WC (FP32, from its reset input through
+  the round robin to `o_admit`) and +41.5 ps (FP16, from the context states), against
+  +212.3 ps in release 1.4, with the block's port budgets on both ends. These outputs feed
+  the context unit and the counters in the same cycle, so they were not registered. In the
+  assembled FP32 block the real neighbours leave the context-state path +875.5 ps and the
+  H7 path through `o_admit` +449.3 ps.
 - The top-level model places every move at the heads on the head that `in_move` names, but
   it checks the round robin only against input heads that hold a ray to discard, because it
   does not decide whether a waiting ray could have taken a slot. A FLUSH is checked against
@@ -368,10 +387,9 @@ run on these netlists.
   `dual_abort_save_other_waits` shows a FLUSH waiting 400 cycles.
 - The block's timing from routed units (`make pnr-sta`) has no top-level parasitics. The
   top's glue is not laid out, so its reset flip-flop is timed with an ideal clock, and the
-  wires between units carry only pin loads. The worst hold path between units is +33.2 ps
-  at BC in the FP32 build (dispatch into the store's read address) and +42.9 ps in the
-  FP16 build. A reset flip-flop per unit, which would put every reset path on a unit's own
-  clock tree, was not tried.
+  wires between units carry only pin loads. The worst hold path between units is +32.3 ps
+  at BC in the FP32 build (dispatch into the store's read address). A reset flip-flop per
+  unit, which would put every reset path on a unit's own clock tree, was not tried.
 - ath_runmem repairs hold with a 40 ps margin (`syn/config.mk`), chosen while
   `make pnr-sta` timed its register-to-macro paths about 9 ps short of the unit's own
   report. The difference came from the block timing script, which dropped every unit's
