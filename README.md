@@ -168,7 +168,7 @@ named test.
 | Throughput, 16,384 rays from random contexts, full input rate, threshold 1024, no output backpressure | at least 0.45 rays per cycle | 0.467 | `make test` (`top-test-throughput`) |
 | Throughput, both inputs at full rate with random contexts split between them, 16,384 rays, no output backpressure | at least 0.45 rays per cycle, each input at least 45% of the admissions | 0.464, input 0 50.0% and input 1 50.0%, close to last dispatch at most 2,263 cycles | `make test` (`top-test-dual_throughput`) |
 | The same with input 1 idle | at least 0.45 rays per cycle, unchanged | 0.467, close to last dispatch at most 2,273 cycles | `make test` (`top-test-dual_input1_idle`) |
-| Input 1 at full rate while input 0's context is held at MAX 64, THRESHOLD 1024 (review row P1) | no PRESSURE close | 0.462 rays per cycle on input 1, all 8 batches closed by FILL. With input 1 stopped, 7 PRESSURE closes, each `ev_close` 17 cycles after the batch's last ray joined | `make test` (`top-test-dual_pressure_other_input`) |
+| Input 1 at full rate while input 0's context is held at MAX 64, THRESHOLD 1024 (review row P1) | no PRESSURE close, at least 0.45 rays per cycle on input 1 | 0.462 rays per cycle on input 1, all 8 batches closed by FILL. With input 1 stopped, 7 PRESSURE closes, each `ev_close` 17 cycles after the batch's last ray joined | `make test` (`top-test-dual_pressure_other_input`) |
 | The same with one bypass context, its rays coherent | | 0.535 | `make test` (`top-test-throughput_bypass`) |
 | The same with timeout 1,000 | | 0.467 | `make test` (`top-test-throughput_timeout`) |
 | The same with hit traffic at full rate on the hit ports | at least 0.45 rays per cycle | 0.468, with 0.969 hits per cycle beside it | `make test` (`top-test-throughput_hits`) |
@@ -490,16 +490,9 @@ run on these netlists.
   specification now states this, and a ray that waits in those cycles counts for the wait
   term of PRESSURE, so an open batch that has stopped growing for 16 cycles can close then.
   This costs at most two slot grants per state change and was not measured.
-- CI runs every test on seed 1 only. On release 1.5 the eighteen two-input tests (the
-  seventeen `dual_*` tests and `dual_fp16_full_rate` in the FP16 build) also passed on
-  seeds 2 to 5 (72 runs, 0 failed), run from the CI run's testbenches. The other tests were
-  not run on other seeds on this release. On release 1.4 `make regress` ran every top-level
-  test of both builds (120 FP32, 33 FP16) on seeds 2 to 5 with 632 passed and 0 failed,
-  together with the unit tests of ath_merge, ath_rungen, ath_runmem, ath_keygen and
-  ath_ingest, and the top-level tests alone passed on seeds 2 to 14 (FP32, 1,560 runs) and
-  2 to 8 (FP16, 231 runs). Every unit test of both builds (16 FP32, 4 FP16) then passed on
-  seeds 2 to 9 (160 runs), and every top-level test on seeds 15 to 17 (360 FP32 runs, and
-  108 FP16 runs with the three FP16 tests added last), none failing. The FP32 top-level
-  testbench of the last runs was built before the final changes to simulation checks and
-  comments in the RTL. The converter testbench took no seed before those runs, so its
-  seeds 2 to 9 repeated one stimulus. It now takes `+seed` like the others.
+- CI runs every test on seed 1 only. On this release's final RTL, `make regress` ran the
+  whole suite of both builds (153 FP32 and 41 FP16 tests, unit tests included) on seeds 2
+  to 5 three times, on the testbench before and after the model and dual-test changes, and
+  every run passed (776 runs each time, 0 failed). `flush_waiting_records`, added after
+  those runs, passed on seeds 1 to 5 on its own. The release 1.4 regressions reached seed
+  17 on the top-level tests.
