@@ -505,8 +505,9 @@ are the top-level tests run on that build (``make top16-test-NAME``) and the uni
      - A wait of context c counts as PRESSURE only while the open batch holds a ray of c
        and no ray has joined it for 16 cycles. A growing batch closes on FILL or TIMEOUT,
        and a batch that has stopped growing closes 16 cycles after its last ray.
-     - ``dual_pressure_other_input`` (no PRESSURE close with input 1 at full rate, then
-       the close 16 cycles after the last ray with input 1 stopped),
+     - ``dual_pressure_other_input`` (no PRESSURE close and at least 0.45 rays per cycle
+       with input 1 at full rate, then the close 16 cycles after the last ray with input 1
+       stopped),
        ``dual_pressure_single`` and ``test-ath_batch``
    * - P2
      - A marker taken straight from the context unit's register. FLUSH 1's marker waits
