@@ -199,7 +199,7 @@ named test.
 | Treelet match stage and an APB write into the treelet table at 384 MHz, WC | | match +1,663.9 ps (from the stage-3 sums to the treelet register), APB write through the table's refusal check +1,214.1 ps, both after floorplan, the same in both builds | `make synth` |
 | Flip-flops added by treelet keys | at most 1,200 | 1,021: 1,008 for the table and 4 for the wider CTX_KEY.MODE in the register file, and 9 in ath_keygen (973 against 964). The removed CNT_HIT_CLOSE_ENTRIES took 32 away, so the block has 989 more than release 1.2 | `make synth` |
 | Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file, measured on release 1.2 | `make synth` |
-| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit, in both builds where it depends on the build | all thirteen units of the FP32 build, and ath_ingest of the FP16 build, pass on this release's final RTL. The FP16 build's ath_dispatch, ath_regs and ath_store were not laid out on it (see Known issues) | `make pnr`, `make pnr PAYLOAD_FP16=1` |
+| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit, in both builds where it depends on the build | all thirteen units of the FP32 build, and ath_ingest and ath_dispatch of the FP16 build, pass on this release's final RTL. The FP16 build's ath_regs and ath_store did not finish (see Known issues) | `make pnr`, `make pnr PAYLOAD_FP16=1` |
 | Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | FP32 build: setup +282.9 ps at WC and +1,047.5 ps at BC, hold +63.7 ps at WC and +7.0 ps at BC, worst setup between units +449.3 ps at WC (review row H7, through ath_ingest's `o_admit`), worst hold between units +32.3 ps at BC, context states through the input round robin to `o_admit` +875.5 ps at WC. FP16 build not run on this release (see Known issues) | `make pnr-sta`, `make pnr-sta PAYLOAD_FP16=1` |
 | Netlist passes a top-level test | the smoke test | On this release's final netlists (seed 1): FP32 `smoke`, `random_traffic`, `treelet_corners`, `dirkey_corners`, `hit_one_key`, `hit_stream`, `hit_disable`, `hit_abort_save`, `hit_state_edge`, `hit_ray_mixed`, `dual_tdest`, `dual_throughput` (0.464 rays per cycle, each input 0.500 of the moves, every move placed by `in_move`), `dual_reset_mid` and `dual_wrong_port`; FP16 `smoke`, `fp16_rounding_ports`, `fp16_round_trip`, `fp16_nan_rays` and `dual_fp16_full_rate` under the FP16 subset's output backpressure | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlists of both builds (ID 0x4154_0105), and on the netlists with ath_ingest and ath_dispatch kept as modules too | `make gate-reset`, `make gate-reset GATE_KEEP=1` |
@@ -295,11 +295,12 @@ The FP16 build's units whose RTL depends on the build, each laid out on its own 
 | Unit | Cells | Macros | Area (um^2) | Utilization | DRC | GR overflow | Setup WNS WC | Setup WNS BC | Setup TNS | Hold WNS WC | Hold WNS BC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | ath_ingest | 17,334 | 3 | 3,176 | 41.9% | 0 | 0 | 41.5 | 485.3 | 0.0 | 77.1 | 5.4 | pass |
+| ath_dispatch | 11,267 | 0 | 1,496 | 42.7% | 0 | 0 | 527.9 | 726.5 | 0.0 | 65.6 | 32.2 | pass |
 <!-- pnr fp16 table end -->
 
-Of the FP16 build's four units, ath_ingest passes on this release's final RTL (+41.5 ps of
-setup at WC from the context states to `o_admit[1]`, +5.4 ps of hold at BC). ath_dispatch,
-ath_regs and ath_store were not laid out on it in the time of this release, so
+Of the FP16 build's four units, ath_ingest and ath_dispatch pass on this release's final RTL
+(ath_ingest with +41.5 ps of setup at WC from the context states to `o_admit[1]` and +5.4 ps
+of hold at BC). ath_regs and ath_store were still being laid out when this release closed, so
 `make pnr-sta PAYLOAD_FP16=1` was not run (see Known issues).
 
 ### Release 1.4
@@ -366,11 +367,11 @@ run on these netlists.
 
 - The layout of release 1.5 is closed for the FP32 build but not for the FP16 build. All
   thirteen FP32 units pass and `make pnr-sta` is clean on them. Of the FP16 build's four
-  units only ath_ingest was laid out on the final RTL. ath_dispatch and ath_regs were
-  started last and did not finish, and ath_store was not started, so
-  `make pnr-sta PAYLOAD_FP16=1` was not run. The FP16 ath_dispatch and ath_regs passed in
-  an earlier checkout's layout of the same RTL (the table that release 1.5 first gave), whose
-  results are not here, and the FP16 store last passed in release 1.4.
+  units ath_ingest and ath_dispatch pass on the final RTL. ath_regs and ath_store were
+  started last and did not finish, so `make pnr-sta PAYLOAD_FP16=1` was not run. The FP16
+  ath_regs passed in an earlier checkout's layout of the same RTL (the table that release
+  1.5 first gave), whose results are not here, and the FP16 store last passed in release
+  1.4.
 - ath_ingest's own layout has +35.5 ps of setup at WC (FP32, from its reset input through
   the round robin to `o_admit`) and +41.5 ps (FP16, from the context states), against
   +212.3 ps in release 1.4, with the block's port budgets on both ends. These outputs feed
