@@ -259,10 +259,9 @@ module tb_scoreboard
   // Decode cycles of the commands that send a marker, and markers moved since reset
   longint marker_decodes[$];
   int markers_moved;
-  // Moves placed by in_move over the run, and moves checked against the round robin
+  // Moves placed by in_move over the run, each checked against the round robin
   longint placed_by_move = 0;
   longint placed_markers = 0;
-  longint order_checks = 0;
   // Markers that moved while a stream ray or a restored record of their rule still waited
   longint markers_past_rays = 0;
   longint markers_past_records = 0;
@@ -1165,7 +1164,6 @@ module tb_scoreboard
         ahead = discard_waiting(1, k - 1, when);
         break;
       end
-    order_checks++;
     if (ahead >= 0)
       $fatal(1, "scoreboard: %s moved at cycle %0d while %s at %s waited to be discarded, which comes first in the round robin",
              head_name(winner), when, ray_text(head_front(ahead, when)), head_name(ahead));
@@ -2488,8 +2486,8 @@ module tb_scoreboard
       $fatal(1, "scoreboard: %0d closed batches never reached dispatch", close_cycles.size());
     if (in_packet) $fatal(1, "scoreboard: a packet was left open");
     check_save_order();
-    $display("scoreboard: %0d moves placed by in_move, %0d of them markers, %0d checked against the round robin, %0d markers moved past waiting rays and %0d past waiting records",
-             placed_by_move, placed_markers, order_checks, markers_past_rays, markers_past_records);
+    $display("scoreboard: %0d moves placed by in_move and checked against the round robin, %0d of them markers, %0d markers moved past waiting rays and %0d past waiting records",
+             placed_by_move, placed_markers, markers_past_rays, markers_past_records);
 
     // Sorted rays dropped or diverted after the last output beat
     while (expected_sorted.size() != 0) begin

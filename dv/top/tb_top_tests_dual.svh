@@ -125,11 +125,11 @@ task automatic test_dual_throughput(input bit input1_idle);
   moves1 = moves_of(1, u_scoreboard.first_accept_cycle, both_end);
   share0 = real'(moves0) / real'(moves0 + moves1);
   share1 = real'(moves1) / real'(moves0 + moves1);
-  $display("MEASURE %s rays_per_cycle=%0.3f share_input0=%0.3f share_input1=%0.3f max_close_to_dispatch=%0d rays=%0d cycles=%0d batches=%0d pressure=%0d owners=%0d%0d%0d%0d placed_by_move=%0d order_checks=%0d",
+  $display("MEASURE %s rays_per_cycle=%0.3f share_input0=%0.3f share_input1=%0.3f max_close_to_dispatch=%0d rays=%0d cycles=%0d batches=%0d pressure=%0d owners=%0d%0d%0d%0d placed_by_move=%0d",
            name, rate, share0, share1, u_scoreboard.max_close_to_dispatch,
            u_scoreboard.total_beats, span, u_scoreboard.batches_done,
            u_scoreboard.count_close[CLOSE_PRESSURE], owner[0], owner[1], owner[2], owner[3],
-           u_scoreboard.placed_by_move, u_scoreboard.order_checks);
+           u_scoreboard.placed_by_move);
   if (u_scoreboard.total_beats != 16384)
     $fatal(1, "%s: %0d rays out, expected 16384", name, u_scoreboard.total_beats);
   if (rate < 0.45) $fatal(1, "%s: %0.3f rays per cycle, target at least 0.45", name, rate);
