@@ -344,6 +344,11 @@ module ath_batch
   assign unused_kg_fields = i_kg_data.nan ^ (^i_kg_data.cause);
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
   logic threshold_moved_r;
   logic [BATCH_LEN_W-1:0] threshold_seen_r;
 
@@ -358,58 +363,63 @@ module ath_batch
   end
 
   a_kg_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_kg_valid && !o_kg_ready |=> i_kg_valid && $stable(
       i_kg_data
   ));
   a_sort_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_sort_valid && !i_sort_ready |=> o_sort_valid && $stable(
       o_sort_data
   ));
   a_byp_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_byp_valid && !i_byp_ready |=> o_byp_valid && $stable(
       o_byp_data
   ));
   a_byp_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) byp_count <= BYP_CNT_W'(BYPASS_DEPTH));
+  assert property (@(posedge i_clk) disable iff (in_reset) byp_count <= BYP_CNT_W'(BYPASS_DEPTH));
   a_byp_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass_accept |-> byp_push_ready);
+  assert property (@(posedge i_clk) disable iff (in_reset) bypass_accept |-> byp_push_ready);
   a_close_not_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_now |-> count_after != '0);
+  assert property (@(posedge i_clk) disable iff (in_reset) close_now |-> count_after != '0);
+  // verilog_format: off
+  let threshold_changing = $sampled(threshold_moved_r) ||
+      ($sampled(i_threshold) != $sampled(threshold_seen_r));
+  // verilog_format: on
+
   a_len_threshold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || threshold_moved_r || (i_threshold != threshold_seen_r))
+  assert property (@(posedge i_clk) disable iff (in_reset || threshold_changing)
       count_r < i_threshold);
   a_len_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r < BATCH_LEN_W'(BATCH_MAX));
+  assert property (@(posedge i_clk) disable iff (in_reset) count_r < BATCH_LEN_W'(BATCH_MAX));
   a_hold_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       count_r != '0 |-> hold_valid_r && !hold_last_r);
   a_hold_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_move |-> slice_ready);
+  assert property (@(posedge i_clk) disable iff (in_reset) hold_move |-> slice_ready);
   a_pending_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&pending_r));
+  assert property (@(posedge i_clk) disable iff (in_reset) !(&pending_r));
   a_pass1_start_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass1_start |-> $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) o_pass1_start |-> $past(
       bank_state_r == BANK_FULL && !pass1_busy_r && !pass2_busy_r
   ));
   a_pass2_start_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass2_start |-> $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) o_pass2_start |-> $past(
       pass1_busy_r && !pass2_busy_r
   ));
   a_pass1_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass1_start |=> !o_pass1_start);
+  assert property (@(posedge i_clk) disable iff (in_reset) o_pass1_start |=> !o_pass1_start);
   a_written_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_bank0_written |-> bank_state_r == BANK_FILL && pending_r != '0);
   a_read_done_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_pass1_read_done |-> bank_state_r == BANK_READ);
   a_write_done_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass1_write_done |-> pass1_busy_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_pass1_write_done |-> pass1_busy_r);
   a_pass2_done_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass2_read_done |-> pass2_busy_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_pass2_read_done |-> pass2_busy_r);
 
   // Joins of the last WAIT_IDLE_CYCLES cycles, this one included
   logic [WAIT_IDLE_CYCLES-2:0] join_history_r;
@@ -428,13 +438,13 @@ module ath_batch
   assign waiter_present = (i_ctx_wait & present_after) != '0;
 
   a_wait_close_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       close_pressure && (i_free_count > i_watermark) |-> joins == '0 && waiter_present);
   a_wait_close_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       gate && joins == '0 && waiter_present |-> close_now);
   a_idle_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       (idle_r == IDLE_FULL) == (join_history_r == '0));
 `endif
 

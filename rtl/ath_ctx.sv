@@ -449,8 +449,13 @@ module ath_ctx
   assign o_ev_restore_error = reader_error;
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_mark_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_mark_valid && !i_mark_ready |=> o_mark_valid && $stable(
       o_mark_cause
   ) && $stable(
@@ -458,19 +463,19 @@ module ath_ctx
   ));
 
   a_mark_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_push |-> mark_push_ready);
+  assert property (@(posedge i_clk) disable iff (in_reset) mark_push |-> mark_push_ready);
 
   a_flush_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       mark_push && (mark_push_data.cause == MARK_FLUSH) |-> !flush_waiting_r || flush_popped);
 
   a_mark_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(mark_count) == $countones(
+  assert property (@(posedge i_clk) disable iff (in_reset) 32'(mark_count) == $countones(
       mark_waiting_r
   ) + 32'(flush_waiting_r));
 
   a_mark_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_count <= MARK_CNT_W'(MARK_MAX));
+  assert property (@(posedge i_clk) disable iff (in_reset) mark_count <= MARK_CNT_W'(MARK_MAX));
 
   // Save engine ownership
   logic [N_CTX-1:0] saving;
@@ -479,27 +484,27 @@ module ath_ctx
   end
 
   a_save_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       save_busy_r |-> (save_failed_r ?
           (saving == '0 && state_r[save_ctx_r] == CTX_ABORTING) :
           (saving == (N_CTX'(1) << save_ctx_r))));
 
   a_save_idle_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       !save_busy_r |-> saving == '0 && !save_failed_r);
 
   a_save_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) save_start |-> !save_engine_busy);
+  assert property (@(posedge i_clk) disable iff (in_reset) save_start |-> !save_engine_busy);
 
   a_mark_passed_inside :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_mark_passed |-> mark_inside_r[i_mark_passed_ctx]);
 
   a_restore_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) restore_start |-> !restore_running);
+  assert property (@(posedge i_clk) disable iff (in_reset) restore_start |-> !restore_running);
 
   a_restore_target_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       restore_running |->
           state_r[restore_ctx_r] == CTX_ACTIVE || state_r[restore_ctx_r] == CTX_ABORTING);
 
@@ -517,21 +522,21 @@ module ath_ctx
   end
 
   a_writer_error_while_saving :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       writer_error |-> save_busy_r && !save_failed_r && state_r[save_ctx_r] == CTX_SAVING);
 
   a_writer_failed_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) save_failed_r |-> writer_failed);
+  assert property (@(posedge i_clk) disable iff (in_reset) save_failed_r |-> writer_failed);
 
   a_reader_busy_after_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) restore_start_prev_r |-> reader_busy);
+  assert property (@(posedge i_clk) disable iff (in_reset) restore_start_prev_r |-> reader_busy);
 
   a_reader_end_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       reader_done || reader_error |-> reader_busy);
 
   a_save_error_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_ev_save_error |->
           save_failed_prev_r && !save_failed_r && state_r[save_ctx_r] == CTX_DISABLED);
 
@@ -554,7 +559,7 @@ module ath_ctx
     end
 
     a_legal_transition :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         (state_r[c] == state_prev_r) ||
         (state_prev_r == CTX_DISABLED && state_r[c] == CTX_ACTIVE) ||
         (state_prev_r == CTX_ACTIVE && state_r[c] != CTX_ACTIVE) ||
@@ -563,37 +568,37 @@ module ath_ctx
         (state_prev_r == CTX_SAVING && state_r[c] == CTX_ABORTING && failed_save[c]));
 
     a_done_from_aborting :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         o_ev_abort_done[c] |->
             state_prev_r == CTX_ABORTING && state_r[c] == CTX_DISABLED && !failed_save_prev_r);
 
     a_save_done_from_saving :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         o_ev_save_done[c] |-> state_prev_r == CTX_SAVING && state_r[c] == CTX_DISABLED);
 
     a_save_error_from_aborting :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         o_ev_save_error && save_ctx_r == CTX_W'(c) |->
             state_prev_r == CTX_ABORTING && state_r[c] == CTX_DISABLED && failed_save_prev_r);
 
     a_marker_gone_before_done :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         o_ev_abort_done[c] || o_ev_save_done[c] |-> !mark_waiting_prev_r);
 
     // The admitted ray shows in the occupancy only from the next cycle
     a_no_done_on_ray_admit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         i_ray_admit[c] |=> !o_ev_save_done[c] && !o_ev_abort_done[c] &&
             !(state_r[c] == CTX_DISABLED &&
               (state_prev_r == CTX_SAVING || state_prev_r == CTX_ABORTING)));
 
     a_waiting_needs_state :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         mark_waiting_r[c] || mark_inside_r[c] |->
             state_r[c] == CTX_ABORTING || state_r[c] == CTX_SAVING);
 
     a_marker_in_one_place :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         !(mark_waiting_r[c] && mark_inside_r[c]));
   end
 `endif

@@ -354,6 +354,11 @@ module ath_ctx_restore
   };
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
   // Beats requested and not yet arrived
   int unsigned beats_due;
   always_ff @(posedge i_clk) begin
@@ -365,47 +370,47 @@ module ath_ctx_restore
   end
 
   a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
       o_axi_araddr
   ) && $stable(
       o_axi_arlen
   ));
   a_ar_page :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_axi_arvalid |-> (32'(o_axi_araddr[11:BEAT_SHIFT]) + 32'(o_axi_arlen)) < PAGE_BEATS);
   a_ar_len :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_axi_arvalid |-> o_axi_arlen < 8'(AXI_BURST_MAX));
   a_bursts_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       burst_count <= BURSTS_W'(AXI_OUTSTANDING));
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       beats_due + RECORD_BEATS * 32'(fill_r) + (discard ? 0 : 32'(sel_r)) <= DEPTH_BEATS);
   a_beat_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat |-> burst_due && (beats_due != 0));
+  assert property (@(posedge i_clk) disable iff (in_reset) beat |-> burst_due && (beats_due != 0));
   a_open_issued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_open_r <= burst_count);
+  assert property (@(posedge i_clk) disable iff (in_reset) ar_open_r <= burst_count);
   a_ray_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_ray_valid && !i_ray_ready && !stop_now |=> o_ray_valid && $stable(
       o_ray_data
   ));
   a_stop_withdraws :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_now |=> !o_ray_valid);
+  assert property (@(posedge i_clk) disable iff (in_reset) stop_now |=> !o_ray_valid);
   a_no_take_after_stop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_r |-> !o_ray_valid);
+  assert property (@(posedge i_clk) disable iff (in_reset) stop_r |-> !o_ray_valid);
   a_one_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ev_done && o_ev_error));
+  assert property (@(posedge i_clk) disable iff (in_reset) !(o_ev_done && o_ev_error));
   a_rready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_axi_rready);
+  assert property (@(posedge i_clk) disable iff (in_reset) $past(i_rst_n) |-> o_axi_rready);
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_start |-> !busy_r);
   a_offer_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ray_valid |-> busy_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) o_ray_valid |-> busy_r);
   a_done_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_ev_done |-> (burst_count == '0) && (beats_left_r == '0) && !o_axi_arvalid);
 `endif
 

@@ -414,6 +414,11 @@ module ath_ctx_save
   assign unused = ^{i_addr[OFFSET_W-1:0], i_axi_bid, i_axi_bresp[0]};
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
   // Protocol monitor
   localparam int unsigned MON_W = QUEUE_W + 1;
 
@@ -462,53 +467,53 @@ module ath_ctx_save
   end
 
   a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
       o_axi_awaddr
   ) && $stable(
       o_axi_awlen
   ));
   a_w_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
       o_axi_wdata
   ) && $stable(
       o_axi_wlast
   ));
   a_wlast_on_last_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_axi_wvalid |-> (o_axi_wlast == (mon_beat_r == mon_expect_len)));
   a_w_after_aw :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_wvalid |-> mon_w_has_aw);
+  assert property (@(posedge i_clk) disable iff (in_reset) o_axi_wvalid |-> mon_w_has_aw);
   a_w_no_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_axi_wvalid && i_axi_wready && !o_axi_wlast |=> o_axi_wvalid);
   a_awlen_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_axi_awvalid |-> o_axi_awlen < 8'(AXI_BURST_MAX));
   a_no_page_cross :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_axi_awvalid |-> (32'(o_axi_awaddr[PAGE_W+OFFSET_W-1:OFFSET_W]) + 32'(o_axi_awlen)) <
       PAGE_BEATS);
   a_outstanding_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_open_r <= OUT_W'(AXI_OUTSTANDING));
+  assert property (@(posedge i_clk) disable iff (in_reset) aw_open_r <= OUT_W'(AXI_OUTSTANDING));
   a_b_due_issued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       (aw_open_r <= outstanding_r) && (wlast_open_r <= outstanding_r));
   a_error_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_error |-> !mon_error_seen_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) o_error |-> !mon_error_seen_r);
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ray_keep |-> held_r != HELD_W'(DEPTH));
+  assert property (@(posedge i_clk) disable iff (in_reset) ray_keep |-> held_r != HELD_W'(DEPTH));
   a_open_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       !failed_r |-> 32'(open_beats_r) <= RECORD_BEATS * 32'(held_r));
   m_ray_stable :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+  assume property (@(posedge i_clk) disable iff (in_reset)
       i_ray_valid && !o_ray_ready |=> i_ray_valid && $stable(
       i_ray_data
   ));
   m_start_idle :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle);
+  assume property (@(posedge i_clk) disable iff (in_reset) i_start |-> o_idle);
 `endif
 
 endmodule

@@ -531,6 +531,11 @@ module ath_dispatch
   assign o_ev_out_stall = ev_out_stall_r;
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
   // Packet shape at the output
   logic [PKT_COUNT_W-1:0] out_beats_r;
   logic [CTX_W-1:0] out_ctx_r;
@@ -551,7 +556,7 @@ module ath_dispatch
   end
 
   a_pkt_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_pkt_valid && !i_pkt_ready |=> o_pkt_valid && $stable(
       o_pkt_data
   ) && $stable(
@@ -560,38 +565,38 @@ module ath_dispatch
       o_pkt_dest
   ));
   a_save_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_save_valid && !i_save_ready |=> o_save_valid && $stable(
       o_save_data
   ));
   a_pkt_max_beats :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_pkt_valid |-> out_beats_r < PKT_COUNT_W'(PACKET_MAX));
   a_pkt_same_key :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_pkt_valid && (out_beats_r != '0)
       |-> (beat_head.ctx == out_ctx_r) && (beat_head.octant == out_octant_r));
   a_pkt_same_dest :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_pkt_valid && (out_beats_r != '0) |-> o_pkt_dest == out_dest_r);
   a_rd_data_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_store_rd_valid == done_read);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_store_rd_valid == done_read);
   a_free_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (in_reset) $onehot0(
       {done_read, o_ev_drop}
   ) && (o_free_valid == (done_read || o_ev_drop)));
   a_beat_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_read |-> beat_push_ready);
+  assert property (@(posedge i_clk) disable iff (in_reset) done_read |-> beat_push_ready);
   a_credit_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       (credit_r <= CREDIT_W'(BEAT_DEPTH)) && (beat_count <= credit_r));
   a_take_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_sort && take_byp));
+  assert property (@(posedge i_clk) disable iff (in_reset) !(take_sort && take_byp));
   a_hold_knows_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       leave && hold_out && !hold_r.bypass && !hold_r.batch_last |-> sort_head_valid);
   a_byp_run_finishes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       same_packet |-> (hold_r.bypass ? take_byp : take_sort));
 
   // Store word of the build
@@ -621,7 +626,7 @@ module ath_dispatch
     end
 
     a_widen_exact :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) done_read |-> &lane_exact);
+    assert property (@(posedge i_clk) disable iff (in_reset) done_read |-> &lane_exact);
   end
 `endif
 

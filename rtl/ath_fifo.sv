@@ -72,11 +72,16 @@ module ath_fifo #(
   end
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_count_matches_pointers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       32'(wr_ptr_r) == (32'(rd_ptr_r) + 32'(count_r)) % DEPTH);
   a_pop_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_pop_valid && !i_pop_ready |=> o_pop_valid && $stable(
       o_pop_data
   ));

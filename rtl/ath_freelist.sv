@@ -241,6 +241,11 @@ module ath_freelist
   end
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
 
   logic [FREE_CNT_W-1:0] held_slots;
 
@@ -252,26 +257,26 @@ module ath_freelist
   end
 
   a_count_matches_contents :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_slots == count_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) held_slots == count_r);
   a_count_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FREE_CNT_W'(SLOTS));
+  assert property (@(posedge i_clk) disable iff (in_reset) count_r <= FREE_CNT_W'(SLOTS));
   a_cache_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       (32'(cache_cnt_r) + 32'(fill_cnt)) <= CACHE_DEPTH + 32'(pop_cache));
   a_word_not_overwritten :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) word_done |-> !word_valid_r || wr_issue);
+  assert property (@(posedge i_clk) disable iff (in_reset) word_done |-> !word_valid_r || wr_issue);
   a_words_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(words_r) <= N_BANKS * BANK_DEPTH);
+  assert property (@(posedge i_clk) disable iff (in_reset) 32'(words_r) <= N_BANKS * BANK_DEPTH);
   a_one_access_per_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       !(rd_issue && wr_issue && (rd_bank_r == wr_bank_r)));
   a_write_waits_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) word_valid_r && !wr_issue |=> wr_issue);
+  assert property (@(posedge i_clk) disable iff (in_reset) word_valid_r && !wr_issue |=> wr_issue);
   a_no_free_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_free_valid |-> (count_r != FREE_CNT_W'(SLOTS)) || pop);
   a_alloc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_alloc_valid && !i_alloc_ready |=> o_alloc_valid && $stable(
       o_alloc_slot
   ));

@@ -307,6 +307,11 @@ module ath_hit_drain
   assign o_ev_out_stall = beat_valid && !i_pkt_ready;
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
   // Batch bookkeeping for the checks below
   logic [HIT_ENTRIES-1:0] freed_r;
   int batch_hits_r;
@@ -368,7 +373,7 @@ module ath_hit_drain
 
   // Hit packet output
   a_pkt_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_pkt_valid && !i_pkt_ready |=> o_pkt_valid && $stable(
       o_pkt_data
   ) && $stable(
@@ -377,51 +382,51 @@ module ath_hit_drain
       o_pkt_dest
   ));
   a_pkt_last_needs_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_pkt_valid |-> !o_pkt_last);
+  assert property (@(posedge i_clk) disable iff (in_reset) !o_pkt_valid |-> !o_pkt_last);
   a_pkt_max_beats :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_pkt_valid |-> out_beats_r < PKT_COUNT_W'(HIT_PACKET_MAX));
   a_pkt_one_key :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_pkt_valid && (out_beats_r != '0) |-> out_key == out_key_r);
   a_pkt_one_dest :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_pkt_valid && (out_beats_r != '0) |-> o_pkt_dest == out_dest_r);
   a_batch_key_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_pkt_valid && out_started_r |-> out_key >= out_key_r);
 
   // Hits and entries of a batch
   a_hand_batch_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       hand |-> (i_hand_nbins != '0) && (int'(i_hand_nbins) <= HIT_BINS) && hand_counts_legal
       && (hand_sum <= HIT_HELD_MAX));
   a_no_excess_hits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) batch_gone_r <= batch_hits_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) batch_gone_r <= batch_hits_r);
   a_free_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_valid |-> !freed_r[o_free_entry]);
+  assert property (@(posedge i_clk) disable iff (in_reset) o_free_valid |-> !freed_r[o_free_entry]);
   a_entries_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       int'(o_entries) == batch_hits_r - batch_freed_r);
   a_idle_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       !busy_r |-> !walking && !rd_pend_r && !hold_valid_r && !beat_valid && (credit_r == '0)
       && (o_entries == '0) && (batch_gone_r == batch_hits_r));
   a_hand_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       hand |-> !o_busy && (o_entries == '0) && !o_free_valid);
 
   // Pipeline
   a_credit_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       (credit_r <= CREDIT_W'(CREDITS))
       && (32'(beat_count) + 32'(hold_valid_r) + 32'(rd_pend_r) <= 32'(credit_r)));
   a_beat_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_leave |-> beat_push_ready);
+  assert property (@(posedge i_clk) disable iff (in_reset) hold_leave |-> beat_push_ready);
   a_open_packet_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_open |-> hold_valid_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) hold_open |-> hold_valid_r);
   a_read_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid |-> !$isunknown(o_rd_entry));
+  assert property (@(posedge i_clk) disable iff (in_reset) o_rd_valid |-> !$isunknown(o_rd_entry));
 `endif
 
 endmodule

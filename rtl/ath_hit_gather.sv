@@ -538,6 +538,11 @@ module ath_hit_gather
   assign o_ev_close_cause = cause_r;
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
   localparam int unsigned SUM_W = 16;
 
   // Entries handed to the drain and not yet freed, and the free set kept apart from the map
@@ -594,92 +599,92 @@ module ath_hit_gather
 
   // Entry conservation and ownership
   a_entries_conserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       32'(free_count_r) + 32'(table_count_r) + 32'(drain_entries_r) + BINS == ENTRIES);
   a_free_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_set == shadow_free_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) free_set == shadow_free_r);
   a_free_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       shadow_free_count == SUM_W'(free_count_r));
   a_candidate_not_in_map :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_valid_r |-> !free_map_r[cand_r]);
+  assert property (@(posedge i_clk) disable iff (in_reset) cand_valid_r |-> !free_map_r[cand_r]);
   a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) joins |-> shadow_free_r[cand_r]);
+  assert property (@(posedge i_clk) disable iff (in_reset) joins |-> shadow_free_r[cand_r]);
   a_free_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_free_valid |-> !shadow_free_r[free_entry] && (drain_entries_r != '0));
   a_write_not_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       joins |-> !shadow_free_r[write_entry] && (write_entry != cand_r));
 
   for (genvar i = 0; i < BINS; i++) begin : g_row_checks
     a_reserved_not_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !shadow_free_r[row_reserved_r[i]]);
+    assert property (@(posedge i_clk) disable iff (in_reset) !shadow_free_r[row_reserved_r[i]]);
     a_used_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         row_used_r[i] ? (row_count_r[i] != '0) : (row_count_r[i] == '0));
     if (i > 0) begin : g_above
       a_rows_ordered :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (in_reset)
           row_used_r[i] |-> row_used_r[i-1] && (row_key_r[i-1] < row_key_r[i]));
     end
     for (genvar j = i + 1; j < BINS; j++) begin : g_pair
       a_reserved_distinct :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (in_reset)
           row_reserved_r[i] != row_reserved_r[j]);
     end
   end
 
   // Table counts
   a_table_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_count_sum == SUM_W'(table_count_r));
+  assert property (@(posedge i_clk) disable iff (in_reset) row_count_sum == SUM_W'(table_count_r));
   a_nbins :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rows_used == SUM_W'(nbins_r));
+  assert property (@(posedge i_clk) disable iff (in_reset) rows_used == SUM_W'(nbins_r));
   a_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       SUM_W'(pending_r) == SUM_W'(table_count_r) + pipeline_hits);
   a_flush_covered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_hits_r <= pending_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) flush_hits_r <= pending_r);
 
   // Input. TREADY is ready_r and nothing else, so no input reaches it in the same cycle.
   a_ready_registered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) $past(
       i_rst_n
   ) |-> o_hit_ready == $past(
       ready_nxt
   ));
   a_buffer_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       hit_admit |-> !buf_valid_r[1] || head_move);
   a_buffer_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_valid_r[1] |-> buf_valid_r[0]);
+  assert property (@(posedge i_clk) disable iff (in_reset) buf_valid_r[1] |-> buf_valid_r[0]);
 
   // Hand-over
   a_hand_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_hand_valid && !i_hand_ready |=> o_hand_valid && $stable(
       hand_flat
   ) && $stable(
       o_hand_nbins
   ));
   a_hand_not_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_hand_valid |-> (o_hand_nbins != '0) && (o_open_count != '0));
   a_hand_after_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hand_valid |-> !$past(joins));
+  assert property (@(posedge i_clk) disable iff (in_reset) o_hand_valid |-> !$past(joins));
   a_close_needs_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_now |-> i_hand_ready);
+  assert property (@(posedge i_clk) disable iff (in_reset) close_now |-> i_hand_ready);
 
   // Drain and register-file rules at the inputs
   a_ready_drain_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hand_ready |-> drain_entries_r == '0);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_hand_ready |-> drain_entries_r == '0);
   a_threshold_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_threshold) <= ENTRIES - BINS);
+  assert property (@(posedge i_clk) disable iff (in_reset) 32'(i_threshold) <= ENTRIES - BINS);
 
   // Under those two rules a decision with no free entry sees a table of ENTRIES - BINS hits,
   // so FILL holds and a hit waiting for an entry needs no cause of its own.
   a_no_free_fill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       close_now && (free_count_r == '0) |-> cause_fill);
 
   // Held hits. Every hit still inside the gather is held, and a count never wraps.
@@ -690,12 +695,12 @@ module ath_hit_gather
         - (HIT_COUNT_W + 2)'(i_out_valid && (i_out_ctx == CTX_W'(c)))
         - (HIT_COUNT_W + 2)'(i_drop_valid && (i_drop_ctx == CTX_W'(c)));
     a_held_no_underflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !held_next[HIT_COUNT_W+1]);
+    assert property (@(posedge i_clk) disable iff (in_reset) !held_next[HIT_COUNT_W+1]);
     a_held_no_wrap :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !held_next[HIT_COUNT_W]);
+    assert property (@(posedge i_clk) disable iff (in_reset) !held_next[HIT_COUNT_W]);
   end
   a_held_covers_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_sum >= SUM_W'(pending_r));
+  assert property (@(posedge i_clk) disable iff (in_reset) held_sum >= SUM_W'(pending_r));
 `endif
 
 endmodule

@@ -63,18 +63,23 @@ module ath_hit_store
   assign o_rd_link = rd_word.link;
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
   // A read that meets the write of its entry at the macros returns an undefined word, and
   // one that meets it at the write register returns the old record
   a_no_read_at_macro_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       !(i_rd_valid && wr_valid_r && (i_rd_entry == wr_entry_r)));
   a_no_read_at_new_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       !(i_rd_valid && i_wr_valid && (i_rd_entry == i_wr_entry)));
   a_rd_entry_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> !$isunknown(i_rd_entry));
+  assert property (@(posedge i_clk) disable iff (in_reset) i_rd_valid |-> !$isunknown(i_rd_entry));
   a_wr_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (in_reset) i_wr_valid |-> !$isunknown(
       {i_wr_entry, i_wr_link}
   ));
 `endif

@@ -372,6 +372,11 @@ module ath_ingest
   end
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
 
   logic [N_SLOTS-1:0] sim_busy_r;
   int sim_occ_sum;
@@ -420,25 +425,25 @@ module ath_ingest
   end
 
   a_conservation :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       sim_occ_sum + int'(o_free_count) == N_SLOTS);
   a_alloc_of_free_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> !sim_busy_r[fl_slot]);
+  assert property (@(posedge i_clk) disable iff (in_reset) alloc |-> !sim_busy_r[fl_slot]);
   a_free_of_busy_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_valid |-> sim_busy_r[i_free_slot]);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_free_valid |-> sim_busy_r[i_free_slot]);
   a_no_alloc_and_free_same_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       !(alloc && i_free_valid && (fl_slot == i_free_slot)));
   a_no_ray_lost_or_duplicated :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sim_entries == sim_rays_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) sim_entries == sim_rays_r);
   a_one_move_per_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (in_reset) $onehot0(
       {o_ev_ray_in, o_ev_drop, move[HEAD_MARK]}
   ));
   a_marker_after_followed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) move[HEAD_MARK] |-> entry_follow == '0);
+  assert property (@(posedge i_clk) disable iff (in_reset) move[HEAD_MARK] |-> entry_follow == '0);
   a_store_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_store_wr_valid && !i_store_wr_ready |=>
       o_store_wr_valid && $stable(
       o_store_wr_slot
@@ -446,16 +451,16 @@ module ath_ingest
       o_store_wr_data
   ));
   a_kg_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_kg_valid && !i_kg_ready |=> o_kg_valid && $stable(
       o_kg_data
   ));
   a_kg_after_store :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       kg_take && !s1_marker_r |-> s1_written_r || store_take);
   // The reader withdraws a record on offer when its restore is stopped, but never changes it
   a_restore_in_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_restore_valid && !o_restore_ready |=> !i_restore_valid || $stable(
       i_restore_data
   ));
@@ -498,7 +503,7 @@ module ath_ingest
     end
 
     a_widen_keeps_sign :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> key_sign == stored_sign);
+    assert property (@(posedge i_clk) disable iff (in_reset) s1_valid_r |-> key_sign == stored_sign);
   end
 
 `endif

@@ -162,6 +162,11 @@ module ath_ingest_arbiter
   end
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
 
   // The properties are plain expressions at each edge, with registers for the previous cycle,
   // so that a proof can take them as they stand
@@ -207,47 +212,47 @@ module ath_ingest_arbiter
   end
 
   a_one_move_per_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_move & (o_move - 1'b1)) == '0);
+  assert property (@(posedge i_clk) disable iff (in_reset) (o_move & (o_move - 1'b1)) == '0);
   a_move_only_if_able :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_move & ~can_move) == '0);
+  assert property (@(posedge i_clk) disable iff (in_reset) (o_move & ~can_move) == '0);
   a_move_if_any_able :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (can_move == '0) || (o_move != '0));
+  assert property (@(posedge i_clk) disable iff (in_reset) (can_move == '0) || (o_move != '0));
   a_marker_after_followed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_move[HEAD_MARK] || !follow_left);
+  assert property (@(posedge i_clk) disable iff (in_reset) !o_move[HEAD_MARK] || !follow_left);
   a_marker_with_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_move[HEAD_MARK] || i_room);
+  assert property (@(posedge i_clk) disable iff (in_reset) !o_move[HEAD_MARK] || i_room);
   a_admit_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       !o_admit || (i_room && i_slot_valid && i_grant[o_move_ctx] && i_ctx_admits[o_move_ctx]));
   a_admit_not_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_admit || !o_ctx_wait[o_move_ctx]);
+  assert property (@(posedge i_clk) disable iff (in_reset) !o_admit || !o_ctx_wait[o_move_ctx]);
   a_discard_never_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       (i_entry_valid[RAY_HEADS-1:0] & discard & ~can_move[RAY_HEADS-1:0]) == '0);
   a_set_only_on_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_follow_set == '0) || mark_take);
+  assert property (@(posedge i_clk) disable iff (in_reset) (o_follow_set == '0) || mark_take);
   a_no_bit_on_mover :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       (o_follow_set[RAY_HEADS-1:0] & o_move[RAY_HEADS-1:0]) == '0);
   a_follow_only_with_marker :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_valid_r || !follow_left);
+  assert property (@(posedge i_clk) disable iff (in_reset) mark_valid_r || !follow_left);
   a_mark_ready_low_in_reset :
   assert property (@(posedge i_clk) i_rst_n || !o_mark_ready);
   // A marker is kept until it moves and moves once
   a_marker_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       !sim_mark_kept_r || (mark_valid_r && (mark_cause_r == sim_mark_cause_r)
       && (mark_ctx_r == sim_mark_ctx_r)));
   a_marker_moves_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !sim_mark_moved_r || !mark_valid_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) !sim_mark_moved_r || !mark_valid_r);
   a_mark_in_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       !sim_mark_refused_r || (i_mark_valid && (i_mark_cause == sim_offer_cause_r)
       && (i_mark_ctx == sim_offer_ctx_r)));
 
   for (genvar head = 0; head < N_INGEST_HEADS; head++) begin : g_fair
     a_moves_within_four :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         !can_move[head] || (sim_passed_r[head] != 2'd3) || o_move[head]);
   end
 

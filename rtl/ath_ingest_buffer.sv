@@ -85,6 +85,11 @@ module ath_ingest_buffer
   assign o_head_data = head_data_r;
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
 
   logic [1:0] sim_count;
 
@@ -93,18 +98,18 @@ module ath_ingest_buffer
   a_ready_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_ready);
   a_second_behind_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) second_valid_r |-> head_valid_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) second_valid_r |-> head_valid_r);
   a_pop_of_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> head_valid_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_pop |-> head_valid_r);
   a_follow_on_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       (!head_follow_r || head_valid_r) && (!second_follow_r || second_valid_r));
   a_set_on_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       (!i_follow_set[HEAD] || head_valid_r) && (!i_follow_set[SECOND] || second_valid_r));
   // No entry lost or duplicated: the fill moves by the push less the pop
   a_fill_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> sim_count == $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) 1'b1 |=> sim_count == $past(
       sim_count
   ) + 2'($past(
       push
@@ -112,12 +117,12 @@ module ath_ingest_buffer
       i_pop
   )));
   a_head_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       head_valid_r && !i_pop |=> head_valid_r && $stable(
       head_data_r
   ));
   a_input_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_valid && !o_ready |=> i_valid && $stable(
       i_data
   ));

@@ -173,6 +173,11 @@ module ath_ingest_quota
   assign o_occupancy = occ_r;
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
 
   // Quotas one cycle late, as the grant sees them
   logic [COUNT_W-1:0] sim_min_r[N_CTX];
@@ -205,11 +210,11 @@ module ath_ingest_quota
   end
 
   a_grant_within_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> sim_rule_ok);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_alloc |-> sim_rule_ok);
   a_alloc_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> o_grant[i_alloc_ctx]);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_alloc |-> o_grant[i_alloc_ctx]);
   a_free_of_occupied :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> occ_r[i_free_ctx] != '0);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_free |-> occ_r[i_free_ctx] != '0);
 
 `endif
 

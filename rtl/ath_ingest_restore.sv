@@ -60,17 +60,22 @@ module ath_ingest_restore
   assign o_data = data_r;
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
 
   a_ready_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_ready);
   a_pop_of_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> valid_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_pop |-> valid_r);
   a_follow_on_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) follow_r |-> valid_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) follow_r |-> valid_r);
   a_set_on_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_follow_set |-> valid_r);
+  assert property (@(posedge i_clk) disable iff (in_reset) i_follow_set |-> valid_r);
   a_record_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r && !i_pop |=> valid_r && $stable(
+  assert property (@(posedge i_clk) disable iff (in_reset) valid_r && !i_pop |=> valid_r && $stable(
       data_r
   ));
 

@@ -548,6 +548,11 @@ module ath_keygen
   end
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
 
   localparam int unsigned ORDER_DEPTH = 8;
   localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH);
@@ -652,156 +657,156 @@ module ath_keygen
   assign stage5_treelet = stage5_ray && !tag4_r.nan && tag4_r.mode == KEY_TREELET;
 
   a_out_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_valid && !i_ready |=> o_valid && $stable(
       o_data
   ));
 
   a_in_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_valid && !o_ready |=> i_valid && $stable(
       i_data
   ));
 
   a_valid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, o_valid}));
+  assert property (@(posedge i_clk) disable iff (in_reset) !$isunknown({i_valid, o_valid}));
 
   a_out_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_data));
+  assert property (@(posedge i_clk) disable iff (in_reset) o_valid |-> !$isunknown(o_data));
 
   a_ctx_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && o_ready |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (in_reset) i_valid && o_ready |-> !$isunknown(
       i_data.ctx
   ));
 
   a_dir_bits_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_valid && o_ready && !i_data.marker && i_ctx_key_mode[i_data.ctx] == KEY_DIRECTION |->
       i_ctx_dir_bits[i_data.ctx] inside {[DIR_BITS_W'(DIR_BITS_MIN) : DIR_BITS_W'(DIR_BITS_MAX)]});
 
   a_mode_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_valid && o_ready && !i_data.marker |->
       i_ctx_key_mode[i_data.ctx] inside {KEY_ORIGIN, KEY_DIRECTION, KEY_TREELET});
 
   a_order_depth :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       ORDER_W'(order_in_r - order_out_r) <= ORDER_W'(N_STAGES));
 
   a_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_valid |-> o_data.marker == order_head.marker && o_data.ctx == order_head.ctx);
 
   a_order_marker :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_valid && o_data.marker |-> o_data.cause == order_head.cause);
 
   a_order_ray :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_valid && !o_data.marker |-> o_data.pair.slot == order_head.slot &&
       o_data.nan == order_head.nan && o_data.pair.key.ctx == order_head.ctx &&
       o_data.pair.key.octant == (order_head.nan ? '1 : order_head.octant));
 
   a_face_not_nan :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       stage5_ray && !tag4_r.nan && tag4_r.mode == KEY_DIRECTION |->
       out_nxt.pair.key.morton[MORTON_W-1-:FACE_W] != FACE_NAN);
 
   a_modes_agree :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       stage5_ray |-> origin_key.ctx == direction_key.ctx &&
       origin_key.octant == direction_key.octant);
 
   a_treelet_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       stage5_treelet && check_treelet != TREELET_NONE |->
       check_treelet < TREELET_W'(N_TREELETS) && check_hits[check_treelet[TREELET_INDEX_W-1:0]]);
 
   a_treelet_lowest :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       stage5_treelet |-> (check_hits & check_below) == '0);
 
   a_treelet_origin_bits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       stage5_treelet |-> out_nxt.pair.key.morton[MORTON_W-TREELET_W-1:0] ==
       morton4_r[MORTON_W-1:TREELET_W]);
 
   cp_kg_face_x :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(posedge i_clk) disable iff (in_reset)
       stage2_direction && dominant1_r.face == FACE_X);
 
   cp_kg_face_y :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(posedge i_clk) disable iff (in_reset)
       stage2_direction && dominant1_r.face == FACE_Y);
 
   cp_kg_face_z :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(posedge i_clk) disable iff (in_reset)
       stage2_direction && dominant1_r.face == FACE_Z);
 
   cp_kg_dir_bits_1 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(posedge i_clk) disable iff (in_reset)
       stage2_direction && tag1_r.dir_bits == DIR_BITS_W'(1));
 
   cp_kg_dir_bits_2 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(posedge i_clk) disable iff (in_reset)
       stage2_direction && tag1_r.dir_bits == DIR_BITS_W'(2));
 
   cp_kg_dir_bits_3 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(posedge i_clk) disable iff (in_reset)
       stage2_direction && tag1_r.dir_bits == DIR_BITS_W'(3));
 
   cp_kg_dir_bits_4 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(posedge i_clk) disable iff (in_reset)
       stage2_direction && tag1_r.dir_bits == DIR_BITS_W'(4));
 
   cp_kg_dir_bits_5 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(posedge i_clk) disable iff (in_reset)
       stage2_direction && tag1_r.dir_bits == DIR_BITS_W'(5));
 
   cp_kg_infinite_major :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) stage2_direction && major_infinite);
+  cover property (@(posedge i_clk) disable iff (in_reset) stage2_direction && major_infinite);
 
   cp_kg_equal_clamp :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) stage2_finite && |minor_equal);
+  cover property (@(posedge i_clk) disable iff (in_reset) stage2_finite && |minor_equal);
 
   cp_kg_delta_shortcut :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) stage2_finite && |(minor_far & ~minor_equal));
+  cover property (@(posedge i_clk) disable iff (in_reset) stage2_finite && |(minor_far & ~minor_equal));
 
   cp_kg_mode_origin :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) stage5_ray && tag4_r.mode == KEY_ORIGIN);
+  cover property (@(posedge i_clk) disable iff (in_reset) stage5_ray && tag4_r.mode == KEY_ORIGIN);
 
   cp_kg_mode_direction :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(posedge i_clk) disable iff (in_reset)
       stage5_ray && tag4_r.mode == KEY_DIRECTION);
 
   cp_kg_mode_treelet :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) stage5_ray && tag4_r.mode == KEY_TREELET);
+  cover property (@(posedge i_clk) disable iff (in_reset) stage5_ray && tag4_r.mode == KEY_TREELET);
 
   cp_kg_treelet_none :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(posedge i_clk) disable iff (in_reset)
       stage5_treelet && clamped4_r == '0 && check_hits == '0);
 
   cp_kg_treelet_one :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) stage5_treelet && $onehot(check_hits));
+  cover property (@(posedge i_clk) disable iff (in_reset) stage5_treelet && $onehot(check_hits));
 
   cp_kg_treelet_overlap :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) stage5_treelet && !$onehot0(check_hits));
+  cover property (@(posedge i_clk) disable iff (in_reset) stage5_treelet && !$onehot0(check_hits));
 
   cp_kg_treelet_entry_15 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(posedge i_clk) disable iff (in_reset)
       stage5_treelet && check_treelet == TREELET_W'(N_TREELETS - 1));
 
   // Clamped onto the face of a box that would otherwise take it
   cp_kg_treelet_clamped :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(posedge i_clk) disable iff (in_reset)
       stage5_treelet && clamped4_r != '0 && |(check_enabled & check_owned & check_inside));
 
   cp_kg_treelet_disabled :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(posedge i_clk) disable iff (in_reset)
       stage5_treelet && clamped4_r == '0 && |(~check_enabled & check_owned & check_inside));
 
   cp_kg_treelet_other_owner :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  cover property (@(posedge i_clk) disable iff (in_reset)
       stage5_treelet && clamped4_r == '0 && |(check_enabled & ~check_owned & check_inside));
 
 `endif

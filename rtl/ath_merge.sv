@@ -83,6 +83,11 @@ module ath_merge #(
   assign o_root_empty = link_empty[0];
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
   // Assertion bookkeeping
   // Counts are kept per group in a ring of sixteen slots per leaf. A path from a leaf
   // to the root holds nine elements, and a_leaf_group_lead checks that it never wraps.
@@ -154,21 +159,21 @@ module ath_merge #(
   end
 
   a_root_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_root_valid && !i_root_ready |=> o_root_valid &&
       $stable(
       {o_root_key, o_root_tag, o_root_last, o_root_empty}
   ));
   a_root_sorted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       root_xfer && root_open_r |-> !o_root_empty && o_root_key >= root_prev_key_r);
   a_root_group_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       root_xfer && o_root_last |-> root_count_now == leaf_count_sum);
   a_leaf_group_lead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &leaf_lead_ok);
+  assert property (@(posedge i_clk) disable iff (in_reset) &leaf_lead_ok);
   a_root_marker_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       root_xfer && o_root_empty |-> o_root_last && root_count_r == '0);
   a_leaf_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> o_leaf_ready == '0);

@@ -267,6 +267,11 @@ module ath_merge_cell #(
   assign o_out_empty = out_r.empty;
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
   // Assertion bookkeeping
   // Counts are kept per group in a ring of eight slots per side. The buffers keep an
   // input within three groups of the output, and a_group_lead checks that it never wraps.
@@ -338,19 +343,19 @@ module ath_merge_cell #(
 
   // Handshakes
   a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_out_valid && !i_out_ready |=> o_out_valid &&
       $stable(
       {o_out_key, o_out_tag, o_out_last, o_out_empty}
   ));
   a_left_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_left_valid && !o_left_ready |=> i_left_valid &&
       $stable(
       {i_left_key, i_left_tag, i_left_last, i_left_empty}
   ));
   a_right_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_right_valid && !o_right_ready |=> i_right_valid &&
       $stable(
       {i_right_key, i_right_tag, i_right_last, i_right_empty}
@@ -360,45 +365,45 @@ module ath_merge_cell #(
 
   // Input runs
   a_left_sorted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       in_xfer[LEFT] && in_open_r[LEFT] |-> !i_left_empty && i_left_key >= in_prev_key_r[LEFT]);
   a_right_sorted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       in_xfer[RIGHT] && in_open_r[RIGHT] |-> !i_right_empty && i_right_key >= in_prev_key_r[RIGHT]);
   a_left_marker_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       in_xfer[LEFT] && i_left_empty |-> i_left_last);
   a_right_marker_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       in_xfer[RIGHT] && i_right_empty |-> i_right_last);
 
   // Output runs
   a_out_sorted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       out_xfer && out_open_r |-> !o_out_empty && o_out_key >= out_prev_key_r);
   a_group_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       out_xfer && o_out_last |-> out_count_now == in_count_sum);
   a_group_lead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       (in_group_r[LEFT] - out_group_r < COUNT_W'(GROUP_SLOTS)) &&
       (in_group_r[RIGHT] - out_group_r < COUNT_W'(GROUP_SLOTS)));
   a_marker_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       out_xfer && o_out_empty |-> o_out_last && out_count_r == '0);
 
   // Select state
   a_compare_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       (left_le_r[0][0] == (slot_r[LEFT][0].key <= slot_r[RIGHT][0].key)) &&
       (left_le_r[0][1] == (slot_r[LEFT][0].key <= slot_r[RIGHT][1].key)) &&
       (left_le_r[1][0] == (slot_r[LEFT][1].key <= slot_r[RIGHT][0].key)) &&
       (left_le_r[1][1] == (slot_r[LEFT][1].key <= slot_r[RIGHT][1].key)));
   a_no_dead_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       !(&done_r) && !(done_r[LEFT] && is_marker[RIGHT]) && !(done_r[RIGHT] && is_marker[LEFT]));
   a_buffer_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       (slot_valid_r[LEFT][rd_ptr_r[LEFT]] || !slot_valid_r[LEFT][!rd_ptr_r[LEFT]]) &&
       (slot_valid_r[RIGHT][rd_ptr_r[RIGHT]] || !slot_valid_r[RIGHT][!rd_ptr_r[RIGHT]]));
 `endif

@@ -566,40 +566,49 @@ module ath_regs
   assign unused_pprot = ^i_pprot;
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_one_wait_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access_first |=> o_pready);
+  assert property (@(posedge i_clk) disable iff (in_reset) access_first |=> o_pready);
 
   a_pready_after_decode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> $past(access_first));
+  assert property (@(posedge i_clk) disable iff (in_reset) o_pready |-> $past(
+      access_first
+  ));
 
   a_pready_in_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable);
+  assert property (@(posedge i_clk) disable iff (in_reset) o_pready |-> i_psel && i_penable);
 
   a_pslverr_with_pready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
+  assert property (@(posedge i_clk) disable iff (in_reset) o_pslverr |-> o_pready);
 
   a_prdata_idle_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_pready |-> o_prdata == '0);
+  assert property (@(posedge i_clk) disable iff (in_reset) !o_pready |-> o_prdata == '0);
 
   a_cmd_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_valid |=> !o_cmd_valid);
+  assert property (@(posedge i_clk) disable iff (in_reset) o_cmd_valid |=> !o_cmd_valid);
 
   a_cmd_from_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_valid |-> $past(cmd_write));
+  assert property (@(posedge i_clk) disable iff (in_reset) o_cmd_valid |-> $past(
+      cmd_write
+  ));
 
   a_hit_flush_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hit_flush |=> !o_hit_flush);
+  assert property (@(posedge i_clk) disable iff (in_reset) o_hit_flush |=> !o_hit_flush);
 
   a_hit_flush_not_cmd :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_hit_flush && o_cmd_valid));
+  assert property (@(posedge i_clk) disable iff (in_reset) !(o_hit_flush && o_cmd_valid));
 
   // The table commits on its own verdict, which must be ours
   a_tree_verdict :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       write_access && tree_mapped |-> write_error == tree_refused);
 
   a_refused_write_no_change :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_access && write_error |=> $stable(
+  assert property (@(posedge i_clk) disable iff (in_reset) write_access && write_error |=> $stable(
       threshold_r
   ) && $stable(
       watermark_r
@@ -610,7 +619,8 @@ module ath_regs
   ) && !o_cmd_valid && !o_hit_flush);
 
   // CTX_CFG.PORT of a busy context: the write is refused and nothing in CTX_CFG moves. The
-  // previous values are kept by hand, because $past misbehaves here in Verilator.
+  // previous values are kept by hand, because $past misbehaves here in Verilator. The first
+  // cycle after reset is skipped, because the reset clears PORT without a write.
   for (genvar c = 0; c < N_CTX; c++) begin : g_port_checks
     logic port_write;
     logic port_idle;
@@ -629,30 +639,32 @@ module ath_regs
     end
 
     a_port_refused :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         port_write && !port_idle |=> o_pslverr && $stable(o_ctx_port) && $stable(o_bypass));
 
     a_port_taken :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        port_taken_r |-> !o_pslverr && (o_ctx_port[c] != port_prev_r));
+    assert property (@(posedge i_clk) disable iff (in_reset) $past(
+        i_rst_n
+    ) && port_taken_r |-> !o_pslverr && (o_ctx_port[c] != port_prev_r));
 
     a_port_from_write :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (o_ctx_port[c] != port_prev_r) |-> port_taken_r);
+    assert property (@(posedge i_clk) disable iff (in_reset) $past(
+        i_rst_n
+    ) && (o_ctx_port[c] != port_prev_r) |-> port_taken_r);
   end
 
   a_config_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       read_access && sel_config |=> o_prdata == APB_DATA_W'(PAYLOAD_FP16) && !o_pslverr);
 
   a_config_write_refused :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       write_access && sel_config |=> o_pslverr);
 
   // Lock of each context as the treelet table rule defines it
   for (genvar c = 0; c < N_CTX; c++) begin : g_lock_checks
     a_treelet_lock_rule :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         treelet_locked[c] == ((ctx_key_mode[c] == KEY_TREELET) &&
         ((i_ctx_state[c] != CTX_DISABLED) || (i_occupancy[c] != '0))));
   end
@@ -672,7 +684,7 @@ module ath_regs
 
   for (genvar i = 0; i < N_TREELETS; i++) begin : g_entry_checks
     a_busy_entry_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         treelets_prev_r[i].enable && treelet_busy_prev_r[treelets_prev_r[i].owner] |->
         o_treelets[i] == treelets_prev_r[i]);
   end

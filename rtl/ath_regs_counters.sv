@@ -201,19 +201,24 @@ module ath_regs_counters
   assign o_rd_data = rd_counter ? view[rd_slot] : '0;
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_rd_slot_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       rd_counter |-> rd_slot < REG_CNT_INDEX_W'(N_CNT));
 
   // Code 4 is no longer a hand-over cause
   a_hit_close_cause :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_ev_hit_close |-> i_ev_hit_close_cause inside {HIT_CLOSE_FILL, HIT_CLOSE_FLUSH,
       HIT_CLOSE_STANDING, HIT_CLOSE_BINS, HIT_CLOSE_TIMEOUT});
 
   for (genvar i = 0; i < N_CNT; i++) begin : g_one_kind
     a_one_kind :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         (inc_now[i] == '0) || (inc_late[i] == '0));
   end
 
@@ -237,7 +242,7 @@ module ath_regs_counters
     end
 
     a_cnt_step :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         (count[i] == '0) || ((count[i] - count_prev_r) <= CNT_W'(2)));
   end
 `endif

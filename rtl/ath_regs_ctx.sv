@@ -224,17 +224,22 @@ module ath_regs_ctx
   end
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_commit_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_write && o_mapped |-> !o_read_only && !o_refused);
 
   a_quota_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       quota_sum_r == QUOTA_SUM_W'(quota_min_r[0]) + QUOTA_SUM_W'(quota_min_r[1]) +
       QUOTA_SUM_W'(quota_min_r[2]) + QUOTA_SUM_W'(quota_min_r[3]));
 
   a_quota_sum_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       quota_sum_r <= QUOTA_SUM_W'(QUOTA_MIN_TOTAL));
 
   // Mode and DIR_BITS, and the grid, of each context for the checks below
@@ -242,21 +247,25 @@ module ath_regs_ctx
   logic [N_CTX-1:0][EXP_W+N_AXES*BASE_W-1:0] grid;
   logic [N_CTX-1:0] treelet_busy;
 
+  // The checks against the cycle before skip the first cycle after reset, because the reset
+  // moves these registers without a write
   for (genvar c = 0; c < N_CTX; c++) begin : g_key_checks
     assign key_setting[c] = {key_mode_r[c], dir_bits_r[c]};
     assign grid[c] = {exp_r[c], base_r[c][2], base_r[c][1], base_r[c][0]};
     assign treelet_busy[c] = (key_mode_r[c] == KEY_TREELET) && (i_occupancy[c] != '0);
 
     a_key_mode_legal :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) key_mode_r[c] <= KEY_TREELET);
+    assert property (@(posedge i_clk) disable iff (in_reset) key_mode_r[c] <= KEY_TREELET);
 
     a_dir_bits_legal :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         (dir_bits_r[c] >= DIR_BITS_W'(DIR_BITS_MIN)) &&
         (dir_bits_r[c] <= DIR_BITS_W'(DIR_BITS_MAX)));
 
     a_key_from_write :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+    assert property (@(posedge i_clk) disable iff (in_reset) $past(
+        i_rst_n
+    ) && $changed(
         key_setting[c]
     ) |-> $past(
         i_write && sel_key && (ctx == CTX_W'(c))
@@ -264,21 +273,25 @@ module ath_regs_ctx
 
     // A context never holds rays of both key modes
     a_key_change_idle :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+    assert property (@(posedge i_clk) disable iff (in_reset) $past(
+        i_rst_n
+    ) && $changed(
         key_setting[c]
     ) |-> $past(
         !key_locked[c]
     ));
 
     a_grid_change_unlocked :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+    assert property (@(posedge i_clk) disable iff (in_reset) $past(
+        i_rst_n
+    ) && $changed(
         grid[c]
     ) |-> $past(
         !grid_locked[c]
     ));
 
     a_treelet_busy_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) treelet_busy[c] |=> $stable(
+    assert property (@(posedge i_clk) disable iff (in_reset) treelet_busy[c] |=> $stable(
         key_mode_r[c]
     ) && $stable(
         grid[c]
@@ -286,14 +299,16 @@ module ath_regs_ctx
 
     // A context changes its input only while it is DISABLED and holds no slot and no hit
     a_port_change_idle :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+    assert property (@(posedge i_clk) disable iff (in_reset) $past(
+        i_rst_n
+    ) && $changed(
         port_r[c]
     ) |-> $past(
         i_write && sel_cfg && (ctx == CTX_W'(c)) && !port_locked[c]
     ));
 
     a_port_write_refused :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         sel_cfg && (ctx == CTX_W'(c)) && i_strb[0] &&
         (i_wdata[CTX_CFG_PORT_BIT] != port_r[c]) && port_locked[c] |-> o_refused);
   end

@@ -147,6 +147,11 @@ module ath_regs_tree
   end
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
   // Locks and entries of the previous cycle, kept by hand because $past does not index well
   logic [N_CTX-1:0] locked_prev_r;
   treelet_entry_t [N_TREELETS-1:0] entry_prev_r;
@@ -162,23 +167,23 @@ module ath_regs_tree
   end
 
   a_one_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({write_lo, write_hi}));
+  assert property (@(posedge i_clk) disable iff (in_reset) $onehot0({write_lo, write_hi}));
 
   for (genvar i = 0; i < N_TREELETS; i++) begin : g_entry_checks
     // An enabled entry of a locked context holds
     a_locked_entry_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         entry_prev_r[i].enable && locked_prev_r[entry_prev_r[i].owner] |->
         entry_r[i] == entry_prev_r[i]);
 
     // No write hands an enabled entry to a context that was locked
     a_no_new_locked_entry :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         (entry_r[i] != entry_prev_r[i]) && entry_r[i].enable |->
         !locked_prev_r[entry_r[i].owner]);
 
     a_entry_from_write :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         entry_r[i] != entry_prev_r[i] |-> $past(
         write_lo[i] || write_hi[i]
     ));

@@ -763,6 +763,11 @@ module ath_rsu
   );
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(rst_n_r);
+  // verilog_format: on
+
   // Slot conservation
   logic [COUNT_W+1:0] occupied_sum;
   always_comb begin
@@ -773,13 +778,13 @@ module ath_rsu
   end
 
   a_slot_conservation :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       occupied_sum + (COUNT_W + 2)'(free_count) == (COUNT_W + 2)'(N_SLOTS));
 
   // Hit entry conservation: free, in the open batch, handed to the drain and one reserved
   // entry per bin slot
   a_hit_entry_conservation :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       32'(hit_free_entries) + 32'(hit_open_count) + 32'(hit_drain_entries) + HIT_BINS ==
       HIT_ENTRIES);
 

@@ -64,6 +64,11 @@ module ath_rungen
   assign o_data  = out_data_r;
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
   localparam int unsigned RUN_POS_W = $clog2(RUN_LEN);
   localparam int unsigned LEN_FIFO_DEPTH = 64;
   localparam int unsigned LEN_PTR_W = $clog2(LEN_FIFO_DEPTH);
@@ -112,33 +117,33 @@ module ath_rungen
   end
 
   a_in_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_valid && !o_ready |=> i_valid && $stable(
       i_data
   ));
   a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_valid && !i_ready |=> o_valid && $stable(
       o_data
   ));
   a_run_sorted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       out_fire && (run_pos_r != '0) |-> o_data.pair.key >= prev_key_r);
   a_batch_len_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       in_fire |-> in_len_r < (BATCH_LEN_W + 1)'(BATCH_MAX));
   a_batch_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       out_fire && o_data.batch_last |->
       len_count_r != '0 && len_fifo_r[len_rd_r] == out_len_r + 1'b1);
   a_out_within_batch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       out_fire && len_count_r != '0 |-> out_len_r < len_fifo_r[len_rd_r]);
   a_out_behind_in :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       out_fire && len_count_r == '0 |-> out_len_r < in_len_r);
   a_len_fifo_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       len_count_r < (LEN_PTR_W + 1)'(LEN_FIFO_DEPTH));
 `endif
 

@@ -191,33 +191,38 @@ module ath_rungen_stage
   end
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
   a_in_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_valid && !o_ready |=> i_valid && $stable(
       i_data
   ));
   a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_valid && !i_ready |=> o_valid && $stable(
       o_data
   ));
   a_first_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_push |-> first_push_ready);
+  assert property (@(posedge i_clk) disable iff (in_reset) first_push |-> first_push_ready);
   a_second_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) second_push |-> second_push_ready);
+  assert property (@(posedge i_clk) disable iff (in_reset) second_push |-> second_push_ready);
   a_first_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_first |-> first_count != '0);
+  assert property (@(posedge i_clk) disable iff (in_reset) take_first |-> first_count != '0);
   a_second_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       (take_second || marker_pop) |-> second_count != '0);
   a_one_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_first && take_second));
+  assert property (@(posedge i_clk) disable iff (in_reset) !(take_first && take_second));
   // The first run is complete before the second run starts, so the merge never waits on it
   a_first_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       second_live && !first_done_r |-> first_valid);
   a_marker_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(second_marker && first_done_r));
+  assert property (@(posedge i_clk) disable iff (in_reset) !(second_marker && first_done_r));
 `endif
 
 endmodule

@@ -393,6 +393,11 @@ module ath_runmem
   );
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
 
   // While the output is held, small batches can finish pass 1 behind a batch tail that sits in
   // the output slice, so up to three batches lie between pass-2 start and output. We queue
@@ -497,13 +502,13 @@ module ath_runmem
     end
 
     a_leaf_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         stall_r |-> o_leaf_valid[leaf] && leaf_pop_data[leaf] == stall_head_r);
     a_leaf_push_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         leaf_push[leaf] |-> leaf_push_ready[leaf]);
     a_leaf_run_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         rd_push_valid_r && rd_push_leaf_r == leaf_t'(leaf) && !rd_push_last_r |->
         leaf_run_count_r[leaf] < (rd_push_bank1_r ? PASS1_RUN_W'(PASS1_RUN_LEN - 1) :
                                                      PASS1_RUN_W'(RUN_LEN - 1)));
@@ -511,68 +516,68 @@ module ath_runmem
 
   // Handshakes
   a_fill_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_fill_valid && !o_fill_ready |=> i_fill_valid && $stable(
       i_fill_data
   ));
   a_root_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_root_valid && !o_root_ready |=> i_root_valid && $stable(
       i_root_data
   ));
   a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_out_valid && !i_out_ready |=> o_out_valid && $stable(
       o_out_data
   ));
 
   // One access per bank
   a_bank0_one_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fill_fire && pick_bank0));
+  assert property (@(posedge i_clk) disable iff (in_reset) !(fill_fire && pick_bank0));
   a_bank1_one_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(root_write && pick_bank1));
+  assert property (@(posedge i_clk) disable iff (in_reset) !(root_write && pick_bank1));
 
   // Sequencing
   a_fill_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       fill_fire && !i_fill_data.batch_last |-> fill_addr_r != addr_t'(BATCH_MAX - 1));
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_start |-> dest_push_ready);
+  assert property (@(posedge i_clk) disable iff (in_reset) job_start |-> dest_push_ready);
   a_root_has_dest :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_root_valid |-> dest_valid && dest_count != '0);
   a_root_not_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) root_fire |-> !i_root_data.empty);
+  assert property (@(posedge i_clk) disable iff (in_reset) root_fire |-> !i_root_data.empty);
 
   // Reads equal writes per pass
   a_pass1_reads :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_pass1_read_done |-> pass1_reads_r == BATCH_LEN_W'(job_last) + 1'b1);
   a_pass1_writes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       root_write && dest_pop |-> bank1_wr_addr_r == pass1_last_r);
   a_pass2_reads :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       o_pass2_read_done |-> pass2_reads_r == BATCH_LEN_W'(job_last) + 1'b1);
   a_pass2_last_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_pass2_start |-> pass2_last_count_r < (PASS2_LAST_PTR_W + 1)'(PASS2_LAST_DEPTH));
   a_pass2_outs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       out_fire |-> pass2_last_count_r != '0 && o_out_data.batch_last ==
       (pass2_outs_r == BATCH_LEN_W'(pass2_last_r[pass2_last_rd_r])));
 
   // Run bounds and order
   a_bank1_run_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       root_write |-> i_root_data.run_last ==
       ((&bank1_wr_addr_r[PASS1_RUN_W-1:0]) || bank1_wr_addr_r == pass1_last_r));
   a_bank1_sorted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       root_write && bank1_wr_addr_r[PASS1_RUN_W-1:0] != '0 |->
       i_root_data.pair.key >= bank1_prev_key_r);
   a_out_sorted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       out_fire && !out_first_r |-> o_out_data.pair.key >= out_prev_key_r);
 
 `endif

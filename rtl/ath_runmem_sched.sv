@@ -252,25 +252,30 @@ module ath_runmem_sched
   end
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
 
   for (genvar leaf = 0; leaf < MERGE_WAYS; leaf++) begin : g_leaf_check
     a_leaf_credit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         leaf_credit_r[leaf] <= credit_t'(LEAF_DEPTH) && leaf_count[leaf] <= leaf_credit_r[leaf]);
     a_leaf_pop_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         leaf_pop[leaf] |-> leaf_count[leaf] != '0);
   end
 
   a_one_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_pass1_start && i_pass2_start));
+  assert property (@(posedge i_clk) disable iff (in_reset) !(i_pass1_start && i_pass2_start));
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       job_start |-> !job_reading_r && !(|leaf_reading) && !(|leaf_mark));
   a_pick_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick_onehot));
+  assert property (@(posedge i_clk) disable iff (in_reset) $onehot0(pick_onehot));
   a_mark_idle_job :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |leaf_mark |-> !job_start);
+  assert property (@(posedge i_clk) disable iff (in_reset) |leaf_mark |-> !job_start);
 
 `endif
 

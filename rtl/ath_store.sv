@@ -179,18 +179,23 @@ module ath_store
   assign o_rd_data  = rd_data_r;
 
 `ifndef SYNTHESIS
+  // Sampled, so that every simulator disables the same attempts around a one-cycle reset
+  // verilog_format: off
+  let in_reset = !$sampled(i_rst_n);
+  // verilog_format: on
+
 
   a_rd_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_rd_valid |-> ##STORE_RD_LAT o_rd_valid);
 
   a_rd_no_extra :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (in_reset) o_rd_valid |-> $past(
       i_rd_valid, STORE_RD_LAT
   ));
 
   a_wr_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       i_wr_valid && !o_wr_ready |=> i_wr_valid && $stable(
       i_wr_slot
   ) && $stable(
@@ -199,22 +204,22 @@ module ath_store
 
   for (genvar bank = 0; bank < N_BANKS; bank++) begin : g_assert
     a_skid_no_overwrite :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (in_reset)
         skid_load[bank] |-> !skid_valid_r[bank] || skid_drain[bank]);
   end
 
   a_fwd_source_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (in_reset)
       rd_valid_r && rd_hit |-> !skid_load[rd_bank_r]);
 
   a_valid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_rd_valid, i_wr_valid}));
+  assert property (@(posedge i_clk) disable iff (in_reset) !$isunknown({i_rd_valid, i_wr_valid}));
 
   a_rd_slot_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> !$isunknown(i_rd_slot));
+  assert property (@(posedge i_clk) disable iff (in_reset) i_rd_valid |-> !$isunknown(i_rd_slot));
 
   a_wr_slot_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> !$isunknown(i_wr_slot));
+  assert property (@(posedge i_clk) disable iff (in_reset) i_wr_valid |-> !$isunknown(i_wr_slot));
 
   // Word width of the build
   localparam int unsigned BUILD_W = PAYLOAD_FP16 ? HALF_PAYLOAD_W : PAYLOAD_W;
