@@ -107,7 +107,7 @@ testbench (``make test``) or unit tests (``make test-<unit>``).
        that still gets a slot is closed at once as a one-ray batch.
      - Medium
      - Pressure, timeout and the standing cause act only while the open batch fills
-       bank 0, so one episode closes one batch.
+       bank 0, so one episode closes one batch per turn of bank 0.
      - ``pressure_stall``, ``test-ath_batch``
    * - 12
      - Save and abort report done while the context's rays are still inside. Dispatch

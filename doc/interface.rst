@@ -32,10 +32,11 @@ every AXI4 valid and ready output
 low whenever their TVALID is low. They stay low through the first cycle after reset, the first
 cycle with ``i_rst_n`` high, and the ports work from the second cycle after reset. For
 example, with ``i_rst_n`` sampled low at edges 1 to 4 and high from edge 5, the ports are
-low from edge 1 to edge 5 and the first transfer can happen at edge 6. The hit input is
-one cycle later, because ``o_hit_tready`` comes from a flip-flop of the hit path that
-leaves reset with the rest of the block: it is first high in the third cycle after reset,
-and the first hit can be taken at edge 7.
+low from edge 1 to edge 5 and the first transfer can happen at edge 6. The hit input,
+BREADY and RREADY are one cycle later, because ``o_hit_tready``, ``o_axi_bready`` and
+``o_axi_rready`` come from flip-flops of the hit path, the save writer and the restore
+reader that leave reset with the rest of the block. They are first high in the third cycle
+after reset, and the first hit can be taken at edge 7. No burst can be due before then.
 
 A transfer at the first edge with ``i_rst_n`` low still takes place at the port, because
 the block itself is reset only at the next edge, and whatever it carried in is lost to
@@ -883,14 +884,14 @@ input's buffer, and that input stalls behind it, in order. Rays of the other inp
 restored rays and markers of other contexts go past it (see `Ray inputs`_).
 
 The set of contexts that reserve slots changes when a context starts or stops admitting
-rays. In the cycle in which a state change to or from ACTIVE or SAVING shows in STATUS and
-in the next cycle, a ray gets a slot only if its context holds fewer slots than its own
-minimum and its maximum. A ray that waits in those two cycles waits for quota, also for the
-wait term of PRESSURE (see `Batches`_). Quota writes with a minimum above the maximum, a
-maximum of 0, a maximum above 2048, or minimums summing to more than 1024 over the four
-contexts are refused with PSLVERR, so a context running alone can always fill a full
-batch. A quota written below a context's current occupancy takes no slot away. Its
-next rays wait until enough slots have been freed.
+rays. In the cycle in which a state change between ACTIVE or SAVING and DISABLED or
+ABORTING shows in STATUS and in the next cycle, a ray gets a slot only if its context
+holds fewer slots than its own minimum and its maximum. A ray that waits in those two
+cycles waits for quota, also for the wait term of PRESSURE (see `Batches`_). Quota writes
+with a minimum above the maximum, a maximum of 0, a maximum above 2048, or minimums
+summing to more than 1024 over the four contexts are refused with PSLVERR, so a context
+running alone can always fill a full batch. A quota written below a context's current
+occupancy takes no slot away. Its next rays wait until enough slots have been freed.
 
 Ray inputs
 ----------
@@ -1011,8 +1012,9 @@ these causes holds, listed in priority order for the close counters:
 STANDING, PRESSURE and TIMEOUT act only while the open batch is the one filling the
 sort memory and is not empty. The sort memory holds one filling batch, so while the
 previous batch is still being read by the first sort pass, the next batch waits and
-its timer does not run. One pressure episode therefore closes one batch, never a
-string of one-ray batches. An empty batch is never closed.
+its timer does not run. Under pressure the open batch closes as soon as it is filling the
+sort memory and holds a ray, so one pressure episode closes one batch per turn of the sort
+memory. An empty batch is never closed.
 
 Each close increments one close counter by its highest-priority cause.
 
@@ -1109,7 +1111,8 @@ record n of a save.
    * - 1
      - TDATA [255:128]
    * - 2
-     - Bits [25:0] hold the ray's TUSER as it was received, bits [127:26] are 0
+     - Bits [25:0] hold the ray's TUSER as it was received (for a restored ray, with the
+       restore's target context), bits [127:26] are 0
 
 On restore, bits [127:26] of beat 2 are ignored and the context field of the TUSER is
 replaced by the restore's target context. The records of the FP16 build are described
@@ -1125,7 +1128,8 @@ is outstanding from its AW handshake to its B response and a read burst from its
 handshake to its last R beat. Responses come back in order because all use one ID.
 WSTRB is all ones. OKAY and EXOKAY responses are successes, SLVERR and DECERR are
 errors. BID, RID and RLAST are not checked, and the last R beat of a burst is the one
-numbered ARLEN + 1. BREADY and RREADY are high in every cycle outside reset.
+numbered ARLEN + 1. BREADY and RREADY are high in every cycle from the third cycle after
+reset.
 
 A write response is due from the cycle after both the AW handshake and the handshake of
 the last W beat (WLAST) of a burst without a response have taken place, in either order,
@@ -1147,11 +1151,10 @@ than that is written only when the context has drained (see below), so the final
 burst of a save is as short as it needs to be. With AWREADY and WREADY high the
 writer takes one W beat per cycle, so dispatch can divert one ray every three cycles.
 
-The restore reader issues an AR only when its buffer has room for every beat of the
-burst, counting the beats of the bursts still outstanding, so RREADY is high in every
-cycle outside reset and never waits on the ray input, a free slot or the write
-channel. The buffer holds at least 12 beats. When memory answers at full rate the
-reader offers one record every three cycles to the input.
+The restore reader issues an AR only when its buffer has room for every beat of the burst,
+counting the beats of the bursts still outstanding, so RREADY never waits on the ray
+input, a free slot or the write channel. The buffer holds at least 12 beats. When memory
+answers at full rate the reader offers one record every three cycles to the input.
 
 Save
 ~~~~
@@ -1344,7 +1347,8 @@ this order that holds:
    * - FILL
      - The batch holds at least HIT_THRESHOLD hits (16 to 224)
    * - FLUSH
-     - A hit-flush command is pending
+     - A hit-flush command is pending and every hit that it covers has joined the open
+       batch
    * - STANDING
      - The batch holds a hit of a context that is ABORTING or SAVING
    * - BINS
@@ -1439,12 +1443,13 @@ takes three cycles with its setup phase. The slave decodes an access in its firs
 cycle, where a write takes effect and a read samples its register, and PRDATA and PSLVERR
 come from flip-flops together with PREADY.
 
-A byte lane whose PSTRB bit is 0 keeps its old value, and the legality checks apply to
-the merged value. PSLVERR is set, and nothing changes, for an access to an unmapped
-address, a write to a read-only register, and a write of an illegal value. Every address
-that is not a multiple of 4 is unmapped, for reads and writes alike, even next to a
-register. Reads of CMD and CTRL return 0 with no error. Unused bits read 0 and are
-ignored on writes.
+A byte lane whose PSTRB bit is 0 keeps its old value, and the legality checks apply to the
+merged value. CMD, CTRL and IRQ_STATUS store no written value, so in their writes such a
+lane is taken as 0 (a CMD write with PSTRB[0] low has opcode 0 and is refused). PSLVERR is
+set, and nothing changes, for an access to an unmapped address, a write to a read-only
+register, and a write of an illegal value. Every address that is not a multiple of 4 is
+unmapped, for reads and writes alike, even next to a register. Reads of CMD and CTRL
+return 0 with no error. Unused bits read 0 and are ignored on writes.
 
 .. list-table::
    :header-rows: 1
