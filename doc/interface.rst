@@ -247,14 +247,21 @@ of the clock period. ``make elab`` checks this on the synthesis view.
      - Logic from flip-flops only: one flip-flop gated by the reset flip-flop
 
 The block is timed at both corners against the budgets below, which ``syn/constraint.sdc``
-sets on every port but ``i_clk``. A delay counts from the rising edge of ``i_clk`` at the
-block's clock port and is spent outside the block. For an input it is the time until the
-input changes, and for an output the time from the output to the capturing flip-flop,
-setup included for the maximum and hold taken off for the minimum.
+sets on every port but ``i_clk``. A maximum delay counts from the rising edge of ``i_clk``
+at the block's clock port and is spent outside the block. For an input it is the time until
+the input settles, and for an output the time from the output to the capturing flip-flop,
+setup included.
+
+The minimum delays describe the surrounding flip-flops. They take the clock when the
+block's own flip-flops do, as a clock tree balanced with the block's will give them, their
+outputs change no earlier than 25 ps after that, and they need their inputs held for at most
+20 ps after it. Each port's minimum counts from the clock pin of a flip-flop in the block
+that the port reaches, so it follows the block's clock tree at each corner. Timed this way,
+an input path from the surroundings has the margin of a path inside the block.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 16 16 52
+   :widths: 16 16 22 46
 
    * - Ports
      - Maximum (ps)
@@ -262,18 +269,22 @@ setup included for the maximum and hold taken off for the minimum.
      - Needed from the surrounding logic
    * - Every input
      - 859
-     - 260
-     - Inputs settle within 859 ps of the clock edge and stay unchanged for 260 ps after it
+     - 25 after the clock at the block's flip-flop
+     - Inputs settle within 859 ps of the clock edge and stay unchanged until 25 ps after
+       the clock reaches the surrounding flip-flops
    * - Every output
      - 859
-     - 20
-     - At most 859 ps from an output to the next flip-flop, its setup time included, and
-       at least 20 ps more than its hold time
+     - -20 after the clock at the block's flip-flop
+     - At most 859 ps from an output to the next flip-flop, its setup time included, and a
+       capturing flip-flop whose clock arrives with the block's and whose hold time is
+       at most 20 ps
 
-The maximum is a third of the 2,604 ps period. The minimum input delay stands for a
-driving flip-flop whose clock comes through a tree about as deep as the block's own (about
-250 ps at the slow corner), so an input that can change earlier needs hold delay outside
-the block.
+The maximum is a third of the 2,604 ps period. The clock at the block's flip-flops, and with
+it what the surroundings must meet counted from the edge at ``i_clk``, depends on the
+corner and the layout. ``make pnr-sta`` reports both figures at WC and BC: the latest time
+after the edge at which an input may change, and the earliest time at which an output
+changes. An integration that does not balance its clock tree with the block's must meet
+those figures with its own delays.
 
 Ray format
 ----------

@@ -139,6 +139,9 @@ if { $link_error || ![sta::network_is_linked] || [regexp {Warning|Error} $link_l
 
 read_sdc $::env(SDC_FILE)
 set_propagated_clock [all_clocks]
+if { [llength $unreferenced_ports] > 0 } {
+  fail "ports without a flip-flop for their hold budget: [lrange $unreferenced_ports 0 9]"
+}
 
 # Top-level wires. OpenSTA files a unit's parasitics under the top-level net above the
 # unit's port and times a load with its wire only when the net's driver reaches it through
@@ -451,6 +454,41 @@ foreach entry $watched {
     [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
   report_checks {*}$through_args -path_delay max -scenes WC -format full_clock_expanded \
     -fields {capacitance slew fanout} -digits 1 >> $path_report
+}
+
+# What the surroundings must meet at each corner, counted from the edge at i_clk: the
+# latest time an input may change, and the earliest time an output changes
+puts ""
+foreach corner $::env(CORNERS) {
+  set input_hold ""
+  foreach port [all_inputs -no_clocks] {
+    set path [find_timing_paths -from $port -path_delay min -scenes $corner]
+    if { [llength $path] == 0 } {
+      continue
+    }
+    set launch [get_property [lindex [get_property $path points] 0] arrival]
+    set needed [expr { $launch - [get_property $path slack] }]
+    if { $input_hold eq "" || $needed > [lindex $input_hold 0] } {
+      set input_hold [list $needed [get_full_name $port]]
+    }
+  }
+  set output_change ""
+  foreach port [all_outputs] {
+    set path [find_timing_paths -to $port -path_delay min -scenes $corner]
+    if { [llength $path] == 0 } {
+      continue
+    }
+    set arrival [get_property [lindex [get_property $path points] end] arrival]
+    if { $output_change eq "" || $arrival < [lindex $output_change 0] } {
+      set output_change [list $arrival [get_full_name $port]]
+    }
+  }
+  if { $input_hold eq "" || $output_change eq "" } {
+    fail "no hold path through the block's ports at $corner"
+    continue
+  }
+  puts [format "block sta: ports at %s, inputs held %.1f ps after the edge at i_clk (%s),\
+ outputs change from %.1f ps (%s)" $corner {*}$input_hold {*}$output_change]
 }
 
 puts ""

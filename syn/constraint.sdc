@@ -4,37 +4,121 @@
 set clk_period 2604
 create_clock -name core_clock -period $clk_period [get_ports i_clk]
 
-# Port budgets: a third of the period outside the block, minimum delay for hold
+# Setup budgets: a third of the period outside the block, counted from the edge at i_clk.
+# They sit on a virtual clock with that edge, so that the hold budgets below can count
+# from a flip-flop's clock on core_clock. OpenSTA keeps one reference pin per port and
+# clock, for both the minimum and the maximum.
+create_clock -name io_clock -period $clk_period
 set non_clock_inputs [all_inputs -no_clocks]
-set_input_delay -max [expr {$clk_period * 0.33}] -clock core_clock $non_clock_inputs
+set_input_delay -max [expr {$clk_period * 0.33}] -clock io_clock $non_clock_inputs
+set_output_delay -max [expr {$clk_period * 0.33}] -clock io_clock [all_outputs]
 
-# An input is driven by a flip-flop whose clock comes through a tree like ours, about
-# 250 ps deep at the slow corner. A smaller minimum makes the flow pad every input bit
-# that goes straight to a register with that much hold delay. make pnr-sta times the
-# unit-to-unit paths with the real trees.
-set_input_delay -min [expr {$clk_period * 0.1}] -clock core_clock $non_clock_inputs
-set_output_delay -max [expr {$clk_period * 0.33}] -clock core_clock [all_outputs]
-set_output_delay -min 20 -clock core_clock [all_outputs]
+# Hold budgets. The surrounding flip-flops take the clock when ours do, change their
+# outputs no earlier than 25 ps after it and need their inputs held for 20 ps after it.
+# Each port counts from the clock pin of a flip-flop that it reaches, so the budgets follow
+# the clock tree's own delay at each corner. A port that reaches no flip-flop counts from
+# the first one of the design, and with no flip-flop at all (the glue with its units as
+# black boxes) from the edge at i_clk. make pnr-sta fails on a port left without one.
+set io_change_after_clock 25
+set io_hold_after_clock 20
 
-# Budgets of a unit laid out on its own. The top's reset flip-flop has no clock tree in
-# front of it, so its output can change right after the edge at a unit's clock pin.
-if { [info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "ath_rsu" } {
-  set_input_delay -min 0 -clock core_clock [get_ports i_rst_n]
-  switch -- $::env(DESIGN_NAME) {
+# Register pins by name: each clock, data and output pin to its register's clock pin
+set clock_of_instance [dict create]
+set register_clocks [dict create]
+foreach clock_pin [all_registers -edge_triggered -clock_pins] {
+  dict set clock_of_instance [get_full_name [$clock_pin instance]] $clock_pin
+  dict set register_clocks [get_full_name $clock_pin] $clock_pin
+}
+foreach pin [concat [all_registers -edge_triggered -data_pins] \
+  [all_registers -edge_triggered -output_pins]] {
+  set instance [get_full_name [$pin instance]]
+  if { [dict exists $clock_of_instance $instance] } {
+    dict set register_clocks [get_full_name $pin] [dict get $clock_of_instance $instance]
+  }
+}
+set first_register_clock ""
+if { [dict size $clock_of_instance] > 0 } {
+  set first_register_clock [dict get $clock_of_instance \
+    [lindex [lsort [dict keys $clock_of_instance]] 0]]
+}
+
+proc reference_clock_pin { pins } {
+  global register_clocks first_register_clock
+  set names {}
+  foreach pin $pins {
+    lappend names [get_full_name $pin]
+  }
+  foreach name [lsort $names] {
+    if { [dict exists $register_clocks $name] } {
+      return [dict get $register_clocks $name]
+    }
+  }
+  return $first_register_clock
+}
+
+set unreferenced_ports {}
+proc set_hold_budget { port direction delay } {
+  global unreferenced_ports
+  if { $direction eq "input" } {
+    set reference [reference_clock_pin [get_fanout -from $port -flat -endpoints_only]]
+    set command set_input_delay
+  } else {
+    set reference [reference_clock_pin [get_fanin -to $port -flat -startpoints_only]]
+    set command set_output_delay
+  }
+  if { $reference eq "" } {
+    lappend unreferenced_ports [get_full_name $port]
+    $command -min $delay -add_delay -clock core_clock $port
+  } else {
+    $command -min $delay -add_delay -clock core_clock -reference_pin $reference $port
+  }
+}
+
+# Ports with hold budgets of their own below
+set unit_name ath_rsu
+if { [info exists ::env(DESIGN_NAME)] } {
+  set unit_name $::env(DESIGN_NAME)
+}
+set own_budget_ports {}
+if { $unit_name ne "ath_rsu" } {
+  lappend own_budget_ports i_rst_n
+}
+if { $unit_name eq "ath_ingest" } {
+  foreach port [get_ports o_store_wr_*] {
+    lappend own_budget_ports [get_full_name $port]
+  }
+}
+
+foreach port $non_clock_inputs {
+  if { [get_full_name $port] ni $own_budget_ports } {
+    set_hold_budget $port input $io_change_after_clock
+  }
+}
+foreach port [all_outputs] {
+  if { [get_full_name $port] ni $own_budget_ports } {
+    set_hold_budget $port output [expr { -$io_hold_after_clock }]
+  }
+}
+
+# Exceptions of a unit laid out on its own
+if { $unit_name ne "ath_rsu" } {
+  # The top's reset flip-flop has no clock tree in front of it, so its output can change
+  # right after the edge at a unit's clock pin
+  set_input_delay -min 0 -add_delay -clock core_clock [get_ports i_rst_n]
+  switch -- $unit_name {
     ath_hit_gather {
       # The gather compares its threshold and timeout in the hand-over decision of the same
       # cycle. Both come straight from register-file flip-flops, so they get a tenth of the
       # period in place of a third, and make pnr-sta times the real path.
-      set_input_delay -max [expr {$clk_period * 0.1}] -clock core_clock \
+      set_input_delay -max [expr {$clk_period * 0.1}] -add_delay -clock io_clock \
         [get_ports {i_threshold* i_timeout*}]
     }
     ath_ingest {
       # The store's macros take their clock late through the store's own tree, so its write
-      # inputs need hold well after the edge at its port. The write port holds for 200 ps,
-      # and make pnr-sta gives every path between units at least +33.2 ps of hold at BC in
-      # the FP32 build and +42.9 ps in the FP16 build. The other outputs keep the block's
-      # budget.
-      set_output_delay -min -200 -clock core_clock [get_ports {o_store_wr_*}]
+      # inputs need hold well after the edge at its port. The write port holds for 200 ps.
+      # In release 1.5, make pnr-sta gave every path between units at least +32.3 ps of
+      # hold at BC in the FP32 build. The FP16 build's block timing has not been run on it.
+      set_output_delay -min -200 -add_delay -clock core_clock [get_ports {o_store_wr_*}]
     }
   }
 }
