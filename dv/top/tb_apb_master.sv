@@ -38,6 +38,7 @@ module tb_apb_master
   longint first_access_cycle = 0;
   longint last_access_cycle = 0;
   int unsigned last_waits = 0;
+  bit last_abandoned = 0;
 
   // Random idle cycles between transfers: up to idle_max, in idle_percent of the gaps
   int unsigned idle_percent = 0;
@@ -104,6 +105,7 @@ module tb_apb_master
       penable = 1'b1;
       first_access_cycle = cycle + 1;
       waits = 0;
+      last_abandoned = 0;
       forever begin
         @(negedge clk);
         if ($isunknown(pready) && rst_n === 1'b1)
@@ -113,8 +115,28 @@ module tb_apb_master
         if (waits > READY_LIMIT)
           $fatal(1, "apb: no PREADY within %0d cycles for address 0x%03h", READY_LIMIT,
                  request.addr);
+
+        // We are reset with the block, so an access still waiting for PREADY at an edge with
+        // rst_n low is dropped there and the bus is idle from the next cycle
+        @(posedge clk);
+        if (rst_n !== 1'b1) begin
+          last_abandoned = 1;
+          break;
+        end
       end
       last_waits = waits;
+
+      if (last_abandoned) begin
+        #(SKEW);
+        last_access_cycle = cycle;
+        psel = 1'b0;
+        penable = 1'b0;
+        result = 'x;
+        void'(requests.pop_front());
+        completed++;
+        ->done;
+        continue;
+      end
 
       // Response, valid with PREADY
       if ($isunknown(pslverr)) $fatal(1, "apb: PSLVERR is X at address 0x%03h", request.addr);

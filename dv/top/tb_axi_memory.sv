@@ -195,6 +195,11 @@ module tb_axi_memory
   bit aw_fire, w_fire, b_fire, ar_fire, r_fire;
   longint event_cycle;
 
+  // A reset low at one edge only is seen neither at the falling edge nor SKEW after the
+  // rising one, so the rising edge itself is sampled too
+  bit reset_edge = 0;
+  bit reset_edge_before = 0;
+
   function automatic void check_address(input string channel, input address_t a);
     if (a.len >= AXI_BURST_MAX)
       $fatal(1, "axi: %sLEN %0d above %0d beats at cycle %0d", channel, a.len, AXI_BURST_MAX,
@@ -285,8 +290,12 @@ module tb_axi_memory
       ar_held = ar_now;
 
       @(posedge clk);
+      reset_edge_before = reset_edge;
+      reset_edge = rst_n !== 1'b1;
       #(SKEW);
-      if (rst_n !== 1'b1) begin
+      if (rst_n !== 1'b1 || (reset_edge && !reset_edge_before)) begin
+        was_reset = 1;
+        run_cycles = 0;
         w_queue.delete();
         b_queue.delete();
         r_queue.delete();

@@ -136,6 +136,8 @@ module tb_hit_scoreboard
   int id_map[int][$];
   change_t history[N_CTX][$];
   int copied[N_CTX];
+  setting_t port_history[N_CTX][$];
+  int ports_copied[N_CTX];
   setting_t thresholds[$];
   setting_t timeouts[$];
   longint flushes[$];
@@ -219,9 +221,16 @@ module tb_hit_scoreboard
     flushes.delete();
     for (int c = 0; c < N_CTX; c++) begin
       change_t keep[$];
+      setting_t ports[$];
       keep.delete();
       foreach (history[c][i]) if (history[c][i].cycle > when) keep.push_back(history[c][i]);
       history[c] = keep;
+
+      // A PORT write decoded at the reset edge is undone by the reset
+      ports.delete();
+      foreach (port_history[c][i])
+        if (port_history[c][i].cycle > when + 1) ports.push_back(port_history[c][i]);
+      port_history[c] = ports;
     end
     threshold_value = HIT_THRESHOLD_RESET;
     timeout_value = HIT_TIMEOUT_RESET;
@@ -239,7 +248,10 @@ module tb_hit_scoreboard
   initial begin
     previous.active = 0;
     before_previous.active = 0;
-    for (int c = 0; c < N_CTX; c++) copied[c] = 0;
+    for (int c = 0; c < N_CTX; c++) begin
+      copied[c] = 0;
+      ports_copied[c] = 0;
+    end
     model_reset(0);
     clear_measurements();
     seen_traffic = 0;
@@ -264,7 +276,25 @@ module tb_hit_scoreboard
         history[c].push_back(change);
         copied[c]++;
       end
+
+      // PORT changes likewise, for the TDEST of hits taken before a reset
+      size = tb_top.u_scoreboard.port_history[c].size();
+      if (size < ports_copied[c]) ports_copied[c] = 0;
+      while (ports_copied[c] < size) begin
+        setting_t change;
+        change.cycle = tb_top.u_scoreboard.port_history[c][ports_copied[c]].cycle;
+        change.value = int'(tb_top.u_scoreboard.port_history[c][ports_copied[c]].value);
+        port_history[c].push_back(change);
+        ports_copied[c]++;
+      end
     end
+  endfunction
+
+  function automatic bit port_at(input int c, input longint when);
+    bit result;
+    result = 0;
+    foreach (port_history[c][i]) if (port_history[c][i].cycle <= when) result = port_history[c][i].value[0];
+    return result;
   endfunction
 
   function automatic ctx_state_e state_at(input int c, input longint when);
@@ -583,7 +613,7 @@ module tb_hit_scoreboard
           $fatal(1, "hit scoreboard: the drain takes ray ID 0x%04h of context %0d at cycle %0d, expected %s",
                  now.take_rec.user.ray_id, now.take_rec.user.ctx, now.cycle, hit_text(seq));
         hits[seq].take_cycle = now.cycle;
-        hits[seq].dest = tb_top.u_scoreboard.port_at(hits[seq].ctx, now.cycle);
+        hits[seq].dest = port_at(hits[seq].ctx, now.cycle);
         if (taken_for_output(seq)) begin
           decided++;
           if (decided > DRAIN_HOLD)

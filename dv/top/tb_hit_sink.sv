@@ -68,6 +68,7 @@ module tb_hit_sink
   logic held_last;
   logic held_dest;
   bit fire;
+  bit reset_edge;
   bit reset_seen = 0;
 
   initial begin
@@ -96,6 +97,7 @@ module tb_hit_sink
       held_last = tlast;
       held_dest = tdest;
       @(posedge clk);
+      reset_edge = rst_n !== 1'b1;
       #(SKEW);
       if (fire) begin
         received.push_back({held_user, held_data});
@@ -105,7 +107,7 @@ module tb_hit_sink
         if (held_last) packets++;
         last_beat_cycle = cycle;
       end
-      if (rst_n !== 1'b1) begin
+      if (rst_n !== 1'b1 || reset_edge) begin
         held = 0;
         reset_seen = 1;
       end

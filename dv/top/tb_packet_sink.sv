@@ -78,6 +78,7 @@ module tb_packet_sink
   logic held_last;
   logic held_dest;
   bit fire;
+  bit reset_edge;
 
   initial begin
     held = 0;
@@ -102,6 +103,7 @@ module tb_packet_sink
       held_last = tlast;
       held_dest = tdest;
       @(posedge clk);
+      reset_edge = rst_n !== 1'b1;
       #(SKEW);
       if (fire) begin
         received.push_back({held_user, held_data});
@@ -110,7 +112,7 @@ module tb_packet_sink
         beats++;
         last_beat_cycle = cycle;
       end
-      if (rst_n !== 1'b1) begin
+      if (rst_n !== 1'b1 || reset_edge) begin
         held = 0;
       end
       if (stall_left > 0) begin

@@ -56,22 +56,27 @@ module tb_ray_source
   // Handshakes sampled at the falling edge, outputs driven just after the rising edge
   bit fire;
   bit in_reset;
+  bit reset_edge;
   initial begin
     forever begin
       @(negedge clk);
       fire = (tvalid === 1'b1) && (tready === 1'b1) && (rst_n === 1'b1);
       in_reset = (rst_n !== 1'b1);
       @(posedge clk);
+      reset_edge = rst_n !== 1'b1;
       #(SKEW);
+      // After a clear() the queue no longer starts with the ray on the bus
       if (fire) begin
         accepted.push_back(payload_t'({tuser, tdata}));
         accept_cycle.push_back(cycle);
+        if (pending.size() != 0 && pending[0] === payload_t'({tuser, tdata}))
+          void'(pending.pop_front());
         tvalid = 1'b0;
-        if (pending.size() != 0) void'(pending.pop_front());
       end
-      if (rst_n !== 1'b1) begin
-        tvalid = 1'b0;
-      end else if (!tvalid && pending.size() != 0) begin
+
+      // A reset low at one edge only is over before SKEW, so the edge itself is sampled too
+      if (rst_n !== 1'b1 || reset_edge) tvalid = 1'b0;
+      if (rst_n === 1'b1 && !tvalid && pending.size() != 0) begin
         if (gap_percent == 0 || ($urandom % 100) >= gap_percent) begin
           tvalid = 1'b1;
           {tuser, tdata} = pending[0];

@@ -1645,6 +1645,15 @@ module tb_scoreboard
 
       // Packet framing
       if (!in_packet) begin
+        // Dropped and diverted sorted rays never reach the port, so those that dispatch took
+        // before this bypass packet appeared may have passed ahead of it. We pass only as many
+        // as the share rule needs, and the last of them may end the batch.
+        if (rays[seq].bypass)
+          while (sorted_mid_batch && sorted_since_bypass < BYPASS_SHARE_GAP &&
+                 expected_sorted.size() != 0 && expected_sorted[0].take_cycle >= 0 &&
+                 expected_sorted[0].take_cycle < beat.cycle &&
+                 rays[expected_sorted[0].seq].fate != FATE_OUT)
+            skip_sorted(beat.cycle, seq);
         if (rays[seq].bypass && sorted_mid_batch && sorted_since_bypass < BYPASS_SHARE_GAP)
           $fatal(1, "scoreboard: bypass packet starts at cycle %0d inside a sorted batch after only %0d sorted rays",
                  beat.cycle, sorted_since_bypass);

@@ -62,6 +62,9 @@ initial begin
       clear_bus_log();
       continue;
     end
+
+    // A reset low at one edge only is over by this falling edge
+    if (reset_at_edge) clear_bus_log();
     if (!bus_armed) continue;
 
     if (awvalid === 1'b1 && !bus_aw_offered) begin

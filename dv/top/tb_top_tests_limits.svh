@@ -22,7 +22,7 @@ endfunction
 initial clear_limit_log();
 
 always @(negedge clk) begin
-  if (rst_n !== 1'b1) begin
+  if (rst_n !== 1'b1 || reset_at_edge) begin
     clear_limit_log();
   end else begin
     if (limit_due.size() == AXI_OUTSTANDING) limit_full_cycle = cycle;
