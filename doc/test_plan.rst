@@ -148,7 +148,7 @@ Sorting and packets
      - ``test-ath_batch`` (markers and the random cases). ``abort_output_held`` and
        ``throughput`` also meet an empty batch
    * - Pressure, standing and timeout act only while the batch fills the sort memory,
-       so one pressure episode closes one batch
+       so one pressure episode closes one batch per turn of the sort memory
      - ``test-ath_batch`` (timeout_bank_busy, pressure_episode), ``throughput_timeout``,
        ``pressure_stall``
    * - A ray waiting for a slot or quota counts for PRESSURE only while the open batch
@@ -643,7 +643,7 @@ Save and restore
        after and STATUS unchanged, and the save or restore around it must end clean with
        every record. The memory model sends the stray responses, and the scoreboard
        follows the specification's rule for a response being due
-   * - RREADY is high in every cycle outside reset and never waits
+   * - RREADY is high in every cycle from the third cycle after reset and never waits
      - Memory model (RREADY low with RVALID high fails) in every test.
        ``restore_error_beat`` and ``save_restore_serialized`` fail on any cycle with
        RREADY low outside reset. ``test-ath_ctx_restore`` checks RREADY and the room
