@@ -139,9 +139,11 @@ The register file and its banks carry these checks in simulation, among others:
      - A write that would change PORT of a context that is not DISABLED, holds slots or
        holds hits ends with PSLVERR, and neither ``o_ctx_port`` nor ``o_bypass`` changes
    * - ``a_port_taken``, ``a_port_from_write``
-     - PORT changes exactly when such a write finds its context idle
+     - PORT changes exactly when such a write finds its context idle, except in the
+       first cycle after reset, which they skip because the reset clears PORT without a
+       write
    * - ``a_port_change_idle``
-     - The same, from the context bank's own lock
+     - The same, from the context bank's own lock, with the same exception
 
 Timing was checked only on ``ath_regs`` on its own, not with ``make synth``. It was
 mapped to ASAP7 at the slow corner, placed and repaired with OpenROAD under the block's

@@ -488,7 +488,7 @@ task automatic test_reset_mid();
   u_apb.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED, 32'h3FFF);
 
   // The block is still in reset in the first cycle after it, so the wait of the probe there is
-  // no input stall. The model counts it, so both restart their counters here.
+  // no input stall
   u_apb.read_check(REG_CNT_IN_STALL, 0);
   reg_write(REG_CTRL, 1);
 
