@@ -22,6 +22,11 @@ set_output_delay -max [expr {$clk_period * 0.33}] -clock io_clock [all_outputs]
 set io_change_after_clock 25
 set io_hold_after_clock 20
 
+set unit_name ath_rsu
+if { [info exists ::env(DESIGN_NAME)] } {
+  set unit_name $::env(DESIGN_NAME)
+}
+
 # Register pins by name: each clock, data and output pin to its register's clock pin
 set clock_of_instance [dict create]
 set register_clocks [dict create]
@@ -42,13 +47,19 @@ if { [dict size $clock_of_instance] > 0 } {
     [lindex [lsort [dict keys $clock_of_instance]] 0]]
 }
 
+# In the assembled block the top's own reset flip-flop has no clock tree, so a port counts
+# from a flip-flop inside a unit where it reaches one
 proc reference_clock_pin { pins } {
-  global register_clocks first_register_clock
+  global register_clocks first_register_clock unit_name
   set names {}
   foreach pin $pins {
     lappend names [get_full_name $pin]
   }
-  foreach name [lsort $names] {
+  set names [lsort $names]
+  if { $unit_name eq "ath_rsu" } {
+    set names [concat [lsearch -all -inline $names */*/*] [lsearch -all -inline -not $names */*/*]]
+  }
+  foreach name $names {
     if { [dict exists $register_clocks $name] } {
       return [dict get $register_clocks $name]
     }
@@ -75,10 +86,6 @@ proc set_hold_budget { port direction delay } {
 }
 
 # Ports with hold budgets of their own below
-set unit_name ath_rsu
-if { [info exists ::env(DESIGN_NAME)] } {
-  set unit_name $::env(DESIGN_NAME)
-}
 set own_budget_ports {}
 if { $unit_name ne "ath_rsu" } {
   lappend own_budget_ports i_rst_n
