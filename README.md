@@ -23,9 +23,11 @@ share one block, each on its own AXI4-Stream ray input. Every context belongs to
 the size, and behaves exactly as the default build would on the ray rounded to binary16,
 with the same ports and the same cycle timing. The ID register reads 0x4154_0105 in both
 builds, the block code "AT" followed by major version 1 and minor version 5, and
-CONFIG.PAYLOAD_FP16 tells software which build it talks to. The layout of this release is
-closed for the FP32 build, with the assembled block's timing clean, but not yet for the FP16
-build (see "Layout" and "Known issues").
+CONFIG.PAYLOAD_FP16 tells software which build it talks to. Every unit of the FP32 build is
+laid out with this release's port budgets, and the assembled block meets setup and hold
+between its units, but the outputs that the top's reset flip-flop gates miss their hold
+budget. The FP16 build's units are not yet laid out with these budgets (see "Layout" and
+"Known issues").
 
 ```
  rays, input 0 ───────► ath_ingest ──payload──► ath_store (4 banks) ◄──read── ath_dispatch ──► packets, TDEST (AXI4-Stream)
@@ -199,9 +201,9 @@ named test.
 | Treelet match stage and an APB write into the treelet table at 384 MHz, WC | | match +1,663.9 ps (from the stage-3 sums to the treelet register), APB write through the table's refusal check +1,214.1 ps, both after floorplan, the same in both builds | `make synth` |
 | Flip-flops added by treelet keys | at most 1,200 | 1,021: 1,008 for the table and 4 for the wider CTX_KEY.MODE in the register file, and 9 in ath_keygen (973 against 964). The removed CNT_HIT_CLOSE_ENTRIES took 32 away, so the block has 989 more than release 1.2 | `make synth` |
 | Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file, measured on release 1.2 | `make synth` |
-| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit, in both builds where it depends on the build | all thirteen units of the FP32 build, and ath_ingest and ath_dispatch of the FP16 build, pass on this release's final RTL. The FP16 build's ath_regs and ath_store did not finish (see Known issues) | `make pnr`, `make pnr PAYLOAD_FP16=1` |
-| Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | FP32 build: setup +282.9 ps at WC and +1,047.5 ps at BC, hold +63.7 ps at WC and +7.0 ps at BC, worst setup between units +449.3 ps at WC (review row H7, through ath_ingest's `o_admit`), worst hold between units +32.3 ps at BC, context states through the input round robin to `o_admit` +875.5 ps at WC. FP16 build not run on this release (see Known issues) | `make pnr-sta`, `make pnr-sta PAYLOAD_FP16=1` |
-| Netlist passes a top-level test | the smoke test | On this release's final netlists (seed 1): FP32 `smoke`, `random_traffic`, `treelet_corners`, `dirkey_corners`, `hit_one_key`, `hit_stream`, `hit_disable`, `hit_abort_save`, `hit_state_edge`, `hit_ray_mixed`, `dual_tdest`, `dual_throughput` (0.464 rays per cycle, each input 0.500 of the moves, every move placed by `in_move`), `dual_reset_mid` and `dual_wrong_port`; FP16 `smoke`, `fp16_rounding_ports`, `fp16_round_trip`, `fp16_nan_rays` and `dual_fp16_full_rate` under the FP16 subset's output backpressure | `make gate-sim` |
+| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit, in both builds where it depends on the build | all thirteen units of the FP32 build pass with this release's port budgets. The FP16 build's four units have not been laid out with them (see Known issues) | `make pnr`, `make pnr PAYLOAD_FP16=1` |
+| Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | FP32 build: setup +281.8 ps at WC and +1,039.9 ps at BC, worst setup between units +442.9 ps at WC (review row H7, through ath_ingest's `o_admit`), worst hold between units +82.5 ps at WC and +20.7 ps at BC, context states through the input round robin to `o_admit` +849.6 ps at WC. Hold fails at the outputs that the top's reset flip-flop gates, 13 at WC (-57.0 ps) and 15 at BC (-55.1 ps), see Known issues. The ports ask inputs held until 174.4 ps (WC) and 109.1 ps (BC) after the edge at `i_clk`, and outputs change from 147.4 ps (WC) and 71.2 ps (BC). FP16 build not run (see Known issues) | `make pnr-sta`, `make pnr-sta PAYLOAD_FP16=1` |
+| Netlist passes a top-level test | the smoke test | On this release's final netlists (seed 1): FP32 `smoke`, `random_traffic`, `treelet_corners`, `dirkey_corners`, `hit_one_key`, `hit_stream`, `hit_disable`, `hit_abort_save`, `hit_state_edge`, `hit_ray_mixed`, `dual_tdest`, `dual_throughput` (0.464 rays per cycle, each input 0.500 of the moves, every move placed by `in_move`), `dual_reset_mid`, `dual_wrong_port` and `reset_one_edge`; FP16 `smoke`, `fp16_rounding_ports`, `fp16_round_trip`, `fp16_nan_rays`, `dual_fp16_full_rate` and `reset_one_edge` under the FP16 subset's output backpressure | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlists of both builds (ID 0x4154_0105), and on the netlists with ath_ingest and ath_dispatch kept as modules too | `make gate-reset`, `make gate-reset GATE_KEEP=1` |
 | RTL line and branch coverage | 90% | 99.7% of lines (2,575 of 2,584), 98.8% of branches (1,017 of 1,029), over every test of both builds merged, with two exclusions (the empty X arm of each converter's check block, which Verilator cannot reach), every cover point hit (102, among them each input head winning, each pair of heads contending, a marker waiting on each source, a PRESSURE close by the wait term and a wrong-input discard on each input) | `make coverage` |
 | Mutants | every row killed or proved equivalent | 92 rows: rows 80 to 82 left with their lines, row 78 moved onto the one line that now serves both builds, and twelve rows (91 to 102) drawn on this release's new and changed lines of the input unit, the batch unit and the register file. None survived `make mutants` in the CI run, the equivalent rows proved by eqy (sat strategy at depth 10, and abc pdr on the direction key of row 64) and row 66 by sby after `equiv_make` (see Known issues), none waived | `make mutants` |
@@ -245,63 +247,57 @@ there the 512 x 8 macros get M5 stripes of their own instead (`syn/pdn.tcl`).
 
 ### Release 1.5
 
-Every unit of the FP32 build was laid out again on this release's final RTL with
+Every unit of the FP32 build was laid out with this release's port budgets by
 `make pnr-unit-NAME`, two flows at a time and never two units with SRAM macros together,
-in a checkout that started with no layout results. All thirteen pass. The flow is deterministic, and the
-eight units whose RTL this release leaves as it was came out with exactly the figures of
-release 1.4. On a machine without other work the small units took 7 to 12 minutes and
-the 15,000 to 20,000 cell units 20 to 40 minutes.
+in a checkout that started with no layout results. All thirteen pass. The layouts ran
+from a tree whose RTL differs from the final one only inside assertion code, and
+`make synth` gives byte-identical netlists from both. On a machine shared with simulation
+runs the units without macros took 13 to 28 minutes, ath_ingest 17, ath_runmem 29 and
+ath_store 57.
 
 <!-- pnr table start -->
 Each unit laid out on its own by `make pnr` (OpenROAD flow, ASAP7, 2,604 ps clock, corners WC and BC). Slack in ps.
 
 | Unit | Cells | Macros | Area (um^2) | Utilization | DRC | GR overflow | Setup WNS WC | Setup WNS BC | Setup TNS | Hold WNS WC | Hold WNS BC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ath_ctx | 26,526 | 0 | 3,694 | 42.0% | 0 | 0 | 360.5 | 630.2 | 0.0 | 86.2 | 46.1 | pass |
-| ath_store | 24,475 | 16 | 27,361 | 59.9% | 0 | 0 | 90.9 | 515.7 | 0.0 | 86.8 | 7.0 | pass |
-| ath_runmem | 20,025 | 16 | 6,435 | 33.7% | 0 | 0 | 59.1 | 514.2 | 0.0 | 102.0 | 27.7 | pass |
-| ath_merge | 13,224 | 0 | 1,741 | 41.0% | 0 | 0 | 347.2 | 637.2 | 0.0 | 92.2 | 23.2 | pass |
-| ath_rungen | 12,296 | 0 | 1,736 | 41.3% | 0 | 0 | 508.6 | 698.6 | 0.0 | 95.4 | 30.4 | pass |
-| ath_dispatch | 10,210 | 0 | 1,421 | 42.5% | 0 | 0 | 436.8 | 679.7 | 0.0 | 63.7 | 25.9 | pass |
-| ath_ingest | 15,449 | 3 | 3,143 | 43.6% | 0 | 0 | 35.5 | 471.2 | 0.0 | 81.6 | 8.4 | pass |
-| ath_regs | 18,833 | 0 | 2,546 | 42.9% | 0 | 0 | 241.5 | 792.3 | 0.0 | 106.1 | 34.1 | pass |
-| ath_keygen | 13,455 | 0 | 1,585 | 43.3% | 0 | 0 | 538.0 | 723.3 | 0.0 | 86.9 | 25.8 | pass |
+| ath_ctx | 26,528 | 0 | 3,694 | 42.0% | 0 | 0 | 348.5 | 627.1 | 0.0 | 34.8 | 27.2 | pass |
+| ath_store | 22,089 | 16 | 27,188 | 59.6% | 0 | 0 | 45.5 | 496.8 | 0.0 | 53.1 | 12.3 | pass |
+| ath_runmem | 19,688 | 16 | 6,410 | 33.6% | 0 | 0 | 76.2 | 515.1 | 0.0 | 67.3 | 27.6 | pass |
+| ath_merge | 13,225 | 0 | 1,741 | 41.0% | 0 | 0 | 349.6 | 634.2 | 0.0 | 55.4 | 30.4 | pass |
+| ath_rungen | 12,296 | 0 | 1,736 | 41.3% | 0 | 0 | 508.6 | 698.6 | 0.0 | 68.0 | 30.4 | pass |
+| ath_dispatch | 10,210 | 0 | 1,421 | 42.5% | 0 | 0 | 436.8 | 679.7 | 0.0 | 46.4 | 25.1 | pass |
+| ath_ingest | 15,581 | 3 | 3,153 | 43.8% | 0 | 0 | 35.1 | 489.7 | 0.0 | 60.3 | 7.9 | pass |
+| ath_regs | 18,837 | 0 | 2,546 | 42.9% | 0 | 0 | 237.1 | 702.0 | 0.0 | 67.5 | 35.4 | pass |
+| ath_keygen | 13,457 | 0 | 1,585 | 43.3% | 0 | 0 | 537.1 | 722.8 | 0.0 | 58.4 | 34.1 | pass |
 | ath_batch | 4,496 | 0 | 592 | 41.9% | 0 | 0 | 533.8 | 726.0 | 0.0 | 29.0 | 11.8 | pass |
-| ath_hit_gather | 16,166 | 0 | 2,209 | 42.8% | 0 | 0 | 520.3 | 715.4 | 0.0 | 88.6 | 24.5 | pass |
-| ath_hit_store | 3,300 | 6 | 1,936 | 36.0% | 0 | 0 | 1039.5 | 1351.8 | 0.0 | 102.2 | 18.4 | pass |
-| ath_hit_drain | 9,710 | 0 | 1,268 | 42.9% | 0 | 0 | 519.5 | 730.8 | 0.0 | 97.3 | 30.4 | pass |
+| ath_hit_gather | 16,179 | 0 | 2,210 | 42.8% | 0 | 0 | 309.2 | 620.2 | 0.0 | 59.8 | 32.8 | pass |
+| ath_hit_store | 3,320 | 6 | 1,938 | 36.1% | 0 | 0 | 1045.0 | 1356.3 | 0.0 | 54.7 | 16.6 | pass |
+| ath_hit_drain | 9,710 | 0 | 1,268 | 42.9% | 0 | 0 | 519.5 | 730.8 | 0.0 | 49.1 | 30.4 | pass |
 <!-- pnr table end -->
 
-ath_ctx was stopped once in detailed routing to make room for the store beside it, and was
-resumed from its own global routing result. ath_ingest passes with +35.5 ps of setup at
-WC, its worst path running from its reset input (the block's reset flip-flop, which gates
-the heads' valids) through the round robin to `o_admit[0]`, and +8.4 ps of hold at BC
-against the 200 ps that its store write port holds for.
+ath_ingest passes with +35.1 ps of setup at WC, its worst path running from its reset
+input (the block's reset flip-flop, which gates the heads' valids) through the round robin
+to `o_admit`, and +7.9 ps of hold at BC against the 200 ps that its store write port holds
+for.
 
 `make pnr-sta` times the assembled FP32 block from the thirteen routed netlists with their
-parasitics, and it is clean: setup +282.9 ps at WC and +1,047.5 ps at BC, hold +63.7 ps at
-WC and +7.0 ps at BC (inside the store, as in its own layout), no violating endpoint. The
-worst setup path between units has +449.3 ps at WC and is the path through which a slot
-grant holds a save (review row H7): from keygen's output through the batch unit's and the
-key pipeline's ready chain and ath_ingest's round robin and `o_admit` into the save
-writer. The path from the context states through the round robin to `o_admit` has
-+875.5 ps at WC in the block, so the thin margins of the unit's own layout come from its
-port budgets, not from its neighbours. The worst hold path between units runs from
-dispatch's read pipe into the store's read address (+32.3 ps at BC).
+parasitics: setup +281.8 ps at WC and +1,039.9 ps at BC. Every path between units meets
+hold, the worst with +20.7 ps at BC (rungen's output register into the run memory's bank 0
+write data) and +82.5 ps at WC. The worst setup path between units has +442.9 ps at WC
+and is the path through which a slot grant holds a save (review row H7), from the top's
+reset flip-flop through the store's and ath_ingest's ports into the save writer. The path
+from the context states through the round robin to `o_admit` has +849.6 ps at WC. Hold
+fails at 13 output ports at WC (worst -57.0 ps) and 15 at BC (worst -55.1 ps), every one
+on a path from the top's reset flip-flop to an output that it gates (see Known issues). The
+same run gives what the block's ports ask of the surroundings, counted from the edge at
+`i_clk`: inputs held until 174.4 ps at WC and 109.1 ps at BC (`i_axi_bvalid` the latest),
+and outputs changing from 147.4 ps at WC and 71.2 ps at BC (`o_ray_tready` the earliest).
 
 <!-- pnr fp16 table start -->
-The FP16 build's units whose RTL depends on the build, each laid out on its own by `make pnr PAYLOAD_FP16=1` (OpenROAD flow, ASAP7, 2,604 ps clock, corners WC and BC). Slack in ps.
-
-| Unit | Cells | Macros | Area (um^2) | Utilization | DRC | GR overflow | Setup WNS WC | Setup WNS BC | Setup TNS | Hold WNS WC | Hold WNS BC | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ath_ingest | 17,334 | 3 | 3,176 | 41.9% | 0 | 0 | 41.5 | 485.3 | 0.0 | 77.1 | 5.4 | pass |
-| ath_dispatch | 11,267 | 0 | 1,496 | 42.7% | 0 | 0 | 527.9 | 726.5 | 0.0 | 65.6 | 32.2 | pass |
+The FP16 build's four units (ath_store, ath_ingest, ath_dispatch and ath_regs) have not
+been laid out with this release's port budgets, so `make pnr PAYLOAD_FP16=1` and
+`make pnr-sta PAYLOAD_FP16=1` have no result for it (see Known issues).
 <!-- pnr fp16 table end -->
-
-Of the FP16 build's four units, ath_ingest and ath_dispatch pass on this release's final RTL
-(ath_ingest with +41.5 ps of setup at WC from the context states to `o_admit[1]` and +5.4 ps
-of hold at BC). ath_regs and ath_store were still being laid out when this release closed, so
-`make pnr-sta PAYLOAD_FP16=1` was not run (see Known issues).
 
 ### Release 1.4
 
@@ -357,27 +353,33 @@ share the wrapper.
 On this release's final netlists, `make gate-sim` passes on seed 1 with `smoke`,
 `random_traffic`, `treelet_corners`, `dirkey_corners`, `hit_one_key`, `hit_stream`,
 `hit_disable`, `hit_abort_save`, `hit_state_edge`, `hit_ray_mixed`, `dual_tdest`,
-`dual_throughput`, `dual_reset_mid` and `dual_wrong_port` on the FP32 netlist, and with
-`smoke`, `fp16_rounding_ports`, `fp16_round_trip`, `fp16_nan_rays` and
-`dual_fp16_full_rate` on the FP16 netlist (`PAYLOAD_FP16=1`). The mapping took 35 to 44 s,
+`dual_throughput`, `dual_reset_mid`, `dual_wrong_port` and `reset_one_edge` on the FP32
+netlist, and with `smoke`, `fp16_rounding_ports`, `fp16_round_trip`, `fp16_nan_rays`,
+`dual_fp16_full_rate` and `reset_one_edge` on the FP16 netlist (`PAYLOAD_FP16=1`). The mapping took 35 to 44 s,
 the Verilator build 3 to 4 minutes and `random_traffic` 16 s. No other top-level test was
 run on these netlists.
 
 ## Known issues
 
-- The layout of release 1.5 is closed for the FP32 build but not for the FP16 build. All
-  thirteen FP32 units pass and `make pnr-sta` is clean on them. Of the FP16 build's four
-  units ath_ingest and ath_dispatch pass on the final RTL. ath_regs and ath_store were
-  started last and did not finish, so `make pnr-sta PAYLOAD_FP16=1` was not run. The FP16
-  ath_regs passed in an earlier checkout's layout of the same RTL (the table that release
-  1.5 first gave), whose results are not here, and the FP16 store last passed in release
-  1.4.
-- ath_ingest's own layout has +35.5 ps of setup at WC (FP32, from its reset input through
-  the round robin to `o_admit`) and +41.5 ps (FP16, from the context states), against
-  +212.3 ps in release 1.4, with the block's port budgets on both ends. These outputs feed
-  the context unit and the counters in the same cycle, so they were not registered. In the
-  assembled FP32 block the real neighbours leave the context-state path +875.5 ps and the
-  H7 path through `o_admit` +449.3 ps.
+- The FP16 build's four units (ath_store, ath_ingest, ath_dispatch and ath_regs) have not
+  been laid out with this release's port budgets, so `make pnr-sta PAYLOAD_FP16=1` has not
+  been run on them. The FP32 layouts of this release took most of a session, and the FP16
+  units were left for the next one.
+- In `make pnr-sta` of the FP32 build the outputs that the top's reset flip-flop gates
+  (the TREADY, TVALID and TLAST outputs, the AXI valids and readies, PREADY, PSLVERR and
+  the interrupt) miss their hold budget: 13 ports at WC (worst -57.0 ps, `o_ray_tready`)
+  and 15 at BC (worst -55.1 ps). That flip-flop has an ideal clock there, because the glue
+  is not laid out, so these outputs can change 147.4 ps after the edge at `i_clk` at WC and
+  71.2 ps at BC, while the budget expects them to hold until 20 ps after the clock of the
+  flip-flops inside the units. Until the glue is laid out, or each unit gates its outputs
+  with a reset flip-flop of its own (not tried), an integrator must capture these outputs
+  with a clock arrival plus hold time of at most 147.4 ps at WC and 71.2 ps at BC after the
+  edge at `i_clk`. Every path between units meets hold.
+- ath_ingest's own layout has +35.1 ps of setup at WC (FP32, from its reset input through
+  the round robin to `o_admit`), against +212.3 ps in release 1.4, with the block's port
+  budgets on both ends. These outputs feed the context unit and the counters in the same
+  cycle, so they were not registered. In the assembled FP32 block the real neighbours
+  leave the context-state path +849.6 ps and the H7 path through `o_admit` +442.9 ps.
 - The top-level model places every move at the heads on the head that `in_move` names, but
   it checks the round robin only against input heads that hold a ray to discard, because it
   does not decide whether a waiting ray could have taken a slot. A FLUSH is checked against
@@ -388,15 +390,16 @@ run on these netlists.
   `dual_abort_save_other_waits` shows a FLUSH waiting 400 cycles.
 - The block's timing from routed units (`make pnr-sta`) has no top-level parasitics. The
   top's glue is not laid out, so its reset flip-flop is timed with an ideal clock, and the
-  wires between units carry only pin loads. The worst hold path between units is +32.3 ps
-  at BC in the FP32 build (dispatch into the store's read address). A reset flip-flop per
-  unit, which would put every reset path on a unit's own clock tree, was not tried.
+  wires between units carry only pin loads. The worst hold path between units is +20.7 ps
+  at BC in the FP32 build (rungen's output register into the run memory's bank 0 write
+  data). A reset flip-flop per unit, which would put every reset path on a unit's own clock
+  tree, was not tried.
 - ath_runmem repairs hold with a 40 ps margin (`syn/config.mk`), chosen while
   `make pnr-sta` timed its register-to-macro paths about 9 ps short of the unit's own
   report. The difference came from the block timing script, which dropped every unit's
   wire from its clock port to its clock tree roots. It now joins the units' parasitics
-  through the top-level nets and agrees with the unit, at +27.7 ps of hold at BC on the
-  worst of these paths. The unit was not laid out again with a 20 ps margin.
+  through the top-level nets. This release's layout of the unit has +27.6 ps of hold at BC.
+  The unit was not laid out again with a 20 ps margin.
 - The scoreboards follow rays and hits through the observation points of the
   specification (input head, key pipeline, bypass FIFO, slot frees, context states and
   the hit store's read port), so admissions, keys, fates and counters are predicted in
@@ -491,9 +494,20 @@ run on these netlists.
   specification now states this, and a ray that waits in those cycles counts for the wait
   term of PRESSURE, so an open batch that has stopped growing for 16 cycles can close then.
   This costs at most two slot grants per state change and was not measured.
-- CI runs every test on seed 1 only. On this release's final RTL, `make regress` ran the
-  whole suite of both builds (153 FP32 and 41 FP16 tests, unit tests included) on seeds 2
-  to 5 three times, on the testbench before and after the model and dual-test changes, and
-  every run passed (776 runs each time, 0 failed). `flush_waiting_records`, added after
-  those runs, passed on seeds 1 to 5 on its own. The release 1.4 regressions reached seed
-  17 on the top-level tests.
+- CI runs every test on seed 1 only. Before the one-edge reset work, `make regress` ran
+  the whole suite of both builds (153 FP32 and 41 FP16 tests, unit tests included) on
+  seeds 2 to 5 three times and every run passed (776 runs each time, 0 failed). That work
+  changed the ray, hit and APB models, the sinks, the memory model and both scoreboards,
+  and `make regress` was not run again after it. The whole suite passed on seed 1,
+  `reset_one_edge` on seeds 1 to 30 (FP32) and 1 to 12 (FP16), and 28 other top-level
+  tests passed on seed 1 while the models changed. The release 1.4 regressions reached
+  seed 17 on the top-level tests.
+- The hit model keeps its own copy of every context's PORT history, because the ray model
+  deletes its own at reset, but its copy of the context states has the same gap: a CMD
+  decoded at the edge of a one-edge reset would outlive the reset in that copy. No test
+  sends a CMD at that edge.
+- Verilator draws `$urandom % N` in a `case` selector once per item, so the existing
+  random draws written that way (for example `random_tree_table` of the treelet tests) are
+  not uniform. A four-way case of that form took its items 25%, 18%, 14% and 42% of the
+  time in Verilator 5.052. `reset_one_edge` draws into a variable first. The others were
+  left as they are, because changing them moves the seed 1 figures of those tests.
