@@ -25,7 +25,7 @@ with the same ports and the same cycle timing. The ID register reads 0x4154_0105
 builds, the block code "AT" followed by major version 1 and minor version 5, and
 CONFIG.PAYLOAD_FP16 tells software which build it talks to. Every unit of the FP32 build is
 laid out with this release's port budgets, and the assembled block meets setup and hold
-between its units, but the outputs that the top's reset flip-flop gates miss their hold
+between its units, but outputs that the top's reset flip-flop gates miss their hold
 budget. The FP16 build's units are not yet laid out with these budgets (see "Layout" and
 "Known issues").
 
@@ -355,7 +355,8 @@ On this release's final netlists, `make gate-sim` passes on seed 1 with `smoke`,
 `hit_disable`, `hit_abort_save`, `hit_state_edge`, `hit_ray_mixed`, `dual_tdest`,
 `dual_throughput`, `dual_reset_mid`, `dual_wrong_port` and `reset_one_edge` on the FP32
 netlist, and with `smoke`, `fp16_rounding_ports`, `fp16_round_trip`, `fp16_nan_rays`,
-`dual_fp16_full_rate` and `reset_one_edge` on the FP16 netlist (`PAYLOAD_FP16=1`). The mapping took 35 to 44 s,
+`dual_fp16_full_rate` and `reset_one_edge` on the FP16 netlist (`PAYLOAD_FP16=1`). The
+mapping took 35 to 44 s,
 the Verilator build 3 to 4 minutes and `random_traffic` 16 s. No other top-level test was
 run on these netlists.
 
@@ -365,10 +366,10 @@ run on these netlists.
   been laid out with this release's port budgets, so `make pnr-sta PAYLOAD_FP16=1` has not
   been run on them. The FP32 layouts of this release took most of a session, and the FP16
   units were left for the next one.
-- In `make pnr-sta` of the FP32 build the outputs that the top's reset flip-flop gates
-  (the TREADY, TVALID and TLAST outputs, the AXI valids and readies, PREADY, PSLVERR and
-  the interrupt) miss their hold budget: 13 ports at WC (worst -57.0 ps, `o_ray_tready`)
-  and 15 at BC (worst -55.1 ps). That flip-flop has an ideal clock there, because the glue
+- In `make pnr-sta` of the FP32 build, outputs that the top's reset flip-flop gates miss
+  their hold budget: 13 ports at WC (worst -57.0 ps, `o_ray_tready`) and 15 at BC (worst
+  -55.1 ps), among them `o_axi_wvalid`, `o_axi_arvalid`, `o_axi_bready`, `o_axi_rready`,
+  `o_apb_pready` and `o_apb_pslverr`. That flip-flop has an ideal clock there, because the glue
   is not laid out, so these outputs can change 147.4 ps after the edge at `i_clk` at WC and
   71.2 ps at BC, while the budget expects them to hold until 20 ps after the clock of the
   flip-flops inside the units. Until the glue is laid out, or each unit gates its outputs
