@@ -148,14 +148,14 @@ slower than many small ones. The C++ that runs only once, such as construction a
 of coverage points, is compiled without optimization. At `-O1` gcc took 9 CPU minutes on the
 top-level coverage table alone, and 11 seconds at `-O0`.
 
-`.ci/run` on a clean clone of release 1.5's landed tree, with an empty HOME and `CI=true`,
-passed in 6 minutes 18 seconds on an otherwise idle 8-core machine, using 49 CPU minutes
-(44 user, 5 system): lint, elab, formal, 92 mutant rows (none surviving), coverage and 194
-tests passed, 0 failed. On the final tree of this release, with the new top-level test, it
-passed in 7 minutes 17 seconds with 56 CPU minutes and 195 tests passed, on the same
-machine with two layout flows stopped beside it (their processes held, not running). On release 1.4 it took 42 minutes, when every testbench was built
-twice or three times. From the CPU time, a dedicated 2-core machine would need about 25 to
-35 minutes. That is an estimate and was not measured.
+`.ci/run` on a clean clone of this release's final tree (before the last README changes),
+with an empty HOME and `CI=true`, passed in 7 minutes 2 seconds on an otherwise idle
+8-core machine: lint, elab, formal, 92 mutant rows (none surviving), coverage and 197 tests
+passed, 0 failed. Its CPU time was not recorded. An earlier tree of this release took 6
+minutes 18 seconds and 49 CPU minutes on the same kind of machine, and release 1.4 took 42
+minutes, when every testbench was built twice or three times. From that CPU time, a
+dedicated 2-core machine would need about 25 to 35 minutes. That is an estimate and was not
+measured.
 
 Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla and Yices,
 eqy and Python 3 with NumPy are needed.
