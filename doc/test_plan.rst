@@ -1183,18 +1183,21 @@ Reset and port timing
        and every register is at its reset value after it
      - ``reset_edge`` (a ray, a packet beat and an APB read at that edge, an APB write
        in the first cycle after reset)
-   * - A reset sampled low at one rising edge only returns every register to its reset
-       value, also right after a register write and in traffic, and the block works as
+   * - A reset sampled low at one rising edge only returns the registers to their reset
+       values, also right after a register write and in traffic, and the block works as
        after a longer reset
      - ``reset_one_edge``, in both builds. It first writes CTX_KEY 0x52 and CTX_CFG 0x2 of
        context 3 on an idle block and resets ten cycles later. Six resets in traffic follow,
-       with rays on both inputs, hits, a save and a restore running, and CTX_KEY, CTX_CFG,
-       treelet and grid writes. Each reset falls at the end of a write's decode cycle, at
+       with rays on both inputs, hits, a restore running and a save started, and CTX_KEY,
+       CTX_CFG, treelet and grid writes. Each reset falls at the end of a write's decode cycle, at
        its PREADY edge, or one or two edges later, and every run uses all four. A ray on
        input 0, a hit and an APB read are offered in the first cycle after each reset. The
        ray must be taken in the second cycle, the hit in the third, and the read must
-       complete in the third with the reset value. CTX_CFG, CTX_KEY, STATUS and the counts
-       are then read. The test ends with traffic, a save and a restore checked end to end
+       complete in the third with the reset value. CTX_CFG, CTX_KEY and CTX_OCC of every
+       context, STATUS, FREE_COUNT, HIT_HELD, IRQ_STATUS, the record counts and five
+       counters are then read. The other registers that a round writes (THRESHOLD,
+       TIMEOUT, PREFIX, the hit settings, the save and restore addresses, the grids and the
+       treelet table) are not read back after its reset. The test ends with traffic, a save and a restore checked end to end
    * - The netlist leaves reset with every control output known, and runs ray and hit
        traffic
      - ``make gate-reset`` (Icarus from X) and ``make gate-sim`` on the netlist, both

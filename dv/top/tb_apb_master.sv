@@ -40,6 +40,9 @@ module tb_apb_master
   int unsigned last_waits = 0;
   bit last_abandoned = 0;
 
+  // Only a test that resets in the middle of an access may drop it
+  bit allow_drop = 0;
+
   // Random idle cycles between transfers: up to idle_max, in idle_percent of the gaps
   int unsigned idle_percent = 0;
   int unsigned idle_max = 3;
@@ -120,6 +123,9 @@ module tb_apb_master
         // rst_n low is dropped there and the bus is idle from the next cycle
         @(posedge clk);
         if (rst_n !== 1'b1) begin
+          if (!allow_drop)
+            $fatal(1, "apb: access to 0x%03h still waiting for PREADY at an edge with rst_n low",
+                   request.addr);
           last_abandoned = 1;
           break;
         end

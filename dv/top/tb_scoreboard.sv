@@ -1646,12 +1646,12 @@ module tb_scoreboard
       // Packet framing
       if (!in_packet) begin
         // Dropped and diverted sorted rays never reach the port, so those that dispatch took
-        // before this bypass packet appeared may have passed ahead of it. We pass only as many
-        // as the share rule needs, and the last of them may end the batch.
+        // before it took this bypass ray have gone ahead of it, and the last of them may end
+        // the batch
         if (rays[seq].bypass)
-          while (sorted_mid_batch && sorted_since_bypass < BYPASS_SHARE_GAP &&
-                 expected_sorted.size() != 0 && expected_sorted[0].take_cycle >= 0 &&
-                 expected_sorted[0].take_cycle < beat.cycle &&
+          while (sorted_mid_batch && expected_sorted.size() != 0 &&
+                 expected_sorted[0].take_cycle >= 0 &&
+                 expected_sorted[0].take_cycle < rays[seq].take_cycle &&
                  rays[expected_sorted[0].seq].fate != FATE_OUT)
             skip_sorted(beat.cycle, seq);
         if (rays[seq].bypass && sorted_mid_batch && sorted_since_bypass < BYPASS_SHARE_GAP)

@@ -14,7 +14,8 @@ endfunction
 
 // Reset sampled low at the next rising edge only, so the caller is just past a falling edge.
 // A ray on input 0, a hit and an APB read of probe_addr are offered in the first cycle after
-// it, and every register of the context map must be back at its reset value.
+// it, and the context registers, STATUS, the counts and the counters must be back at their
+// reset values.
 task automatic one_edge_reset(input string name, input logic [APB_ADDR_W-1:0] probe_addr,
                               input logic [31:0] probe_value);
   longint reset_edge, first_access;
@@ -23,6 +24,7 @@ task automatic one_edge_reset(input string name, input logic [APB_ADDR_W-1:0] pr
   hit_rec_t hit;
 
   #(RESET_SKEW);
+  u_apb.allow_drop = 1;
   rst_n = 1'b0;
   reset_edge = cycle + 1;
   $display("%s: i_rst_n low at edge %0d only", name, reset_edge);
@@ -49,6 +51,7 @@ task automatic one_edge_reset(input string name, input logic [APB_ADDR_W-1:0] pr
   u_source.wait_idle(10);
   u_hit_source.wait_idle(10);
   wait fork;
+  u_apb.allow_drop = 0;
 
   // Probes in the first cycle after reset
   if (u_source.accepted[$] !== ray || u_source.accept_cycle[$] != reset_edge + 2 ||

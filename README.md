@@ -26,8 +26,8 @@ builds, the block code "AT" followed by major version 1 and minor version 5, and
 CONFIG.PAYLOAD_FP16 tells software which build it talks to. Every unit of the FP32 build is
 laid out with this release's port budgets, and the assembled block meets setup and hold
 between its units, but outputs that the top's reset flip-flop gates miss their hold
-budget. Two of the FP16 build's four units are not yet laid out with these budgets (see
-"Layout" and "Known issues").
+budget. The FP16 build's store is not yet laid out with these budgets (see "Layout" and
+"Known issues").
 
 ```
  rays, input 0 ───────► ath_ingest ──payload──► ath_store (4 banks) ◄──read── ath_dispatch ──► packets, TDEST (AXI4-Stream)
@@ -201,7 +201,7 @@ named test.
 | Treelet match stage and an APB write into the treelet table at 384 MHz, WC | | match +1,663.9 ps (from the stage-3 sums to the treelet register), APB write through the table's refusal check +1,214.1 ps, both after floorplan, the same in both builds | `make synth` |
 | Flip-flops added by treelet keys | at most 1,200 | 1,021: 1,008 for the table and 4 for the wider CTX_KEY.MODE in the register file, and 9 in ath_keygen (973 against 964). The removed CNT_HIT_CLOSE_ENTRIES took 32 away, so the block has 989 more than release 1.2 | `make synth` |
 | Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file, measured on release 1.2 | `make synth` |
-| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit, in both builds where it depends on the build | all thirteen units of the FP32 build, and ath_ingest and ath_dispatch of the FP16 build, pass with this release's port budgets. The FP16 build's ath_store and ath_regs have not been laid out with them (see Known issues) | `make pnr`, `make pnr PAYLOAD_FP16=1` |
+| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit, in both builds where it depends on the build | all thirteen units of the FP32 build, and ath_ingest, ath_dispatch and ath_regs of the FP16 build, pass with this release's port budgets. The FP16 build's ath_store has not been laid out with them (see Known issues) | `make pnr`, `make pnr PAYLOAD_FP16=1` |
 | Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | FP32 build: setup +281.8 ps at WC and +1,039.9 ps at BC, worst setup between units +442.9 ps at WC (review row H7, through ath_ingest's `o_admit`), worst hold between units +82.5 ps at WC and +20.7 ps at BC, context states through the input round robin to `o_admit` +849.6 ps at WC. Hold fails at the outputs that the top's reset flip-flop gates, 13 at WC (-57.0 ps) and 15 at BC (-55.1 ps), see Known issues. The ports ask inputs held until 174.4 ps (WC) and 109.1 ps (BC) after the edge at `i_clk`, and outputs change from 147.4 ps (WC) and 71.2 ps (BC). FP16 build not run (see Known issues) | `make pnr-sta`, `make pnr-sta PAYLOAD_FP16=1` |
 | Netlist passes a top-level test | the smoke test | On this release's final netlists (seed 1): FP32 `smoke`, `random_traffic`, `treelet_corners`, `dirkey_corners`, `hit_one_key`, `hit_stream`, `hit_disable`, `hit_abort_save`, `hit_state_edge`, `hit_ray_mixed`, `dual_tdest`, `dual_throughput` (0.464 rays per cycle, each input 0.500 of the moves, every move placed by `in_move`), `dual_reset_mid`, `dual_wrong_port` and `reset_one_edge`; FP16 `smoke`, `fp16_rounding_ports`, `fp16_round_trip`, `fp16_nan_rays`, `dual_fp16_full_rate` and `reset_one_edge` under the FP16 subset's output backpressure | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlists of both builds (ID 0x4154_0105), and on the netlists with ath_ingest and ath_dispatch kept as modules too | `make gate-reset`, `make gate-reset GATE_KEEP=1` |
@@ -300,11 +300,12 @@ The FP16 build's units whose RTL depends on the build, each laid out on its own 
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | ath_ingest | 17,387 | 3 | 3,180 | 42.0% | 0 | 0 | 32.9 | 475.5 | 0.0 | 63.3 | 5.3 | pass |
 | ath_dispatch | 11,267 | 0 | 1,496 | 42.7% | 0 | 0 | 527.9 | 726.5 | 0.0 | 45.5 | 28.8 | pass |
+| ath_regs | 18,944 | 0 | 2,554 | 42.8% | 0 | 0 | 208.2 | 697.1 | 0.0 | 52.5 | 34.2 | pass |
 <!-- pnr fp16 table end -->
 
-Of the FP16 build's four units, ath_ingest and ath_dispatch pass with this release's port
-budgets (ath_ingest with +32.9 ps of setup at WC and +5.3 ps of hold at BC). ath_store and
-ath_regs have not been laid out with them, so `make pnr-sta PAYLOAD_FP16=1` has not been
+Of the FP16 build's four units, ath_ingest, ath_dispatch and ath_regs pass with this
+release's port budgets (ath_ingest with +32.9 ps of setup at WC and +5.3 ps of hold at BC).
+ath_store has not been laid out with them, so `make pnr-sta PAYLOAD_FP16=1` has not been
 run (see Known issues).
 
 ### Release 1.4
@@ -370,10 +371,10 @@ run on these netlists.
 
 ## Known issues
 
-- Of the FP16 build's four units, ath_ingest and ath_dispatch pass with this release's port
-  budgets, but ath_store and ath_regs have not been laid out with them, so
-  `make pnr-sta PAYLOAD_FP16=1` has not been run. The FP32 layouts of this release took
-  most of a session, and the FP16 store and register file were left for the next one.
+- Of the FP16 build's four units, ath_ingest, ath_dispatch and ath_regs pass with this
+  release's port budgets, but ath_store has not been laid out with them, so
+  `make pnr-sta PAYLOAD_FP16=1` has not been run. Its layout was started last and stopped
+  to leave the machine idle for CI.
 - In `make pnr-sta` of the FP32 build, outputs that the top's reset flip-flop gates miss
   their hold budget: 13 ports at WC (worst -57.0 ps, `o_ray_tready`) and 15 at BC (worst
   -55.1 ps), among them `o_axi_wvalid`, `o_axi_arvalid`, `o_axi_bready`, `o_axi_rready`,
@@ -511,6 +512,20 @@ run on these netlists.
   `reset_one_edge` on seeds 1 to 30 (FP32) and 1 to 12 (FP16), and 28 other top-level
   tests passed on seed 1 while the models changed. The release 1.4 regressions reached
   seed 17 on the top-level tests.
+- The scoreboard counts toward the bypass share (48 sorted rays between bypass packets
+  while a batch streams) the dropped and diverted sorted rays that dispatch took before it
+  took the bypass packet's first ray. On seed 20, `reset_one_edge` then stops with a bypass
+  packet that starts at cycle 10296 inside a sorted batch after only 15 sorted rays, while
+  dispatch is still diverting the batch's last rays to the save writer. Seed 1 of every
+  test passes. The specification does not say whether diverted rays that dispatch takes
+  after a bypass ray count toward the 48, and the case was not traced into the RTL.
+- `reset_one_edge` reads back after each reset in traffic the context registers, STATUS,
+  FREE_COUNT, HIT_HELD, IRQ_STATUS, the record counts and five counters, but not THRESHOLD,
+  TIMEOUT, PREFIX, the hit settings, the save and restore addresses, the grids or the
+  treelet table that the round wrote, and the next round rewrites most of them before any
+  traffic. Its check of the cycle in which the probe read starts compares two testbench
+  values, and its directed case also reads registers that were never written. A reset that
+  left those registers unchanged would pass it.
 - The hit model keeps its own copy of every context's PORT history, because the ray model
   deletes its own at reset, but its copy of the context states has the same gap: a CMD
   decoded at the edge of a one-edge reset would outlive the reset in that copy. No test
