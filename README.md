@@ -148,10 +148,10 @@ slower than many small ones. The C++ that runs only once, such as construction a
 of coverage points, is compiled without optimization. At `-O1` gcc took 9 CPU minutes on the
 top-level coverage table alone, and 11 seconds at `-O0`.
 
-`.ci/run` on a clean clone of this release's final tree (before the last README changes),
-with an empty HOME and `CI=true`, passed in 7 minutes 2 seconds on an otherwise idle
-8-core machine: lint, elab, formal, 92 mutant rows (none surviving), coverage and 197 tests
-passed, 0 failed. Its CPU time was not recorded. An earlier tree of this release took 6
+`.ci/run` on a clean clone of this release's final testbench and RTL, with an empty HOME
+and `CI=true`, passed in 7 minutes 23 seconds on an otherwise idle 8-core machine: lint,
+elab, formal, 92 mutant rows (none surviving), coverage and 197 tests passed, 0 failed. Its
+CPU time was not recorded. An earlier tree of this release took 6
 minutes 18 seconds and 49 CPU minutes on the same kind of machine, and release 1.4 took 42
 minutes, when every testbench was built twice or three times. From that CPU time, a
 dedicated 2-core machine would need about 25 to 35 minutes. That is an estimate and was not
