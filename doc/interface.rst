@@ -284,23 +284,29 @@ it what the surroundings must meet counted from the edge at ``i_clk``, depends o
 corner and the layout. ``make pnr-sta`` reports both figures at WC and BC: the latest time
 after the edge at which an input may change, and the earliest time at which an output
 changes. An integration that does not balance its clock tree with the block's must meet
-those figures with its own delays. For release 1.5's FP32 layout they are:
+those figures with its own delays. For release 1.5's layouts they are:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 28 12 12 12 12 24
 
    * - Counted from the edge at ``i_clk``
-     - WC (ps)
-     - BC (ps)
+     - FP32 WC (ps)
+     - FP32 BC (ps)
+     - FP16 WC (ps)
+     - FP16 BC (ps)
      - Port
    * - Inputs stay unchanged until at least
+     - 174.4
+     - 109.1
      - 174.4
      - 109.1
      - ``i_axi_bvalid``
    * - Outputs change from
      - 147.4
      - 71.2
+     - 147.7
+     - 71.3
      - ``o_ray_tready``
 
 The earliest output changes come from the top's reset flip-flop, which is timed without a

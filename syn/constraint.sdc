@@ -124,7 +124,7 @@ if { $unit_name ne "ath_rsu" } {
       # The store's macros take their clock late through the store's own tree, so its write
       # inputs need hold well after the edge at its port. The write port holds for 200 ps.
       # In release 1.5, make pnr-sta gave every path between units at least +20.7 ps of
-      # hold at BC in the FP32 build. The FP16 build's block timing has not been run on it.
+      # hold at BC, in the FP32 and in the FP16 build.
       set_output_delay -min -200 -add_delay -clock core_clock [get_ports {o_store_wr_*}]
     }
   }

@@ -23,11 +23,10 @@ share one block, each on its own AXI4-Stream ray input. Every context belongs to
 the size, and behaves exactly as the default build would on the ray rounded to binary16,
 with the same ports and the same cycle timing. The ID register reads 0x4154_0105 in both
 builds, the block code "AT" followed by major version 1 and minor version 5, and
-CONFIG.PAYLOAD_FP16 tells software which build it talks to. Every unit of the FP32 build is
+CONFIG.PAYLOAD_FP16 tells software which build it talks to. Every unit of both builds is
 laid out with this release's port budgets, and the assembled block meets setup and hold
-between its units, but outputs that the top's reset flip-flop gates miss their hold
-budget. The FP16 build's store is not yet laid out with these budgets (see "Layout" and
-"Known issues").
+between its units in both builds, but outputs that the top's reset flip-flop gates miss
+their hold budget (see "Layout" and "Known issues").
 
 ```
  rays, input 0 ───────► ath_ingest ──payload──► ath_store (4 banks) ◄──read── ath_dispatch ──► packets, TDEST (AXI4-Stream)
@@ -201,8 +200,8 @@ named test.
 | Treelet match stage and an APB write into the treelet table at 384 MHz, WC | | match +1,663.9 ps (from the stage-3 sums to the treelet register), APB write through the table's refusal check +1,214.1 ps, both after floorplan, the same in both builds | `make synth` |
 | Flip-flops added by treelet keys | at most 1,200 | 1,021: 1,008 for the table and 4 for the wider CTX_KEY.MODE in the register file, and 9 in ath_keygen (973 against 964). The removed CNT_HIT_CLOSE_ENTRIES took 32 away, so the block has 989 more than release 1.2 | `make synth` |
 | Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file, measured on release 1.2 | `make synth` |
-| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit, in both builds where it depends on the build | all thirteen units of the FP32 build, and ath_ingest, ath_dispatch and ath_regs of the FP16 build, pass with this release's port budgets. The FP16 build's ath_store has not been laid out with them (see Known issues) | `make pnr`, `make pnr PAYLOAD_FP16=1` |
-| Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | FP32 build: setup +281.8 ps at WC and +1,039.9 ps at BC, worst setup between units +442.9 ps at WC (review row H7, through ath_ingest's `o_admit`), worst hold between units +82.5 ps at WC and +20.7 ps at BC, context states through the input round robin to `o_admit` +849.6 ps at WC. Hold fails at the outputs that the top's reset flip-flop gates, 13 at WC (-57.0 ps) and 15 at BC (-55.1 ps), see Known issues. The ports ask inputs held until 174.4 ps (WC) and 109.1 ps (BC) after the edge at `i_clk`, and outputs change from 147.4 ps (WC) and 71.2 ps (BC). FP16 build not run (see Known issues) | `make pnr-sta`, `make pnr-sta PAYLOAD_FP16=1` |
+| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit, in both builds where it depends on the build | all thirteen units of the FP32 build and all four of the FP16 build pass with this release's port budgets | `make pnr`, `make pnr PAYLOAD_FP16=1` |
+| Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | FP32 build: setup +281.8 ps at WC and +1,039.9 ps at BC, worst setup between units +442.9 ps at WC (review row H7, through ath_ingest's `o_admit`), worst hold between units +82.5 ps at WC and +20.7 ps at BC, context states through the input round robin to `o_admit` +849.6 ps at WC. Hold fails at the outputs that the top's reset flip-flop gates, 13 at WC (-57.0 ps) and 15 at BC (-55.1 ps), see Known issues. The ports ask inputs held until 174.4 ps (WC) and 109.1 ps (BC) after the edge at `i_clk`, and outputs change from 147.4 ps (WC) and 71.2 ps (BC). FP16 build: setup +303.1 ps at WC and +1,066.8 ps at BC, worst setup between units +499.5 ps at WC (review row H7), worst hold between units +82.5 ps at WC and +20.7 ps at BC, context states to `o_admit` +864.5 ps at WC. Hold fails at the same outputs, 13 at WC (-71.4 ps) and 15 at BC (-64.7 ps). Inputs held until 174.4 ps (WC) and 109.1 ps (BC), outputs change from 147.7 ps (WC) and 71.3 ps (BC) | `make pnr-sta`, `make pnr-sta PAYLOAD_FP16=1` |
 | Netlist passes a top-level test | the smoke test | On this release's final netlists (seed 1): FP32 `smoke`, `random_traffic`, `treelet_corners`, `dirkey_corners`, `hit_one_key`, `hit_stream`, `hit_disable`, `hit_abort_save`, `hit_state_edge`, `hit_ray_mixed`, `dual_tdest`, `dual_throughput` (0.464 rays per cycle, each input 0.500 of the moves, every move placed by `in_move`), `dual_reset_mid`, `dual_wrong_port` and `reset_one_edge`; FP16 `smoke`, `fp16_rounding_ports`, `fp16_round_trip`, `fp16_nan_rays`, `dual_fp16_full_rate` and `reset_one_edge` under the FP16 subset's output backpressure | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlists of both builds (ID 0x4154_0105), and on the netlists with ath_ingest and ath_dispatch kept as modules too | `make gate-reset`, `make gate-reset GATE_KEEP=1` |
 | RTL line and branch coverage | 90% | 99.7% of lines (2,575 of 2,584), 98.8% of branches (1,017 of 1,029), over every test of both builds merged, with two exclusions (the empty X arm of each converter's check block, which Verilator cannot reach), every cover point hit (102, among them each input head winning, each pair of heads contending, a marker waiting on each source, a PRESSURE close by the wait term and a wrong-input discard on each input) | `make coverage` |
@@ -298,15 +297,25 @@ The FP16 build's units whose RTL depends on the build, each laid out on its own 
 
 | Unit | Cells | Macros | Area (um^2) | Utilization | DRC | GR overflow | Setup WNS WC | Setup WNS BC | Setup TNS | Hold WNS WC | Hold WNS BC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
+| ath_store | 15,084 | 16 | 15,284 | 47.5% | 0 | 0 | 269.4 | 605.3 | 0.0 | 68.2 | 13.0 | pass |
 | ath_ingest | 17,387 | 3 | 3,180 | 42.0% | 0 | 0 | 32.9 | 475.5 | 0.0 | 63.3 | 5.3 | pass |
 | ath_dispatch | 11,267 | 0 | 1,496 | 42.7% | 0 | 0 | 527.9 | 726.5 | 0.0 | 45.5 | 28.8 | pass |
 | ath_regs | 18,944 | 0 | 2,554 | 42.8% | 0 | 0 | 208.2 | 697.1 | 0.0 | 52.5 | 34.2 | pass |
 <!-- pnr fp16 table end -->
 
-Of the FP16 build's four units, ath_ingest, ath_dispatch and ath_regs pass with this
-release's port budgets (ath_ingest with +32.9 ps of setup at WC and +5.3 ps of hold at BC).
-ath_store has not been laid out with them, so `make pnr-sta PAYLOAD_FP16=1` has not been
-run (see Known issues).
+All four FP16 units pass with this release's port budgets (ath_ingest with +32.9 ps of
+setup at WC and +5.3 ps of hold at BC). The FP16 store took 16 minutes on a machine shared
+with simulation runs.
+
+`make pnr-sta PAYLOAD_FP16=1` times the assembled FP16 block from these four and the FP32
+build's other nine: setup +303.1 ps at WC and +1,066.8 ps at BC. Every path between units
+meets hold, the worst again with +20.7 ps at BC and +82.5 ps at WC (rungen into the run
+memory, which both builds share). The worst setup path between units has +499.5 ps at WC,
+from the key generator through the batch unit and ath_ingest into the save writer (review
+row H7), and the context-state path through the round robin has +864.5 ps. Hold fails at
+13 output ports at WC (worst -71.4 ps) and 15 at BC (worst -64.7 ps), all from the top's
+reset flip-flop, as in the FP32 build. The ports ask inputs held until 174.4 ps (WC) and
+109.1 ps (BC), and outputs change from 147.7 ps (WC) and 71.3 ps (BC).
 
 ### Release 1.4
 
@@ -371,25 +380,24 @@ run on these netlists.
 
 ## Known issues
 
-- Of the FP16 build's four units, ath_ingest, ath_dispatch and ath_regs pass with this
-  release's port budgets, but ath_store has not been laid out with them, so
-  `make pnr-sta PAYLOAD_FP16=1` has not been run. Its layout was started last and stopped
-  to leave the machine idle for CI.
-- In `make pnr-sta` of the FP32 build, outputs that the top's reset flip-flop gates miss
-  their hold budget: 13 ports at WC (worst -57.0 ps, `o_ray_tready`) and 15 at BC (worst
-  -55.1 ps), among them `o_axi_wvalid`, `o_axi_arvalid`, `o_axi_bready`, `o_axi_rready`,
-  `o_apb_pready` and `o_apb_pslverr`. That flip-flop has an ideal clock there, because the glue
-  is not laid out, so these outputs can change 147.4 ps after the edge at `i_clk` at WC and
-  71.2 ps at BC, while the budget expects them to hold until 20 ps after the clock of the
-  flip-flops inside the units. Until the glue is laid out, or each unit gates its outputs
-  with a reset flip-flop of its own (not tried), an integrator must capture these outputs
-  with a clock arrival plus hold time of at most 147.4 ps at WC and 71.2 ps at BC after the
-  edge at `i_clk`. Every path between units meets hold.
+- In `make pnr-sta`, outputs that the top's reset flip-flop gates miss their hold budget:
+  13 ports at WC and 15 at BC, worst `o_ray_tready` with -57.0 ps at WC and -55.1 ps at BC
+  in the FP32 build and -71.4 ps and -64.7 ps in the FP16 build (`make pnr-sta
+  PAYLOAD_FP16=1`). Among them are `o_axi_wvalid`, `o_axi_arvalid`, `o_axi_bready`,
+  `o_axi_rready`, `o_apb_pready` and `o_apb_pslverr`. That flip-flop has an ideal clock
+  there, because the glue is not laid out, so these outputs can change 147.4 ps after the
+  edge at `i_clk` at WC and 71.2 ps at BC (147.7 ps and 71.3 ps in the FP16 build), while
+  the budget expects them to hold until 20 ps after the clock of the flip-flops inside the
+  units. Until the glue is laid out, or each unit gates its outputs with a reset flip-flop
+  of its own (not tried, because it changes six units' ports and layouts), an integrator
+  must capture these outputs with a clock arrival plus hold time of at most those figures
+  after the edge at `i_clk`. Every path between units meets hold in both builds.
 - ath_ingest's own layout has +35.1 ps of setup at WC (FP32, from its reset input through
   the round robin to `o_admit`) and +32.9 ps (FP16), against +212.3 ps in release 1.4, with the block's port
   budgets on both ends. These outputs feed the context unit and the counters in the same
-  cycle, so they were not registered. In the assembled FP32 block the real neighbours
-  leave the context-state path +849.6 ps and the H7 path through `o_admit` +442.9 ps.
+  cycle, so they were not registered. In the assembled block the real neighbours leave
+  the context-state path +849.6 ps (FP32) and +864.5 ps (FP16), and the H7 path +442.9 ps
+  and +499.5 ps.
 - The top-level model places every move at the heads on the head that `in_move` names, but
   it checks the round robin only against input heads that hold a ray to discard, because it
   does not decide whether a waiting ray could have taken a slot. A FLUSH is checked against
@@ -456,8 +464,8 @@ run on these netlists.
 - A save waits for a ray that takes a slot in the cycle it would complete (review row
   H7). That path runs from the batch unit's ready through the key pipeline's ready chain
   and the input's slot grant into the context unit's state, across four units.
-  `make pnr-sta` from the routed units gives it at least +749.1 ps at WC in the FP32 build
-  and +727.9 ps in the FP16 build.
+  `make pnr-sta` from the routed units gives it +442.9 ps at WC in the FP32 build and
+  +499.5 ps in the FP16 build.
 - With one bypass context whose rays have random octants, throughput is 0.417 rays per
   cycle, because bypass packets are then about one ray long and may start only once
   per 48 sorted rays. With coherent bypass rays it is 0.534.
