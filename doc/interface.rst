@@ -281,8 +281,8 @@ an input path from the surroundings has the margin of a path inside the block.
 
 The maximum is a third of the 2,604 ps period. The clock at the block's flip-flops, and with
 it what the surroundings must meet counted from the edge at ``i_clk``, depends on the
-corner and the layout. ``make pnr-sta`` reports both figures at WC and BC: the latest time
-after the edge at which an input may change, and the earliest time at which an output
+corner and the layout. ``make pnr-sta`` reports both figures at WC and BC: the time after the
+edge until which every input must stay unchanged, and the earliest time at which an output
 changes. An integration that does not balance its clock tree with the block's must meet
 those figures with its own delays. For release 1.5's layouts they are:
 

@@ -138,7 +138,7 @@ if { $link_error || ![sta::network_is_linked] || [regexp {Warning|Error} $link_l
 }
 
 read_sdc $::env(SDC_FILE)
-set_propagated_clock [all_clocks]
+set_propagated_clock [get_clocks core_clock]
 if { [llength $unreferenced_ports] > 0 } {
   fail "ports without a flip-flop for their hold budget: [lrange $unreferenced_ports 0 9]"
 }
@@ -457,7 +457,7 @@ foreach entry $watched {
 }
 
 # What the surroundings must meet at each corner, counted from the edge at i_clk: the
-# latest time an input may change, and the earliest time an output changes
+# time until which every input must stay unchanged, and the earliest time an output changes
 puts ""
 foreach corner $::env(CORNERS) {
   set input_hold ""

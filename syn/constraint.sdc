@@ -17,8 +17,9 @@ set_output_delay -max [expr {$clk_period * 0.33}] -clock io_clock [all_outputs]
 # outputs no earlier than 25 ps after it and need their inputs held for 20 ps after it.
 # Each port counts from the clock pin of a flip-flop that it reaches, so the budgets follow
 # the clock tree's own delay at each corner. A port that reaches no flip-flop counts from
-# the first one of the design, and with no flip-flop at all (the glue with its units as
-# black boxes) from the edge at i_clk. make pnr-sta fails on a port left without one.
+# the first one of the design (in the assembled block, the first one inside a unit), and
+# with no flip-flop at all (the glue with its units as black boxes) from the edge at i_clk.
+# make pnr-sta fails on a port left without one.
 set io_change_after_clock 25
 set io_hold_after_clock 20
 
@@ -41,25 +42,30 @@ foreach pin [concat [all_registers -edge_triggered -data_pins] \
     dict set register_clocks [get_full_name $pin] [dict get $clock_of_instance $instance]
   }
 }
+# In the assembled block the top's own reset flip-flop has no clock tree, so a port counts
+# from a flip-flop inside a unit where it reaches one
+proc units_first { names pattern } {
+  global unit_name
+  set names [lsort $names]
+  if { $unit_name eq "ath_rsu" } {
+    set names [concat [lsearch -all -inline $names $pattern] [lsearch -all -inline -not $names $pattern]]
+  }
+  return $names
+}
+
 set first_register_clock ""
 if { [dict size $clock_of_instance] > 0 } {
   set first_register_clock [dict get $clock_of_instance \
-    [lindex [lsort [dict keys $clock_of_instance]] 0]]
+    [lindex [units_first [dict keys $clock_of_instance] */*] 0]]
 }
 
-# In the assembled block the top's own reset flip-flop has no clock tree, so a port counts
-# from a flip-flop inside a unit where it reaches one
 proc reference_clock_pin { pins } {
-  global register_clocks first_register_clock unit_name
+  global register_clocks first_register_clock
   set names {}
   foreach pin $pins {
     lappend names [get_full_name $pin]
   }
-  set names [lsort $names]
-  if { $unit_name eq "ath_rsu" } {
-    set names [concat [lsearch -all -inline $names */*/*] [lsearch -all -inline -not $names */*/*]]
-  }
-  foreach name $names {
+  foreach name [units_first $names */*/*] {
     if { [dict exists $register_clocks $name] } {
       return [dict get $register_clocks $name]
     }
@@ -112,20 +118,11 @@ if { $unit_name ne "ath_rsu" } {
   # The top's reset flip-flop has no clock tree in front of it, so its output can change
   # right after the edge at a unit's clock pin
   set_input_delay -min 0 -add_delay -clock core_clock [get_ports i_rst_n]
-  switch -- $unit_name {
-    ath_hit_gather {
-      # The gather compares its threshold and timeout in the hand-over decision of the same
-      # cycle. Both come straight from register-file flip-flops, so they get a tenth of the
-      # period in place of a third, and make pnr-sta times the real path.
-      set_input_delay -max [expr {$clk_period * 0.1}] -add_delay -clock io_clock \
-        [get_ports {i_threshold* i_timeout*}]
-    }
-    ath_ingest {
-      # The store's macros take their clock late through the store's own tree, so its write
-      # inputs need hold well after the edge at its port. The write port holds for 200 ps.
-      # In release 1.5, make pnr-sta gave every path between units at least +20.7 ps of
-      # hold at BC, in the FP32 and in the FP16 build.
-      set_output_delay -min -200 -add_delay -clock core_clock [get_ports {o_store_wr_*}]
-    }
+  if { $unit_name eq "ath_ingest" } {
+    # The store's macros take their clock late through the store's own tree, so its write
+    # inputs need hold well after the edge at its port. The write port holds for 200 ps.
+    # In release 1.5, make pnr-sta gave every path between units at least +20.7 ps of
+    # hold at BC, in the FP32 and in the FP16 build.
+    set_output_delay -min -200 -add_delay -clock core_clock [get_ports {o_store_wr_*}]
   }
 }
