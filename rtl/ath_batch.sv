@@ -350,14 +350,18 @@ module ath_batch
   // verilog_format: on
 
   logic threshold_moved_r;
+  logic reset_last_r;
   logic [BATCH_LEN_W-1:0] threshold_seen_r;
 
-  // A lowered threshold lets the open batch run past it until the next arrival
+  // A lowered threshold lets the open batch run past it until the next arrival. The register
+  // file resets THRESHOLD at our own reset edge, so that change shows one cycle later, when
+  // the batch is already empty, and is not counted.
   always_ff @(posedge i_clk) begin
     threshold_seen_r <= i_threshold;
+    reset_last_r <= !i_rst_n;
     if (!i_rst_n || close_now) begin
       threshold_moved_r <= 1'b0;
-    end else if (i_threshold != threshold_seen_r) begin
+    end else if (i_threshold != threshold_seen_r && !reset_last_r) begin
       threshold_moved_r <= 1'b1;
     end
   end

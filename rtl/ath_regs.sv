@@ -618,9 +618,9 @@ module ath_regs
       hit_threshold_r
   ) && !o_cmd_valid && !o_hit_flush);
 
-  // CTX_CFG.PORT of a busy context: the write is refused and nothing in CTX_CFG moves. The
-  // previous values are kept by hand, because $past misbehaves here in Verilator. The first
-  // cycle after reset is skipped, because the reset clears PORT without a write.
+  // CTX_CFG.PORT of a busy context: the write is refused and nothing in CTX_CFG moves. We keep
+  // the previous values by hand, because Verilator's $past of an array element misbehaves. The
+  // first cycle after reset is skipped, because the reset clears PORT without a write.
   for (genvar c = 0; c < N_CTX; c++) begin : g_port_checks
     logic port_write;
     logic port_idle;
