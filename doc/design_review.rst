@@ -192,9 +192,10 @@ testbench (``make test``) or unit tests (``make test-<unit>``).
        (about 230 ps), and the context unit ran out of hold buffers in clock tree
        synthesis.
      - Medium
-     - The minimum input delay is a tenth of the period, the delay of a driving
-       flip-flop behind a clock tree like the unit's own, and ``make pnr-sta`` times
-       the paths between units with the real trees.
+     - Each port's minimum delay counts from the clock pin of a flip-flop in the unit
+       that the port reaches (inputs change 25 ps after it, outputs hold 20 ps), so it
+       follows the unit's own clock tree, and ``make pnr-sta`` times the paths between
+       units with the real trees.
      - ``make pnr``, ``make pnr-sta`` (outside CI)
    * - 21
      - Context 1 is DISABLED with minimum 1,024 while context 0 streams and holds 1,100
@@ -484,7 +485,9 @@ are the top-level tests run on that build (``make top16-test-NAME``) and the uni
        ``fp16_bypass_skid``, ``reset_mid``, ``fp16_abort_pass2_held`` and
        ``fp16_save_pass2_held``. ``make pnr PAYLOAD_FP16=1`` laid out the FP16 store,
        input unit, dispatch and register file, each passing at WC and BC, and
-       ``make pnr-sta PAYLOAD_FP16=1`` times the FP16 block clean (outside CI)
+       ``make pnr-sta PAYLOAD_FP16=1`` finds no setup or hold violation between units.
+       It fails hold at the outputs that the top's reset flip-flop gates, as the FP32
+       build does (outside CI)
    * - F5
      - e = -6, base x 6144, and a box from x = 100.03, whose low x cell is 257. A ray at
        x = 100.031 rounds to 100.0 in binary16 and gets cell 256, so it misses the box

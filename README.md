@@ -229,8 +229,10 @@ The block is about 154,000 cells after synthesis, well past what the flow takes 
 `make pnr` lays out each of the thirteen units on its own with the stock OpenROAD flow
 on ASAP7, from one configuration (`syn/config.mk`) and the block's SDC
 (`syn/constraint.sdc`). Every unit port gets the block's port budgets, which the
-specification gives under "Port timing", except for the few named below. Each unit is routed and timed at the WC and BC
-corners with its own clock tree. `make pnr-sta` then times the assembled block from the
+specification gives under "Port timing", with two exceptions: a unit's reset input may
+change right after the clock at its flip-flops, because the top's reset flip-flop drives it
+without a clock tree, and ath_ingest's store write outputs hold for 200 ps (see below).
+Each unit is routed and timed at the WC and BC corners with its own clock tree. `make pnr-sta` then times the assembled block from the
 routed units, and `make pnr-report` reads the flow's reports into the table below.
 
 The store, the run memory and the hit store have a fixed core with their macros in two
