@@ -668,7 +668,9 @@ task automatic fp16_test_restore_fp32_records();
     payload_t ray;
     ray = make_ray($urandom % N_CTX);
     for (int k = 0; k < N_LANES; k++) begin
-      case ($urandom % 4)
+      int pick;
+      pick = $urandom % 4;
+      case (pick)
         0: ray.data[32*k+:32] = corners[$urandom%corners.size()];
         1: ray.data[32*k+:32] = {1'($urandom), 8'($urandom_range(100, 145)), 23'($urandom)};
         default: ;

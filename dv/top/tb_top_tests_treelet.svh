@@ -109,13 +109,15 @@ endtask
 // Random table, with every owner idle
 task automatic random_tree_table(input int owners);
   for (int i = 0; i < N_TREELETS; i++) begin
-    int owner, axis;
+    int owner, axis, pick;
     int low[3], high[3];
     do owner = $urandom % N_CTX; while (!owners[owner]);
     for (axis = 0; axis < 3; axis++) begin
       int centre, half;
       centre = $urandom_range(0, 1023);
-      case ($urandom % 4)
+      // Draw before the case, because Verilator evaluates a $urandom selector once per item
+      pick = $urandom % 4;
+      case (pick)
         0: half = 0;
         1: half = $urandom_range(1, 8);
         2: half = $urandom_range(8, 64);
@@ -125,7 +127,8 @@ task automatic random_tree_table(input int owners);
       high[axis] = centre + half > 1023 ? 1023 : centre + half;
     end
     axis = $urandom % 3;
-    case ($urandom % 16)
+    pick = $urandom % 16;
+    case (pick)
       0: if (high[axis] < 1023) low[axis] = random_between(high[axis] + 1, 1023);
       1: low[axis] = 0;
       2: high[axis] = 1023;
@@ -1433,7 +1436,9 @@ class treelet_functions;
   endfunction
 
   static function logic [31:0] special_float();
-    case ($urandom % 8)
+    int pick;
+    pick = $urandom % 8;
+    case (pick)
       0: return FLOAT_ZERO;
       1: return FLOAT_NEG_ZERO;
       2: return FLOAT_INF;
@@ -1448,10 +1453,11 @@ class treelet_functions;
   // Ray on an exact box face or one cell out
   static function payload_t ray_on_face(input int c);
     payload_t ray;
-    int axis, boundary;
+    int axis, boundary, pick;
     ray = ray_near_box(c, 0);
     axis = $urandom % 3;
-    case ($urandom % 4)
+    pick = $urandom % 4;
+    case (pick)
       0: boundary = 0;
       1: boundary = -1;
       2: boundary = 1023;

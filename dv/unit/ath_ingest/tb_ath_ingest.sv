@@ -343,8 +343,11 @@ module tb_ath_ingest
     logic [23:0] significand;
     logic [23:0] below;
     logic [23:0] pattern;
+    int corner;
+    int tie;
     sign = 1'($urandom);
-    unique case ($urandom_range(9))
+    corner = $urandom_range(9);
+    unique case (corner)
       0: return {sign, 31'h477FF000};  // 65,520
       1: return {sign, 31'h477FEFFF};
       2: return {sign, 31'h477FE000};  // 65,504
@@ -357,7 +360,8 @@ module tb_ath_ingest
         cut = (exponent >= 113) ? 13 : 13 + 113 - exponent;
         significand = {1'b1, 23'($urandom)};
         below = (24'(1) << cut) - 1;
-        unique case ($urandom_range(4))
+        tie = $urandom_range(4);
+        unique case (tie)
           0: pattern = 24'(1) << (cut - 1);
           1: pattern = (24'(1) << (cut - 1)) - 1;
           2: pattern = (24'(1) << (cut - 1)) + 1;
@@ -372,14 +376,14 @@ module tb_ath_ingest
 
   function automatic logic [FLOAT_W-1:0] random_float(int unsigned special);
     logic sign;
+    int kind;
     if (PAYLOAD_FP16 && $urandom_range(99) < corner_pct) begin
       return corner_float();
     end
     sign = 1'($urandom);
     if ($urandom_range(99) < special) begin
-      unique case ($urandom_range(
-          5
-      ))
+      kind = $urandom_range(5);
+      unique case (kind)
         0: return {sign, 31'd0};
         1: return {sign, 8'hFF, 23'd0};
         2: return {sign, 8'hFF, 23'($urandom_range(1, 23'h7F_FFFF))};

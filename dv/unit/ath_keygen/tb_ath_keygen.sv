@@ -955,9 +955,9 @@ module tb_ath_keygen;
   endfunction
 
   function automatic int random_base();
-    case ($urandom_range(
-        3
-    ))
+    int pick;
+    pick = $urandom_range(3);
+    case (pick)
       0: return $urandom_range(2047) - 1024;
       1: return BASE_MIN;
       2: return BASE_MAX;

@@ -260,9 +260,9 @@ module tb_ath_rungen;
     // Random lengths, gaps and backpressure
     for (int i = 0; i < 60; i++) begin
       int unsigned length;
-      case ($urandom_range(
-          3
-      ))
+      int band;
+      band = $urandom_range(3);
+      case (band)
         0: length = $urandom_range(40, 1);
         1: length = $urandom_range(BATCH_MAX, 1);
         2: length = 16 * $urandom_range(8, 1) + $urandom_range(2) - 1;

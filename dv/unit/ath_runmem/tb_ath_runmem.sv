@@ -632,9 +632,9 @@ module tb_ath_runmem;
     for (int i = 0; i < n_batches; i++) begin
       int n;
       int kind;
-      case ($urandom_range(
-          0, 3
-      ))
+      int band;
+      band = $urandom_range(0, 3);
+      case (band)
         0: n = edge_sizes[$urandom_range(0, 9)];
         1: n = $urandom_range(1, 64);
         2: n = $urandom_range(900, BATCH_MAX);
