@@ -540,8 +540,9 @@ run on these netlists.
   deletes its own at reset, but its copy of the context states has the same gap: a CMD
   decoded at the edge of a one-edge reset would outlive the reset in that copy. No test
   sends a CMD at that edge.
-- Verilator draws `$urandom % N` in a `case` selector once per item, so the existing
-  random draws written that way (for example `random_tree_table` of the treelet tests) are
-  not uniform. A four-way case of that form took its items 25%, 18%, 14% and 42% of the
-  time in Verilator 5.052. `reset_one_edge` draws into a variable first. The others were
-  left as they are, because changing them moves the seed 1 figures of those tests.
+- Verilator 5.052 can evaluate a `case` selector that calls `$urandom` once per item (a
+  four-way `case ($urandom % 4)` took its items 25%, 18%, 14% and 42% of the time), so
+  every testbench draws into a variable before the case. Nothing in CI stops the pattern
+  from coming back. With uniform draws `treelet_random` makes fewer large boxes and on
+  seed 1 no longer reaches overlapping entries by itself. `treelet_corners`, which the
+  test plan names for them, and four other treelet tests still reach them.
