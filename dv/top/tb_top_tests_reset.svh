@@ -6,6 +6,197 @@ localparam int ONE_EDGE_ROUNDS = 6;
 // TREE_LO of entry 8 + i written in this round, with the idle context as owner
 bit idle_entry[8];
 
+// Registers with a reset value, as the register tables give them. ID and CONFIG are
+// constants, CTRL and CMD store nothing and 0x260 is a reserved word, so they are left out.
+// A written register gets a value other than its reset value before every reset.
+typedef struct {
+  string name;
+  logic [APB_ADDR_W-1:0] addr;
+  logic [31:0] value;
+  bit written;
+} register_reset_t;
+
+register_reset_t reset_values[$];
+
+// Value of each register just before a reset, where the models or the observation points
+// know it, and how many resets found each register away from its reset value
+logic [31:0] value_before[int];
+int resets_away[int];
+int readbacks, readbacks_away;
+
+function automatic void add_reset_value(input string name, input int addr, input logic [31:0] value,
+                                        input bit written);
+  register_reset_t entry;
+  entry.name = name;
+  entry.addr = APB_ADDR_W'(addr);
+  entry.value = value;
+  entry.written = written;
+  reset_values.push_back(entry);
+endfunction
+
+function automatic void build_reset_values();
+  string ctx_names[8] = '{"CTX_CFG", "CTX_EXP", "CTX_BASE_X", "CTX_BASE_Y", "CTX_BASE_Z",
+                          "CTX_QUOTA", "CTX_OCC", "CTX_KEY"};
+  logic [31:0] ctx_values[8] = '{0, 0, 0, 0, 0, 32'h0800_0000, 0, 32'h30};
+  bit ctx_written[8] = '{0, 1, 1, 1, 1, 1, 0, 1};
+  string counter_names[27] = '{
+      "CNT_RAYS_IN", "CNT_RAYS_OUT", "CNT_PACKETS", "CNT_FULL_PACKETS", "CNT_RAYS_DROPPED",
+      "CNT_NAN_RAYS", "CNT_CLOSE_FILL", "CNT_CLOSE_MARKER", "CNT_CLOSE_TIMEOUT",
+      "CNT_CLOSE_PRESSURE", "CNT_CLOSE_STANDING", "CNT_IN_STALL", "CNT_OUT_STALL",
+      "CNT_RAYS_SAVED", "CNT_RAYS_RESTORED", "CNT_HITS_IN", "CNT_HITS_OUT", "CNT_HIT_PACKETS",
+      "CNT_HITS_DROPPED", "CNT_HIT_CLOSE_FILL", "CNT_HIT_CLOSE_FLUSH", "CNT_HIT_CLOSE_STANDING",
+      "CNT_HIT_CLOSE_BINS", "CNT_HIT_CLOSE_TIMEOUT", "CNT_HIT_OUT_STALL", "CNT_RAYS_IN1",
+      "CNT_IN1_STALL"};
+  int counter_addr[27] = '{
+      'h200, 'h204, 'h208, 'h20C, 'h210, 'h214, 'h218, 'h21C, 'h220, 'h224, 'h228, 'h22C, 'h230,
+      'h234, 'h238, 'h240, 'h244, 'h248, 'h24C, 'h250, 'h254, 'h258, 'h25C, 'h264, 'h268, 'h26C,
+      'h270};
+  reset_values.delete();
+  add_reset_value("THRESHOLD", 'h008, 1024, 1);
+  add_reset_value("TIMEOUT", 'h00C, 0, 1);
+  add_reset_value("WATERMARK", 'h010, 64, 1);
+  add_reset_value("PREFIX", 'h014, 0, 1);
+  add_reset_value("HIT_THRESHOLD", 'h018, 128, 1);
+  add_reset_value("HIT_TIMEOUT", 'h01C, 0, 1);
+  add_reset_value("SAVE_ADDR", 'h024, 0, 1);
+  add_reset_value("RESTORE_ADDR", 'h028, 0, 1);
+  add_reset_value("RESTORE_COUNT", 'h02C, 0, 1);
+  add_reset_value("SAVE_RECORDS", 'h030, 0, 0);
+  add_reset_value("RESTORE_RECORDS", 'h034, 0, 0);
+  add_reset_value("STATUS", 'h040, 0, 0);
+  add_reset_value("IRQ_STATUS", 'h044, 0, 0);
+  add_reset_value("IRQ_ENABLE", 'h048, 0, 1);
+  add_reset_value("FREE_COUNT", 'h04C, 2048, 0);
+  add_reset_value("HIT_STATUS", 'h050, 224 << 8, 0);
+  add_reset_value("HIT_HELD", 'h054, 0, 0);
+  for (int c = 0; c < N_CTX; c++)
+    for (int r = 0; r < 8; r++)
+      add_reset_value($sformatf("%s[%0d]", ctx_names[r], c), 'h100 + 'h20 * c + 4 * r, ctx_values[r],
+                      ctx_written[r]);
+  foreach (counter_names[i]) add_reset_value(counter_names[i], counter_addr[i], 0, 0);
+  for (int i = 0; i < N_TREELETS; i++) begin
+    add_reset_value($sformatf("TREE_LO[%0d]", i), 'h300 + 8 * i, 32'h3FFF_FFFF, 1);
+    add_reset_value($sformatf("TREE_HI[%0d]", i), 'h304 + 8 * i, 0, 1);
+  end
+endfunction
+
+// Register values from the models, taken before the reset edge. A counter only grows until the
+// reset, so its count then is a lower bound of its count at the edge. Of IRQ_STATUS the model
+// knows CMD_ERROR, and of SAVE_RECORDS only the value between saves.
+function automatic void models_before_reset();
+  value_before.delete();
+  foreach (reset_values[i]) begin
+    logic [APB_ADDR_W-1:0] a;
+    int c;
+    a = reset_values[i].addr;
+    c = (int'(a) - int'(REG_CTX_BASE)) / REG_CTX_STRIDE;
+    if (u_scoreboard.ray_counter(a)) value_before[a] = 32'(u_scoreboard.counter_count(a));
+    else if (a == REG_HIT_THRESHOLD) value_before[a] = 32'(u_hit_scoreboard.threshold_value);
+    else if (a == REG_HIT_TIMEOUT) value_before[a] = 32'(u_hit_scoreboard.timeout_value);
+    else if (a == REG_CNT_HITS_IN) value_before[a] = 32'(u_hit_scoreboard.count_in);
+    else if (a == REG_CNT_HITS_OUT) value_before[a] = 32'(u_hit_scoreboard.count_out);
+    else if (a == REG_CNT_HIT_PACKETS) value_before[a] = 32'(u_hit_scoreboard.count_packets);
+    else if (a == REG_CNT_HITS_DROPPED) value_before[a] = 32'(u_hit_scoreboard.count_dropped);
+    else if (a == REG_CNT_HIT_OUT_STALL) value_before[a] = 32'(u_hit_scoreboard.count_out_stall);
+    else if (a == REG_CNT_HIT_CLOSE_FILL)
+      value_before[a] = 32'(u_hit_scoreboard.count_close[HIT_CLOSE_FILL]);
+    else if (a == REG_CNT_HIT_CLOSE_FLUSH)
+      value_before[a] = 32'(u_hit_scoreboard.count_close[HIT_CLOSE_FLUSH]);
+    else if (a == REG_CNT_HIT_CLOSE_STANDING)
+      value_before[a] = 32'(u_hit_scoreboard.count_close[HIT_CLOSE_STANDING]);
+    else if (a == REG_CNT_HIT_CLOSE_BINS)
+      value_before[a] = 32'(u_hit_scoreboard.count_close[HIT_CLOSE_BINS]);
+    else if (a == REG_CNT_HIT_CLOSE_TIMEOUT)
+      value_before[a] = 32'(u_hit_scoreboard.count_close[HIT_CLOSE_TIMEOUT]);
+    else if (a == REG_SAVE_RECORDS) begin
+      if (u_scoreboard.save_records_known) value_before[a] = 32'(u_scoreboard.save_records_value);
+    end else if (a == REG_RESTORE_RECORDS)
+      value_before[a] = 32'(u_scoreboard.restore_records_known ?
+                            u_scoreboard.restore_records_value : u_scoreboard.restore_taken);
+    else if (a == REG_IRQ_STATUS) value_before[a] = 32'(u_scoreboard.cmd_error) << IRQ_CMD_ERROR;
+    else if (a inside {REG_THRESHOLD, REG_TIMEOUT, REG_WATERMARK, REG_PREFIX, REG_SAVE_ADDR,
+                       REG_RESTORE_ADDR, REG_RESTORE_COUNT, REG_IRQ_ENABLE} ||
+             u_scoreboard.tree_register(a))
+      value_before[a] = u_scoreboard.stored(a);
+    else if (c >= 0 && c < N_CTX && a[4:0] != 5'h18 && a >= REG_CTX_BASE)
+      value_before[a] = u_scoreboard.stored(a);
+  end
+endfunction
+
+// Registers that follow the state of the block, from the observation points in the cycle
+// after the reset edge, which the reset clears at its end
+function automatic void points_before_reset();
+  logic [31:0] status, held;
+  status = 0;
+  held = 0;
+  for (int c = 0; c < N_CTX; c++) begin
+    status[2*c+:2] = 2'(u_dut.ctx_state[c]);
+    held[8*c+:8] = u_dut.hits_held[c];
+    value_before[ctx_reg(c, REG_CTX_OCC)] = 32'(u_dut.occupancy[c]);
+  end
+  value_before[REG_STATUS] = status;
+  value_before[REG_HIT_HELD] = held;
+  value_before[REG_FREE_COUNT] = 32'(u_dut.free_count);
+  value_before[REG_HIT_STATUS] = {16'd0, 8'(u_dut.hit_free_entries), 8'(u_dut.hit_open_count)};
+endfunction
+
+// Every register with a reset value, read against it. The ray and the hit of the probe add one
+// drop each and set RAY_DROPPED.
+task automatic reset_readback(input string name, input longint reset_edge);
+  int away;
+  string unchanged;
+  away = 0;
+  unchanged = "";
+  foreach (reset_values[i]) begin
+    logic [APB_ADDR_W-1:0] a;
+    logic [31:0] expected, value;
+    bit known;
+    a = reset_values[i].addr;
+    expected = reset_values[i].value;
+    if (a == 'h044) expected = 32'h0000_1000;
+    if (a == 'h210 || a == 'h24C) expected = 1;
+    reg_read(a, value);
+    known = value_before.exists(a);
+    if (value !== expected)
+      $fatal(1, "%s: %s (0x%03h) reads 0x%08h after the reset at edge %0d, expected its reset value 0x%08h (0x%08h before the reset)",
+             name, reset_values[i].name, a, value, reset_edge, expected,
+             known ? value_before[a] : 32'hx);
+
+    // A readback can fail only where the register held another value before the reset
+    if (known && value_before[a] != reset_values[i].value) begin
+      away++;
+      resets_away[a] = resets_away.exists(a) ? resets_away[a] + 1 : 1;
+    end else if (reset_values[i].written) begin
+      $fatal(1, "testbench: %s held its reset value 0x%08h before the reset at edge %0d, so its readback could not fail",
+             reset_values[i].name, reset_values[i].value, reset_edge);
+    end else begin
+      unchanged = {unchanged, " ", reset_values[i].name};
+    end
+  end
+  readbacks += reset_values.size();
+  readbacks_away += away;
+  $display("%s: %0d registers read back at their reset values after the reset at edge %0d, %0d of them held another value before it, and these held the reset value or one the models do not know:%s",
+           name, reset_values.size(), reset_edge, away, unchanged);
+
+  // IRQ_ENABLE is 0 again, so o_irq stays low with RAY_DROPPED set
+  if (irq !== 1'b0)
+    $fatal(1, "%s: o_irq is high after the reset at edge %0d with IRQ_ENABLE read as 0", name,
+           reset_edge);
+endtask
+
+// Every register must have been found away from its reset value by at least one reset
+task automatic check_readbacks_armed(input string name);
+  string never;
+  never = "";
+  foreach (reset_values[i])
+    if (!resets_away.exists(reset_values[i].addr)) never = {never, " ", reset_values[i].name};
+  $display("%s: %0d readbacks after resets, %0d of a register that held another value before the reset",
+           name, readbacks, readbacks_away);
+  if (never != "")
+    $fatal(1, "%s: no reset found these registers away from their reset values, so their readbacks checked nothing:%s",
+           name, never);
+endtask
+
 function automatic int random_in(input int mask);
   int c;
   do c = $urandom % N_CTX; while (!mask[c]);
@@ -14,23 +205,22 @@ endfunction
 
 // Reset sampled low at the next rising edge only, so the caller is just past a falling edge.
 // A ray on input 0, a hit and an APB read of probe_addr are offered in the first cycle after
-// it, and the context registers, STATUS, the counts and the counters must be back at their
-// reset values.
+// it, and then every register must read its reset value.
 task automatic one_edge_reset(input string name, input logic [APB_ADDR_W-1:0] probe_addr,
                               input logic [31:0] probe_value);
-  longint reset_edge, first_access;
+  longint reset_edge;
   logic [31:0] value;
   payload_t ray;
   hit_rec_t hit;
+  bit bus_held;
 
   #(RESET_SKEW);
   u_apb.allow_drop = 1;
+  models_before_reset();
   rst_n = 1'b0;
   reset_edge = cycle + 1;
+  bus_held = psel === 1'b1;
   $display("%s: i_rst_n low at edge %0d only", name, reset_edge);
-
-  // An access that holds the bus in this cycle delays the probe read by one cycle
-  first_access = reset_edge + (psel === 1'b1 ? 2 : 1);
 
   u_source.clear();
   u_source1.clear();
@@ -47,6 +237,7 @@ task automatic one_edge_reset(input string name, input logic [APB_ADDR_W-1:0] pr
   join_none
   @(posedge clk);
   #(RESET_SKEW);
+  points_before_reset();
   rst_n = 1'b1;
   u_source.wait_idle(10);
   u_hit_source.wait_idle(10);
@@ -62,31 +253,38 @@ task automatic one_edge_reset(input string name, input logic [APB_ADDR_W-1:0] pr
   if (u_hit_source.accepted[$] !== hit || u_hit_source.accept_cycle[$] != reset_edge + 3)
     $fatal(1, "%s: the hit offered after the reset at edge %0d was accepted at edge %0d, expected %0d",
            name, reset_edge, u_hit_source.accept_cycle[$], reset_edge + 3);
-  if (u_apb.first_access_cycle != first_access || u_apb.last_access_cycle != reset_edge + 3 ||
-      value !== probe_value)
-    $fatal(1, "%s: the read of 0x%03h after the reset at edge %0d ran from cycle %0d to %0d and gave 0x%08h, expected %0d to %0d and 0x%08h",
-           name, probe_addr, reset_edge, u_apb.first_access_cycle, u_apb.last_access_cycle, value,
-           first_access, reset_edge + 3, probe_value);
 
-  // Reset values, with only the two probes counted
-  u_apb.read_check(REG_STATUS, 0, 32'h3FF);
-  u_apb.read_check(REG_FREE_COUNT, N_SLOTS, 32'hFFF);
-  u_apb.read_check(REG_HIT_HELD, 0);
-  for (int c = 0; c < N_CTX; c++) begin
-    u_apb.read_check(ctx_reg(c, REG_CTX_CFG), 0);
-    u_apb.read_check(ctx_reg(c, REG_CTX_KEY), KEY_WORD_RESET);
-    u_apb.read_check(ctx_reg(c, REG_CTX_OCC), 0);
-  end
-  u_apb.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED);
-  expect_count(name, REG_SAVE_RECORDS, "SAVE_RECORDS", 0);
-  expect_count(name, REG_RESTORE_RECORDS, "RESTORE_RECORDS", 0);
-  expect_count(name, REG_CNT_RAYS_IN, "CNT_RAYS_IN", 0);
-  expect_count(name, REG_CNT_RAYS_DROPPED, "CNT_RAYS_DROPPED", 1);
-  expect_count(name, REG_CNT_IN_STALL, "CNT_IN_STALL", 0);
-  expect_count(name, REG_CNT_IN1_STALL, "CNT_IN1_STALL", 0);
-  expect_count(name, REG_CNT_HITS_DROPPED, "CNT_HITS_DROPPED", 1);
+  // Stimulus, not the block: the read's access phase starts in the first cycle after the
+  // reset, or in the second when an access still held the bus at the reset edge
+  if (u_apb.first_access_cycle != reset_edge + (bus_held ? 2 : 1))
+    $fatal(1, "testbench: the read of 0x%03h after the reset at edge %0d started its access phase in cycle %0d, expected %0d",
+           probe_addr, reset_edge, u_apb.first_access_cycle, reset_edge + (bus_held ? 2 : 1));
+
+  // Either way the block decodes it in the second cycle and sets PREADY in the third
+  if (u_apb.last_access_cycle != reset_edge + 3 || value !== probe_value)
+    $fatal(1, "%s: the read of 0x%03h after the reset at edge %0d, access phase from cycle %0d, had PREADY in cycle %0d and gave 0x%08h, expected cycle %0d and 0x%08h",
+           name, probe_addr, reset_edge, u_apb.first_access_cycle, u_apb.last_access_cycle, value,
+           reset_edge + 3, probe_value);
+
+  reset_readback(name, reset_edge);
   reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_RAY_DROPPED);
   reset_tree_mirror();
+endtask
+
+// Grid and CTX_KEY of a context that is DISABLED and empty, none of them at its reset value
+task automatic one_edge_keys(input int c, input key_mode_e mode);
+  int exponent, span, bits;
+  logic [31:0] key_word;
+  exponent = $urandom_range(1, 4);
+  span = 2000 >> exponent;
+  do bits = $urandom_range(DIR_BITS_MIN, DIR_BITS_MAX); while (mode == KEY_ORIGIN && bits == 3);
+  reg_write(ctx_reg(c, REG_CTX_EXP), 32'(exponent));
+  for (int axis = 0; axis < 3; axis++)
+    reg_write(ctx_reg(c, REG_CTX_BASE_X + APB_ADDR_W'(4 * axis)),
+              32'(-int'($urandom_range(1, span))) & 32'hFF_FFFF);
+  key_word = (32'(bits) << 4) | 32'(mode);
+  reg_write(ctx_reg(c, REG_CTX_KEY), key_word);
+  u_apb.read_check(ctx_reg(c, REG_CTX_KEY), key_word);
 endtask
 
 // Random key mode and grid, then PORT as in owner, then ENABLE. A treelet-mode context owns
@@ -96,7 +294,7 @@ task automatic one_edge_contexts(input int mask, output key_mode_e mode[N_CTX]);
     mode[c] = KEY_ORIGIN;
     if (!mask[c]) continue;
     mode[c] = key_mode_e'($urandom % 3);
-    random_keys(c, mode[c]);
+    one_edge_keys(c, mode[c]);
     if (mode[c] == KEY_TREELET)
       for (int i = 2 * c; i < 2 * c + 2; i++) begin
         int low[3];
@@ -108,6 +306,13 @@ task automatic one_edge_contexts(input int mask, output key_mode_e mode[N_CTX]);
     enable(c);
   end
 endtask
+
+// HIT_THRESHOLD from 16 to 224, other than its reset value
+function automatic int random_hit_threshold();
+  int value;
+  do value = $urandom_range(16, 224); while (value == 128);
+  return value;
+endfunction
 
 // One register write of the kinds below, legal or refused as the rules for its target give.
 // Context idle stays DISABLED and empty, saved may have finished its save, and every other
@@ -126,6 +331,7 @@ task automatic one_edge_write(input int idle, input int saved, input key_mode_e 
     0, 1: begin
       addr = ctx_reg(idle, REG_CTX_KEY);
       data = (32'($urandom_range(DIR_BITS_MIN, DIR_BITS_MAX)) << 4) | 32'($urandom % 3);
+      if (data == KEY_WORD_RESET) data[1:0] = 2'(KEY_DIRECTION);
       if ($urandom % 5 == 0) begin
         data[1:0] = 2'd3;
         refused = 1;
@@ -133,17 +339,18 @@ task automatic one_edge_write(input int idle, input int saved, input key_mode_e 
     end
     2, 3: begin
       addr = ctx_reg(idle, REG_CTX_CFG);
-      data = 32'($urandom % 4);
+      data = 32'($urandom_range(1, 3));
     end
     4: begin
       entry = $urandom % 8;
       if (!idle_entry[entry] || $urandom % 2 == 0) begin
         addr = tree_reg(8 + entry, REG_TREE_LO);
-        data = treelet_low_word(idle, $urandom % 1024, $urandom % 1024, $urandom % 1024);
+        data = treelet_low_word(idle, $urandom % 1023, $urandom % 1024, $urandom % 1024);
         idle_entry[entry] = 1;
       end else begin
         addr = tree_reg(8 + entry, REG_TREE_HI);
-        data = treelet_high_word($urandom % 2, $urandom % 1024, $urandom % 1024, $urandom % 1024);
+        data = treelet_high_word($urandom % 2, $urandom_range(1, 1023), $urandom % 1024,
+                                 $urandom % 1024);
       end
     end
     5: begin
@@ -152,8 +359,8 @@ task automatic one_edge_write(input int idle, input int saved, input key_mode_e 
       c = $urandom % N_CTX;
       if (c == saved && mode[c] == KEY_TREELET) c = idle;
       addr = ctx_reg(c, REG_CTX_EXP + 4 * APB_ADDR_W'($urandom % 4));
-      if (addr[4:0] == 5'h04) data = 32'($urandom_range(0, 4));
-      else data = 32'(-int'($urandom_range(0, 500))) & 32'hFF_FFFF;
+      if (addr[4:0] == 5'h04) data = 32'($urandom_range(1, 4));
+      else data = 32'(-int'($urandom_range(1, 500))) & 32'hFF_FFFF;
       refused = others[c] && mode[c] == KEY_TREELET;
     end
     6: begin
@@ -202,14 +409,33 @@ task automatic one_edge_round(input string name, input int round, input int offs
   do begin
     for (int c = 0; c < N_CTX; c++) owner[c] = $urandom % 2;
   end while ((owned_by(0) & active) == 0 || (owned_by(1) & active) == 0);
+
+  // Every register that the reset must clear gets another value first. Entries 0 to 7 go to
+  // their contexts and 8 to 15 to the idle context, all disabled, and the treelet-mode
+  // contexts then enable their own.
+  for (int i = 0; i < N_TREELETS; i++) begin
+    reg_write(tree_reg(i, REG_TREE_LO),
+              treelet_low_word(i < 8 ? i / 2 : idle, $urandom % 1023, $urandom % 1024,
+                               $urandom % 1024));
+    reg_write(tree_reg(i, REG_TREE_HI),
+              treelet_high_word(0, $urandom_range(1, 1023), $urandom % 1024, $urandom % 1024));
+  end
+  for (int c = 0; c < N_CTX; c++)
+    reg_write(ctx_reg(c, REG_CTX_QUOTA), quota($urandom_range(0, 32), $urandom_range(1024, 2047)));
+  one_edge_keys(idle, key_mode_e'($urandom % 3));
+  reg_write(ctx_reg(idle, REG_CTX_CFG), 32'($urandom_range(1, 3)));
+  reg_write(REG_WATERMARK, $urandom_range(16, 63) + ($urandom % 2) * 64);
+  reg_write(REG_IRQ_ENABLE, (32'(1) << IRQ_RAY_DROPPED) | (32'($urandom) & 32'h1_FFFF));
   one_edge_contexts(active, mode);
   foreach (idle_entry[i]) idle_entry[i] = 0;
 
-  // Small batches and timeouts, so that packets and save bursts are under way at the reset
+  // Small batches and timeouts, so that packets and save bursts are under way at the reset.
+  // A hit timeout far beyond the round stands for the timeout off, whose value 0 is the reset
+  // value.
   reg_write(REG_THRESHOLD, $urandom_range(64, 256));
   reg_write(REG_TIMEOUT, $urandom_range(64, 400));
-  reg_write(REG_PREFIX, $urandom_range(0, 6));
-  hit_setup($urandom_range(16, 224), $urandom % 2 ? 0 : $urandom_range(50, 500));
+  reg_write(REG_PREFIX, $urandom_range(1, 6));
+  hit_setup(random_hit_threshold(), $urandom % 2 ? 60_000 : $urandom_range(50, 500));
 
   // Rays, hits and both engines
   beats = u_sink.beats;
@@ -230,6 +456,7 @@ task automatic one_edge_round(input string name, input int round, input int offs
   memory_setup(20, 60, 80, 10);
   expect_command(name, "SAVE", OP_SAVE, saved, save_area, 0, 0);
   expect_command(name, "RESTORE", OP_RESTORE, target, restore_area, 400, 0);
+  expect_command(name, "SAVE of the idle context", OP_SAVE, idle, save_area, 0, 1);
   repeat ($urandom_range(200, 700)) @(posedge clk);
 
   // Register writes in traffic
@@ -257,8 +484,124 @@ task automatic one_edge_round(input string name, input int round, input int offs
   else one_edge_reset(name, ctx_reg(idle, REG_CTX_CFG), 0);
 endtask
 
-// One-edge resets: the directed case of a CTX_KEY and a PORT write on an idle block, then
-// resets in traffic, then traffic checked to its end with a save and a restore
+// Directed case: every register away from its reset value, contexts 0 to 2 holding rays and
+// hits in their open batches, and a CTX_KEY and a PORT write to the idle context 3 just
+// before the reset. The traffic before that makes every counter non-zero, because the
+// rounds in traffic reach some causes only now and then.
+task automatic one_edge_directed(input string name);
+  payload_t ray, rays[$];
+  bit error;
+
+  // Grids, keys, quotas and treelet entries, context 1 in treelet mode on input 1
+  for (int i = 0; i < N_TREELETS; i++) begin
+    reg_write(tree_reg(i, REG_TREE_LO),
+              treelet_low_word(i % N_CTX, $urandom % 600, $urandom % 600, $urandom % 600));
+    reg_write(tree_reg(i, REG_TREE_HI),
+              treelet_high_word(i % N_CTX == 1, $urandom_range(600, 1023),
+                                $urandom_range(600, 1023), $urandom_range(600, 1023)));
+  end
+  one_edge_keys(0, KEY_DIRECTION);
+  one_edge_keys(1, KEY_TREELET);
+  one_edge_keys(2, KEY_ORIGIN);
+  one_edge_keys(3, KEY_ORIGIN);
+  for (int c = 0; c < N_CTX; c++) reg_write(ctx_reg(c, REG_CTX_QUOTA), quota(8 * (c + 1), 2000 + c));
+  set_ctx_port(1, 1);
+  for (int c = 0; c < 3; c++) enable(c);
+  u_scoreboard.bound_check = 0;
+  u_sink.set_random(70);
+  u_hit_sink.set_random(60);
+
+  // Batches closed by FILL and by TIMEOUT
+  reg_write(REG_THRESHOLD, 64);
+  for (int i = 0; i < 64; i++) u_source.push(make_ray(2));
+  drain(20_000);
+  reg_write(REG_THRESHOLD, 1024);
+  reg_write(REG_TIMEOUT, 100);
+  for (int i = 0; i < 4; i++) u_source.push(make_ray(2));
+  drain(20_000);
+  reg_write(REG_TIMEOUT, 0);
+
+  // A full packet, closed by a flush
+  for (int i = 0; i < 20; i++) begin
+    ray = make_ray(2);
+    for (int axis = 0; axis < 3; axis++) ray.data[32*(LANE_DIR_X+axis)+31] = 1'b0;
+    u_source.push(ray);
+  end
+  flush_and_drain(20_000);
+
+  // Store pressure, as every free count is at or below WATERMARK 2048
+  reg_write(REG_WATERMARK, 2048);
+  for (int i = 0; i < 4; i++) u_source.push(make_ray(2));
+  drain(20_000);
+  reg_write(REG_WATERMARK, 100);
+
+  // Hit hand-overs by FILL, by BINS with 33 keys, by FLUSH and by TIMEOUT
+  hit_setup(16);
+  u_hit_source.send_random(16, 4'b0111);
+  hit_drain(20_000);
+  hit_setup(224);
+  for (int i = 0; i < 33; i++)
+    u_hit_source.push(u_hit_source.make_hit(i % 3, SHADER_W'(i)));
+  hit_flush_and_drain(20_000);
+  hit_setup(200, 30);
+  u_hit_source.send_random(3, 4'b0111);
+  hit_drain(20_000);
+
+  // A save of context 0 with hits of it in the open batch, which go by STANDING
+  hit_setup(200);
+  for (int i = 0; i < 5; i++) u_hit_source.push(u_hit_source.make_hit(0, SHADER_W'(i)));
+  u_hit_source.wait_idle(2_000);
+  send_context_rays(0, 10, rays);
+  memory_setup(20, 40, 80, 10);
+  expect_command(name, "SAVE of context 0", OP_SAVE, 0, 32'h0030_0000, 0, 0);
+  wait_save_end(0, 20_000, error);
+  if (error) $fatal(1, "%s: SAVE_ERROR in the directed case", name);
+  expect_count(name, REG_SAVE_RECORDS, "SAVE_RECORDS", 10);
+  enable(0);
+
+  // A restore into context 2
+  fill_area(32'h0031_0000, 8, rays);
+  expect_command(name, "RESTORE into context 2", OP_RESTORE, 2, 32'h0031_0000, 8, 0);
+  wait_restore_end(20_000, error);
+  if (error) $fatal(1, "%s: RESTORE_ERROR in the directed case", name);
+  expect_count(name, REG_RESTORE_RECORDS, "RESTORE_RECORDS", 8);
+  flush_and_drain(20_000);
+
+  // The rest of the registers
+  reg_write(REG_THRESHOLD, 1000);
+  reg_write(REG_TIMEOUT, 60_000);
+  reg_write(REG_PREFIX, 5);
+  hit_setup(200, 60_000);
+  reg_write(REG_IRQ_ENABLE, 32'h0001_FFFF);
+  reg_write(REG_RESTORE_ADDR, 32'h0050_0000);
+  reg_write(REG_RESTORE_COUNT, 77);
+  expect_command(name, "SAVE of the disabled context 3", OP_SAVE, 3, 32'h0040_0000, 0, 1);
+
+  // Rays and hits that stay inside, a NaN ray, and a ray and a hit of context 3 to drop
+  for (int i = 0; i < 40; i++) begin
+    u_source.push(make_ray(i % 2 == 0 ? 0 : 2));
+    u_source1.push(make_ray1(1));
+  end
+  ray = make_ray(2);
+  ray.data[32*LANE_TMAX+:32] = 32'h7FC0_0000;
+  u_source.push(ray);
+  u_source.push(make_ray(3));
+  u_hit_source.send_random(40, 4'b0111);
+  u_hit_source.push(u_hit_source.make_hit(3, SHADER_W'($urandom)));
+  u_source.wait_idle(2_000);
+  u_source1.wait_idle(2_000);
+  u_hit_source.wait_idle(2_000);
+  repeat (40) @(posedge clk);
+
+  reg_write(ctx_reg(3, REG_CTX_KEY), 32'h52);
+  reg_write(ctx_reg(3, REG_CTX_CFG), 32'h2);
+  repeat (9) @(posedge clk);
+  @(negedge clk);
+  one_edge_reset(name, ctx_reg(3, REG_CTX_KEY), KEY_WORD_RESET);
+endtask
+
+// One-edge resets: the directed case, then resets in traffic, then traffic checked to its end
+// with a save and a restore
 task automatic test_reset_one_edge();
   string name;
   int offsets[$];
@@ -270,22 +613,8 @@ task automatic test_reset_one_edge();
   name = "reset_one_edge";
   start_test(300_000);
   next_id1 = 16'h8000;
-
-  // Directed case
-  reg_write(ctx_reg(3, REG_CTX_KEY), 32'h52);
-  reg_write(ctx_reg(3, REG_CTX_CFG), 32'h2);
-  repeat (9) @(posedge clk);
-  @(negedge clk);
-  one_edge_reset(name, ctx_reg(3, REG_CTX_KEY), KEY_WORD_RESET);
-  u_apb.read_check(ctx_reg(3, REG_CTX_KEY), KEY_WORD_RESET);
-  u_apb.read_check(ctx_reg(3, REG_CTX_CFG), 0);
-  u_apb.read_check(ctx_reg(3, REG_CTX_QUOTA), 32'h0800_0000);
-  u_apb.read_check(REG_ID, ID_RELEASE);
-  u_apb.read_check(REG_THRESHOLD, 1024);
-  u_apb.read_check(REG_WATERMARK, 64);
-  u_apb.read_check(REG_HIT_THRESHOLD, HIT_THRESHOLD_RESET);
-  u_apb.read_check(REG_HIT_STATUS, 32'(HIT_HELD_MAX) << 8);
-  u_apb.read_check(tree_reg(0, REG_TREE_LO), TREE_LO_RESET);
+  build_reset_values();
+  one_edge_directed(name);
 
   // Every offset once, the rest drawn
   for (int i = 0; i < ONE_EDGE_ROUNDS; i++) offsets.push_back(i < 4 ? i : $urandom % 4);
@@ -297,6 +626,7 @@ task automatic test_reset_one_edge();
     offsets[j] = swap;
   end
   foreach (offsets[round]) one_edge_round(name, round, offsets[round]);
+  check_readbacks_armed(name);
 
   // Traffic after the last reset, checked to its end
   random_owners();
