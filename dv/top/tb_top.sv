@@ -351,6 +351,7 @@ module tb_top #(
   `include "tb_top_tests_dual.svh"
   `include "tb_top_tests_dual_directed.svh"
   `include "tb_top_tests_reset.svh"
+  `include "tb_top_tests_reset_command.svh"
 
   // A run under random output backpressure holds only unstalled batches to the drain bound
   initial if ($test$plusargs("pkt_ready_percent=")) u_scoreboard.bound_backpressured = 0;
@@ -414,6 +415,7 @@ module tb_top #(
       "batch_close_rules": fork test_batch_close_rules(); join
       "reset_edge": fork test_reset_edge(); join
       "reset_one_edge": fork test_reset_one_edge(); join
+      "reset_edge_command": fork test_reset_edge_command(); join
       "counter_clear_traffic": fork test_counter_clear_traffic(); join
       "irq_causes": fork test_irq_causes(); join
       "restore_burst_limit": fork test_restore_burst_limit(); join

@@ -16,7 +16,7 @@ TOP_TWO_INPUT_TESTS += dual_hit_port_change dual_port_writes dual_wrong_port dua
 
 TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1024 timeout_one \
 	flush_after_last abort_after_last abort_output_held abort_pass2_stalled quota_max pressure_stall reset_mid \
-	reset_one_edge \
+	reset_one_edge reset_edge_command \
 	throughput throughput_bypass throughput_timeout save_basic restore_basic save_slverr restore_decerr \
 	$(addprefix cells_,$(TOP_CASES)) \
 	save_error_first save_error_middle restore_error_beat abort_restore save_restore_target \
