@@ -110,11 +110,6 @@ module tb_hit_scoreboard
 
   typedef struct {
     longint cycle;
-    ctx_state_e state;
-  } change_t;
-
-  typedef struct {
-    longint cycle;
     int value;
   } setting_t;
 
@@ -134,10 +129,6 @@ module tb_hit_scoreboard
   int open_list[$];
   hit_batch batches[$];
   int id_map[int][$];
-  change_t history[N_CTX][$];
-  int copied[N_CTX];
-  setting_t port_history[N_CTX][$];
-  int ports_copied[N_CTX];
   setting_t thresholds[$];
   setting_t timeouts[$];
   longint flushes[$];
@@ -219,19 +210,6 @@ module tb_hit_scoreboard
     batches.delete();
     id_map.delete();
     flushes.delete();
-    for (int c = 0; c < N_CTX; c++) begin
-      change_t keep[$];
-      setting_t ports[$];
-      keep.delete();
-      foreach (history[c][i]) if (history[c][i].cycle > when) keep.push_back(history[c][i]);
-      history[c] = keep;
-
-      // A PORT write decoded at the reset edge is undone by the reset
-      ports.delete();
-      foreach (port_history[c][i])
-        if (port_history[c][i].cycle > when + 1) ports.push_back(port_history[c][i]);
-      port_history[c] = ports;
-    end
     threshold_value = HIT_THRESHOLD_RESET;
     timeout_value = HIT_TIMEOUT_RESET;
     thresholds.delete();
@@ -248,10 +226,6 @@ module tb_hit_scoreboard
   initial begin
     previous.active = 0;
     before_previous.active = 0;
-    for (int c = 0; c < N_CTX; c++) begin
-      copied[c] = 0;
-      ports_copied[c] = 0;
-    end
     model_reset(0);
     clear_measurements();
     seen_traffic = 0;
@@ -259,59 +233,13 @@ module tb_hit_scoreboard
     processed_cycle = 0;
   end
 
-  // Context states
+  // Context states and PORT come from the ray scoreboard, whose histories keep every change
+  // with its cycle across resets
 
-  // The ray scoreboard keeps the context states that the APB commands and the engine ends
-  // give, each with its cycle. We copy its changes as they appear, and keep our own copy
-  // because our model runs behind it and must not lose them at a reset.
-  function automatic void copy_state_changes();
-    for (int c = 0; c < N_CTX; c++) begin
-      int size;
-      size = tb_top.u_scoreboard.history[c].size();
-      if (size < copied[c]) copied[c] = 0;
-      while (copied[c] < size) begin
-        change_t change;
-        change.cycle = tb_top.u_scoreboard.history[c][copied[c]].cycle;
-        change.state = tb_top.u_scoreboard.history[c][copied[c]].state;
-        history[c].push_back(change);
-        copied[c]++;
-      end
-
-      // PORT changes likewise, for the TDEST of hits taken before a reset
-      size = tb_top.u_scoreboard.port_history[c].size();
-      if (size < ports_copied[c]) ports_copied[c] = 0;
-      while (ports_copied[c] < size) begin
-        setting_t change;
-        change.cycle = tb_top.u_scoreboard.port_history[c][ports_copied[c]].cycle;
-        change.value = int'(tb_top.u_scoreboard.port_history[c][ports_copied[c]].value);
-        port_history[c].push_back(change);
-        ports_copied[c]++;
-      end
-    end
-  endfunction
-
-  function automatic bit port_at(input int c, input longint when);
-    bit result;
-    result = 0;
-    foreach (port_history[c][i]) if (port_history[c][i].cycle <= when) result = port_history[c][i].value[0];
-    return result;
-  endfunction
-
-  function automatic ctx_state_e state_at(input int c, input longint when);
-    ctx_state_e result;
-    result = CTX_DISABLED;
-    foreach (history[c][i]) if (history[c][i].cycle <= when) result = history[c][i].state;
-    return result;
-  endfunction
-
-  // Every state the context may be in from one cycle to another, one bit per state
-  function automatic logic [3:0] states_between(input int c, input longint from, input longint to);
-    logic [3:0] states;
-    states = 0;
-    states[state_at(c, from)] = 1;
-    foreach (history[c][i])
-      if (history[c][i].cycle > from && history[c][i].cycle <= to) states[history[c][i].state] = 1;
-    return states;
+  function automatic string state_name(input int c, input longint when);
+    ctx_state_e state;
+    state = tb_top.u_scoreboard.state_at(c, when);
+    return state.name();
   endfunction
 
   function automatic bit admits(input logic [3:0] states);
@@ -322,7 +250,7 @@ module tb_hit_scoreboard
   function automatic bit taken_for_output(input int seq);
     logic [3:0] states;
     states = 0;
-    states[state_at(hits[seq].ctx, hits[seq].take_cycle)] = 1;
+    states[tb_top.u_scoreboard.state_at(hits[seq].ctx, hits[seq].take_cycle)] = 1;
     return admits(states);
   endfunction
 
@@ -375,7 +303,7 @@ module tb_hit_scoreboard
     hit.drain_drop = 0;
     hit.take_cycle = -1;
     states = 0;
-    states[state_at(hit.ctx, now.cycle)] = 1;
+    states[tb_top.u_scoreboard.state_at(hit.ctx, now.cycle)] = 1;
     hit.admission = admits(states) ? ADMIT : DROPPED;
 
     hits.push_back(hit);
@@ -450,7 +378,8 @@ module tb_hit_scoreboard
     // Standing: a hit of an aborting or saving context in the batch
     foreach (batch.order[i]) begin
       logic [3:0] states;
-      states = states_between(hits[batch.order[i]].ctx, t - STATE_WINDOW, t + STATE_WINDOW);
+      states = tb_top.u_scoreboard.states_between(hits[batch.order[i]].ctx, t - STATE_WINDOW,
+                                                  t + STATE_WINDOW);
       if (states[CTX_ABORTING] || states[CTX_SAVING]) begin
         possible[HIT_CLOSE_STANDING] = 1;
         if (!states[CTX_ACTIVE] && !states[CTX_DISABLED] &&
@@ -613,7 +542,7 @@ module tb_hit_scoreboard
           $fatal(1, "hit scoreboard: the drain takes ray ID 0x%04h of context %0d at cycle %0d, expected %s",
                  now.take_rec.user.ray_id, now.take_rec.user.ctx, now.cycle, hit_text(seq));
         hits[seq].take_cycle = now.cycle;
-        hits[seq].dest = port_at(hits[seq].ctx, now.cycle);
+        hits[seq].dest = tb_top.u_scoreboard.port_at(hits[seq].ctx, now.cycle);
         if (taken_for_output(seq)) begin
           decided++;
           if (decided > DRAIN_HOLD)
@@ -640,7 +569,7 @@ module tb_hit_scoreboard
     if (!hits[seq].drain_drop)
       $fatal(1, "hit scoreboard: %s, taken at cycle %0d with its context %s, never left (cycle %0d)",
              hit_text(seq), hits[seq].take_cycle,
-             state_at(hits[seq].ctx, hits[seq].take_cycle).name(), when);
+             state_name(hits[seq].ctx, hits[seq].take_cycle), when);
     batch.cursor++;
   endfunction
 
@@ -668,7 +597,7 @@ module tb_hit_scoreboard
     if (seq < 0 && dropped_seq >= 0)
       $fatal(1, "hit scoreboard: %s left at cycle %0d, but the drain took it at cycle %0d with its context %s",
              hit_text(dropped_seq), now.cycle, hits[dropped_seq].take_cycle,
-             state_at(hits[dropped_seq].ctx, hits[dropped_seq].take_cycle).name());
+             state_name(hits[dropped_seq].ctx, hits[dropped_seq].take_cycle));
     if (seq < 0)
       $fatal(1, "hit scoreboard: hit packet beat at cycle %0d (ray ID 0x%04h, context %0d, shader 0x%04h) matches no admitted hit inside",
              now.cycle, now.out_rec.user.ray_id, now.out_rec.user.ctx, now.out_rec.user.shader);
@@ -878,8 +807,9 @@ module tb_hit_scoreboard
   function automatic void completion_check(input sample_t now);
     for (int c = 0; c < N_CTX; c++) begin
       ctx_state_e state;
-      state = state_at(c, now.cycle);
-      if (!(state inside {CTX_ABORTING, CTX_SAVING}) || state_at(c, now.cycle + 1) != CTX_DISABLED)
+      state = tb_top.u_scoreboard.state_at(c, now.cycle);
+      if (!(state inside {CTX_ABORTING, CTX_SAVING}) ||
+          tb_top.u_scoreboard.state_at(c, now.cycle + 1) != CTX_DISABLED)
         continue;
       completions++;
       if (held_count(c) != 0)
@@ -935,7 +865,6 @@ module tb_hit_scoreboard
   initial begin
     forever begin
       @(negedge clk);
-      copy_state_changes();
       sample.cycle = cycle + 1;
       if (rst_n === 1'b0) was_reset = 1;
       sample.active = rst_n === 1'b1 && rst_edge === 1'b1 && was_reset;

@@ -192,6 +192,7 @@ module tb_scoreboard
   typedef struct {
     longint cycle;
     ctx_state_e state;
+    bit reset;
   } change_t;
 
   typedef struct {
@@ -389,8 +390,8 @@ module tb_scoreboard
                      rays[seq].bypass ? ", bypass" : "");
   endfunction
 
-  // Model reset: everything in flight is lost, registers go to reset values
-  function automatic void model_reset();
+  // Model reset at edge when: everything in flight is lost, registers go to reset values
+  function automatic void model_reset(input longint when);
     threshold = THRESHOLD_RESET;
     timeout = TIMEOUT_RESET;
     watermark = WATERMARK_RESET;
@@ -410,7 +411,6 @@ module tb_scoreboard
       grid[c].dir_bits = 3;
       bypass[c] = 0;
       port[c] = 0;
-      port_history[c].delete();
       marker_commands[c].delete();
       quota_min[c] = QUOTA_MIN_RESET;
       quota_max[c] = QUOTA_MAX_RESET;
@@ -418,8 +418,8 @@ module tb_scoreboard
       quota_max_old[c] = QUOTA_MAX_RESET;
       quota_cycle[c] = -10;
       state[c] = CTX_DISABLED;
-      history[c].delete();
     end
+    reset_history(when);
     rays.delete();
     id_map.delete();
     foreach (waiting_input[i]) waiting_input[i].delete();
@@ -549,7 +549,7 @@ module tb_scoreboard
     treelet_selftest();
     half_selftest();
     payload_fp16 = PAYLOAD_FP16;
-    model_reset();
+    model_reset(0);
     clear_measurements();
     for (int c = 0; c < N_CTX; c++) occupancy_prev[c] = 0;
   end
@@ -562,6 +562,7 @@ module tb_scoreboard
     change_t change;
     change.cycle = when;
     change.state = next;
+    change.reset = 0;
     history[c].push_back(change);
     state[c] = next;
   endfunction
@@ -571,6 +572,16 @@ module tb_scoreboard
     result = CTX_DISABLED;
     foreach (history[c][i]) if (history[c][i].cycle <= when) result = history[c][i].state;
     return result;
+  endfunction
+
+  // Every state the context may be in from one cycle to another, one bit per state
+  function automatic logic [3:0] states_between(input int c, input longint from, input longint to);
+    logic [3:0] states;
+    states = 0;
+    states[state_at(c, from)] = 1;
+    foreach (history[c][i])
+      if (history[c][i].cycle > from && history[c][i].cycle <= to) states[history[c][i].state] = 1;
+    return states;
   endfunction
 
   // The fate of a ray that dispatch takes in cycle when
@@ -588,6 +599,39 @@ module tb_scoreboard
     result = 0;
     foreach (port_history[c][i]) if (port_history[c][i].cycle <= when) result = port_history[c][i].value;
     return result;
+  endfunction
+
+  // Both histories outlive a reset, because the hit scoreboard runs behind us and still looks
+  // up the cycles before it. The block takes its reset one edge after the port, so a change
+  // stored at the reset edge still shows in the next cycle. From the cycle after that every
+  // context is DISABLED with PORT 0, and a change due then or later is never made.
+  function automatic void reset_history(input longint when);
+    for (int c = 0; c < N_CTX; c++) begin
+      change_t kept[$];
+      port_change_t ports[$];
+      kept.delete();
+      foreach (history[c][i]) if (history[c][i].cycle <= when + 1) kept.push_back(history[c][i]);
+      history[c] = kept;
+      ports.delete();
+      foreach (port_history[c][i])
+        if (port_history[c][i].cycle <= when + 1) ports.push_back(port_history[c][i]);
+      port_history[c] = ports;
+
+      // One entry per reset, however many edges it lasts
+      if (history[c].size() != 0 && !history[c][$].reset) begin
+        change_t change;
+        change.cycle = when + 2;
+        change.state = CTX_DISABLED;
+        change.reset = 1;
+        history[c].push_back(change);
+      end
+      if (port_at(c, when + 2)) begin
+        port_change_t change;
+        change.cycle = when + 2;
+        change.value = 0;
+        port_history[c].push_back(change);
+      end
+    end
   endfunction
 
   function automatic bit discards(input int seq, input longint when);
@@ -657,7 +701,7 @@ module tb_scoreboard
 
   // Software saw ABORT_DONE for context c, which the state observation point showed first
   function automatic void note_abort_done(input int c);
-    if (state[c] != CTX_DISABLED || history[c].size() < 2 ||
+    if (state[c] != CTX_DISABLED || history[c].size() < 2 || history[c][$].reset ||
         history[c][history[c].size()-2].state != CTX_ABORTING)
       $fatal(1, "model: ABORT_DONE for context %0d, whose abort has not completed", c);
   endfunction
@@ -1948,7 +1992,7 @@ module tb_scoreboard
       end
       @(posedge clk);
       if (rst_n !== 1'b1) begin
-        model_reset();
+        model_reset(event_cycle);
         port_packet_length = 0;
       end
     end
