@@ -40,7 +40,8 @@ after reset, and the first hit can be taken at edge 7. No burst can be due befor
 
 A transfer at the first edge with ``i_rst_n`` low still takes place at the port, because
 the block itself is reset only at the next edge, and whatever it carried in is lost to
-the reset. The block is still in reset in the first cycle after reset, so nothing is
+the reset. An APB access whose decode cycle ends at that edge gets no PREADY, and its
+write is lost, so the master must give it up and issue it again after reset. The block is still in reset in the first cycle after reset, so nothing is
 counted in that cycle. A ray offered then on either input counts no input stall. Both ray
 inputs follow the same rules, so neither accepts a transfer while the logic behind it is
 in reset, and a ray offered on each input in the first cycle after reset is taken at the
@@ -1100,10 +1101,19 @@ when the bypass FIFO is empty at the moment the next ray is needed, or when the 
 ray is not output.
 
 A packet, once started, always finishes before the other source gets the output.
-Between sorted batches, bypass packets go whenever the bypass FIFO holds a ray. While a
-sorted batch is streaming, a bypass packet may start only at a sorted packet boundary
-and only after at least 48 sorted rays have gone since the previous bypass packet
-ended. This caps bypass at a quarter of the output while a batch streams.
+Dispatch passes rays on one at a time, to the packet output, to the save writer or to a
+drop. A sorted batch streams from the time dispatch takes its first ray until it passes on
+the batch's last ray, whatever the fate of either. Between sorted batches, bypass packets
+go whenever the bypass FIFO holds a ray. While a batch streams, a bypass packet may start
+only at a sorted packet boundary, and only once dispatch has passed on at least 48 sorted
+rays since the previous bypass packet ended. Output, diverted and dropped sorted rays all
+count, and the count carries over from one batch to the next. A dropped or diverted bypass
+ray counts as a bypass packet of its own. Bypass therefore gets at most a quarter of the
+rays that dispatch passes on while a batch streams.
+
+Note that a bypass ray can wait inside dispatch after it leaves the bypass FIFO while
+sorted rays pass it, up to the end of the batch. Its take cycle therefore does not place it
+among the sorted rays, and the order of the slot frees does.
 
 The fate of a ray is decided by its context's state when dispatch takes it: ACTIVE
 rays are output, SAVING rays are diverted to the save writer, and DISABLED or ABORTING
@@ -1112,8 +1122,9 @@ sorted stream (``sorted_valid`` and ``sorted_ready`` both high) and a bypass ray
 cycle it leaves the bypass FIFO, and the fate comes from the state that STATUS shows in
 that cycle. A state that changes at the end of cycle n therefore decides the rays taken
 from cycle n+1 on. Dispatch frees a ray's slot once its payload has been read, and a
-dropped ray's slot without a read, in the order the rays were taken. It never waits on
-the input side. Every drop counts in CNT_RAYS_DROPPED.
+dropped ray's slot without a read, in the order it passes the rays on, which within each
+source is the order they were taken. It never waits on the input side. Every drop counts
+in CNT_RAYS_DROPPED.
 
 ``o_pkt_tdest`` is CTX_CFG.PORT of the ray's context in the cycle of its fate decision.
 Every beat keeps the TDEST of its own decision, so a PORT write after the decision does not

@@ -134,9 +134,11 @@ module tb_scoreboard
     longint exit_cycle;
     // Move of a close marker that must follow this restored record, or -1
     longint follow_marker;
-    // Cycle dispatch took it, the fate of that cycle, and its save run and record number
+    // Cycle dispatch took it, the fate of that cycle, the cycle it freed the slot, and its save
+    // run and record number
     longint arrival;
     longint take_cycle;
+    longint free_cycle;
     fate_e fate;
     int save_run;
     int save_record;
@@ -1106,6 +1108,7 @@ module tb_scoreboard
     ray.follow_marker = -1;
     ray.arrival = -1;
     ray.take_cycle = -1;
+    ray.free_cycle = -1;
     ray.fate = FATE_NONE;
     ray.save_run = -1;
     ray.save_record = -1;
@@ -1460,6 +1463,7 @@ module tb_scoreboard
       $fatal(1, "scoreboard: dispatch frees slot %0d of %s at cycle %0d before taking it", slot,
              ray_text(seq), when);
     slot_owner.delete(int'(slot));
+    rays[seq].free_cycle = when;
     if (rays[seq].fate == FATE_DROP) begin
       dispatch_drop();
       rays[seq].done = 1;
@@ -1689,13 +1693,14 @@ module tb_scoreboard
 
       // Packet framing
       if (!in_packet) begin
-        // Dropped and diverted sorted rays never reach the port, so those that dispatch took
-        // before it took this bypass ray have gone ahead of it, and the last of them may end
-        // the batch
+        // Dropped and diverted sorted rays never reach the port, so those that dispatch freed
+        // before this bypass ray have gone ahead of it, and the last of them may end the batch.
+        // The take cycle cannot order them, because a bypass ray can wait in dispatch's input
+        // slice long after its take while sorted rays pass it.
         if (rays[seq].bypass)
           while (sorted_mid_batch && expected_sorted.size() != 0 &&
-                 expected_sorted[0].take_cycle >= 0 &&
-                 expected_sorted[0].take_cycle < rays[seq].take_cycle &&
+                 rays[expected_sorted[0].seq].free_cycle >= 0 &&
+                 rays[expected_sorted[0].seq].free_cycle < rays[seq].free_cycle &&
                  rays[expected_sorted[0].seq].fate != FATE_OUT)
             skip_sorted(beat.cycle, seq);
         if (rays[seq].bypass && sorted_mid_batch && sorted_since_bypass < BYPASS_SHARE_GAP)
@@ -2286,6 +2291,7 @@ module tb_scoreboard
     ray.follow_marker = -1;
     ray.arrival = -1;
     ray.take_cycle = -1;
+    ray.free_cycle = -1;
     ray.fate = FATE_NONE;
     ray.save_run = -1;
     ray.save_record = -1;
