@@ -170,7 +170,8 @@ Sorting and packets
      - Scoreboard TLAST model, ``test-ath_dispatch``, ``identical_1024`` (64 full
        packets), ``random_traffic`` (PREFIX 1 to 9)
    * - Bypass rays keep their order, bypass packets follow their own end rules, and a
-       streaming batch gives bypass at most one packet per 48 sorted rays
+       streaming batch gives bypass at most one packet per 48 sorted rays that dispatch
+       passes on (output, diverted or dropped)
      - Scoreboard, ``test-ath_dispatch`` (bypass_share_full_batches), ``test-ath_batch``
        (bypass), ``random_traffic``, ``throughput_bypass``
    * - A NaN ray takes octant 3'b111 from its key in a bypass context too, so it ends a
@@ -1187,17 +1188,28 @@ Reset and port timing
        values, also right after a register write and in traffic, and the block works as
        after a longer reset
      - ``reset_one_edge``, in both builds. It first writes CTX_KEY 0x52 and CTX_CFG 0x2 of
-       context 3 on an idle block and resets ten cycles later. Six resets in traffic follow,
-       with rays on both inputs, hits, a restore running and a save started, and CTX_KEY,
-       CTX_CFG, treelet and grid writes. Each reset falls at the end of a write's decode cycle, at
-       its PREADY edge, or one or two edges later, and every run uses all four. A ray on
-       input 0, a hit and an APB read are offered in the first cycle after each reset. The
-       ray must be taken in the second cycle, the hit in the third, and the read must
-       complete in the third with the reset value. CTX_CFG, CTX_KEY and CTX_OCC of every
-       context, STATUS, FREE_COUNT, HIT_HELD, IRQ_STATUS, the record counts and five
-       counters are then read. The other registers that a round writes (THRESHOLD,
-       TIMEOUT, PREFIX, the hit settings, the save and restore addresses, the grids and the
-       treelet table) are not read back after its reset. The test ends with traffic, a save and a restore checked end to end
+       context 3 and a value other than the reset value to every other register that it
+       reads back, sends traffic that leaves rays and hits inside, and resets. Six resets
+       in traffic follow, with rays on both inputs, hits, a restore running and a save
+       started, and writes of every writable register. Each reset falls at the end of a
+       write's decode cycle, at its PREADY edge, or one or two edges later, and every run
+       uses all four. A ray on input 0, a hit and an APB read are offered in the first
+       cycle after each reset. The ray must be taken in the second cycle, the hit in the
+       third, and the read must complete in the third with the reset value. Every
+       register with a reset value (108) is then read against the register tables, and
+       the test fails unless each register that the models can follow was away from its
+       reset value at some reset. The test ends with traffic, a save and a restore checked
+       end to end
+   * - A command write that completes at a one-edge reset leaves nothing after it, also
+       for a context that holds hits
+     - ``reset_edge_command``: ENABLE, DISABLE, ABORT, SAVE and HIT_FLUSH, each with the
+       reset edge at the end of the write's decode cycle, at its PREADY edge and one edge
+       later. In each round at least 12 hits of the target context wait in the open batch
+       behind a batch at the drain, and the drain outputs across the reset. After the
+       reset, CTX_CFG of the context must read 0 in the first access and HIT_STATUS must
+       show 224 free entries with no flush pending. Two hits per context sent before any
+       ENABLE must all be dropped (CNT_HITS_IN 0, CNT_HITS_DROPPED 9, HIT_HELD 0), and
+       rays on both inputs and 80 hits then run to their end with TDEST checked
    * - The netlist leaves reset with every control output known, and runs ray and hit
        traffic
      - ``make gate-reset`` (Icarus from X) and ``make gate-sim`` on the netlist, both

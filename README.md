@@ -522,24 +522,22 @@ run on these netlists.
   `reset_one_edge` on seeds 1 to 30 (FP32) and 1 to 12 (FP16), and 28 other top-level
   tests passed on seed 1 while the models changed. The release 1.4 regressions reached
   seed 17 on the top-level tests.
-- The scoreboard counts toward the bypass share (48 sorted rays between bypass packets
-  while a batch streams) the dropped and diverted sorted rays that dispatch took before it
-  took the bypass packet's first ray. On seed 20, `reset_one_edge` then stops with a bypass
-  packet that starts at cycle 10296 inside a sorted batch after only 15 sorted rays, while
-  dispatch is still diverting the batch's last rays to the save writer. Seed 1 of every
-  test passes. The specification does not say whether diverted rays that dispatch takes
-  after a bypass ray count toward the 48, and the case was not traced into the RTL.
-- `reset_one_edge` reads back after each reset in traffic the context registers, STATUS,
-  FREE_COUNT, HIT_HELD, IRQ_STATUS, the record counts and five counters, but not THRESHOLD,
-  TIMEOUT, PREFIX, the hit settings, the save and restore addresses, the grids or the
-  treelet table that the round wrote, and the next round rewrites most of them before any
-  traffic. Its check of the cycle in which the probe read starts compares two testbench
-  values, and its directed case also reads registers that were never written. A reset that
-  left those registers unchanged would pass it.
-- The hit model keeps its own copy of every context's PORT history, because the ray model
-  deletes its own at reset, but its copy of the context states has the same gap: a CMD
-  decoded at the edge of a one-edge reset would outlive the reset in that copy. No test
-  sends a CMD at that edge.
+- The scoreboard places a bypass packet among dropped and diverted sorted rays by the
+  order of their slot frees, because a bypass ray can wait in dispatch after its take while
+  sorted rays pass it (interface specification, "Packets"). It does not restart its share
+  count at a dropped or diverted bypass ray, as the block does, so the check is looser
+  there. It skips the check when every ray of the batch ahead of the bypass packet was
+  dropped or diverted and the batch's last ray has not yet left the sorted stream.
+  `reset_one_edge` alone hardly reaches the share: on a copy of the RTL with the share
+  planted at 24 rays it passed seeds 1, 2, 20 and 23, while `throughput_bypass` and
+  `random_traffic` failed.
+- `reset_one_edge` reads every register that has a reset value (108 of them) after each
+  of its seven one-edge resets, and fails unless each register it can follow held another
+  value at some reset. In the rounds in traffic the models do not know SAVE_RECORDS during
+  a save, the IRQ_STATUS bits other than CMD_ERROR, or STATUS bits 8 to 12 and HIT_STATUS
+  bits 16 and 17, and some counters are often still 0 before the reset, so for those the
+  directed case is the readback that can fail. Its check of the cycle in which the probe
+  read starts checks the stimulus, not the block.
 - Verilator 5.052 can evaluate a `case` selector that calls `$urandom` once per item (a
   four-way `case ($urandom % 4)` took its items 25%, 18%, 14% and 42% of the time), so
   every testbench draws into a variable before the case. Nothing in CI stops the pattern
