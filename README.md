@@ -202,7 +202,7 @@ named test.
 | Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file, measured on release 1.2 | `make synth` |
 | Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit, in both builds where it depends on the build | all thirteen units of the FP32 build and all four of the FP16 build pass with this release's port budgets | `make pnr`, `make pnr PAYLOAD_FP16=1` |
 | Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | FP32 build: setup +281.8 ps at WC and +1,039.9 ps at BC, worst setup between units +442.9 ps at WC (review row H7, through ath_ingest's `o_admit`), worst hold between units +82.5 ps at WC and +20.7 ps at BC, context states through the input round robin to `o_admit` +849.6 ps at WC. Hold fails at the outputs that the top's reset flip-flop gates, 13 at WC (-57.0 ps) and 15 at BC (-55.1 ps), see Known issues. The ports ask inputs held until 174.4 ps (WC) and 109.1 ps (BC) after the edge at `i_clk`, and outputs change from 147.4 ps (WC) and 71.2 ps (BC). FP16 build: setup +303.1 ps at WC and +1,066.8 ps at BC, worst setup between units +499.5 ps at WC (review row H7), worst hold between units +82.5 ps at WC and +20.7 ps at BC, context states to `o_admit` +864.5 ps at WC. Hold fails at the same outputs, 13 at WC (-71.4 ps) and 15 at BC (-64.7 ps). Inputs held until 174.4 ps (WC) and 109.1 ps (BC), outputs change from 147.7 ps (WC) and 71.3 ps (BC) | `make pnr-sta`, `make pnr-sta PAYLOAD_FP16=1` |
-| Netlist passes a top-level test | the smoke test | On this release's final netlists (seed 1): FP32 `smoke`, `random_traffic`, `treelet_corners`, `dirkey_corners`, `hit_one_key`, `hit_stream`, `hit_disable`, `hit_abort_save`, `hit_state_edge`, `hit_ray_mixed`, `dual_tdest`, `dual_throughput` (0.464 rays per cycle, each input 0.500 of the moves, every move placed by `in_move`), `dual_reset_mid`, `dual_wrong_port` and `reset_one_edge`; FP16 `smoke`, `fp16_rounding_ports`, `fp16_round_trip`, `fp16_nan_rays`, `dual_fp16_full_rate` and `reset_one_edge` under the FP16 subset's output backpressure | `make gate-sim` |
+| Netlist passes a top-level test | the smoke test | On this release's final netlists (seed 1): FP32 `smoke`, `random_traffic`, `treelet_corners`, `dirkey_corners`, `hit_one_key`, `hit_stream`, `hit_disable`, `hit_abort_save`, `hit_state_edge`, `hit_ray_mixed`, `dual_tdest`, `dual_throughput` (0.464 rays per cycle, each input 0.500 of the moves, every move placed by `in_move`), `dual_reset_mid`, `dual_wrong_port`, `reset_one_edge` and `reset_edge_command`; FP16 `smoke`, `fp16_rounding_ports`, `fp16_round_trip`, `fp16_nan_rays`, `dual_fp16_full_rate` and `reset_one_edge` under the FP16 subset's output backpressure | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlists of both builds (ID 0x4154_0105), and on the netlists with ath_ingest and ath_dispatch kept as modules too | `make gate-reset`, `make gate-reset GATE_KEEP=1` |
 | RTL line and branch coverage | 90% | 99.7% of lines (2,575 of 2,584), 98.8% of branches (1,017 of 1,029), over every test of both builds merged, with two exclusions (the empty X arm of each converter's check block, which Verilator cannot reach), every cover point hit (102, among them each input head winning, each pair of heads contending, a marker waiting on each source, a PRESSURE close by the wait term and a wrong-input discard on each input) | `make coverage` |
 | Mutants | every row killed or proved equivalent | 92 rows: rows 80 to 82 left with their lines, row 78 moved onto the one line that now serves both builds, and twelve rows (91 to 102) drawn on this release's new and changed lines of the input unit, the batch unit and the register file. None survived `make mutants` in the CI run, the equivalent rows proved by eqy (sat strategy at depth 10, and abc pdr on the direction key of row 64) and row 66 by sby after `equiv_make` (see Known issues), none waived | `make mutants` |
@@ -251,8 +251,11 @@ there the 512 x 8 macros get M5 stripes of their own instead (`syn/pdn.tcl`).
 Every unit of the FP32 build was laid out with this release's port budgets by
 `make pnr-unit-NAME`, two flows at a time and never two units with SRAM macros together,
 in a checkout that started with no layout results. All thirteen pass. The layouts ran
-from a tree whose RTL differs from the final one only inside assertion code, and
-`make synth` gives byte-identical netlists from both. On a machine shared with simulation
+from a tree whose RTL differs from the final one only inside assertion code, and the
+flow's synthesis gives byte-identical netlists from both. The SDC changed after them only
+where the assembled block picks a reference flip-flop and by dropping an exception that
+had no effect, and OpenSTA writes the same constraints for every routed unit from the
+old and the new SDC. On a machine shared with simulation
 runs the units without macros took 13 to 28 minutes, ath_ingest 17, ath_runmem 29 and
 ath_store 57.
 
@@ -373,12 +376,12 @@ share the wrapper.
 On this release's final netlists, `make gate-sim` passes on seed 1 with `smoke`,
 `random_traffic`, `treelet_corners`, `dirkey_corners`, `hit_one_key`, `hit_stream`,
 `hit_disable`, `hit_abort_save`, `hit_state_edge`, `hit_ray_mixed`, `dual_tdest`,
-`dual_throughput`, `dual_reset_mid`, `dual_wrong_port` and `reset_one_edge` on the FP32
-netlist, and with `smoke`, `fp16_rounding_ports`, `fp16_round_trip`, `fp16_nan_rays`,
-`dual_fp16_full_rate` and `reset_one_edge` on the FP16 netlist (`PAYLOAD_FP16=1`). The
-mapping took 35 to 44 s,
-the Verilator build 3 to 4 minutes and `random_traffic` 16 s. No other top-level test was
-run on these netlists.
+`dual_throughput`, `dual_reset_mid`, `dual_wrong_port`, `reset_one_edge` and
+`reset_edge_command` on the FP32 netlist, and with `smoke`, `fp16_rounding_ports`,
+`fp16_round_trip`, `fp16_nan_rays`, `dual_fp16_full_rate` and `reset_one_edge` on the FP16
+netlist (`PAYLOAD_FP16=1`), with the final testbench. The mapping took 35 to 44 s, the
+Verilator build 2 to 4 minutes and `random_traffic` 14 s. No other top-level test was run
+on these netlists.
 
 ## Known issues
 
@@ -514,14 +517,11 @@ run on these netlists.
   specification now states this, and a ray that waits in those cycles counts for the wait
   term of PRESSURE, so an open batch that has stopped growing for 16 cycles can close then.
   This costs at most two slot grants per state change and was not measured.
-- CI runs every test on seed 1 only. Before the one-edge reset work, `make regress` ran
-  the whole suite of both builds (153 FP32 and 41 FP16 tests, unit tests included) on
-  seeds 2 to 5 three times and every run passed (776 runs each time, 0 failed). That work
-  changed the ray, hit and APB models, the sinks, the memory model and both scoreboards,
-  and `make regress` was not run again after it. The whole suite passed on seed 1,
-  `reset_one_edge` on seeds 1 to 30 (FP32) and 1 to 12 (FP16), and 28 other top-level
-  tests passed on seed 1 while the models changed. The release 1.4 regressions reached
-  seed 17 on the top-level tests.
+- CI runs every test on seed 1 only. On the final testbench and RTL, `make regress` ran
+  the whole suite of both builds (156 FP32 and 42 FP16 tests, unit tests included) on
+  seeds 1 to 5 and every run passed (990 runs, 0 failed). `reset_one_edge` also passed
+  seeds 6 to 40 (FP32) and 6 to 12 (FP16), and `reset_edge_command` seeds 6 to 8. The
+  release 1.4 regressions reached seed 17 on the top-level tests.
 - The scoreboard places a bypass packet among dropped and diverted sorted rays by the
   order of their slot frees, because a bypass ray can wait in dispatch after its take while
   sorted rays pass it (interface specification, "Packets"). It does not restart its share
