@@ -11,7 +11,8 @@ known=0
 for seed in ${SEEDS:-1}; do
   summary=$log_root/seed$seed.txt
   make --no-print-directory test SEED="$seed" >"$summary" 2>&1 || status=1
-  read -r seed_passed _ seed_failed _ < <(tail -1 "$summary")
+  # A failing make test ends with make's own error line, so the totals are found by their form
+  read -r seed_passed _ seed_failed _ < <(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$summary" | tail -1)
   seed_known=$(sed -n 's/^known failures: //p' "$summary")
   names=$(awk '$1 == "FAIL" {print $2} $1 == "KNOWN-FAIL" {print $2 " (known)"}' "$summary" | paste -sd ' ' -)
   echo "seed $seed: ${seed_passed:-0} passed, ${seed_failed:-?} failed, ${seed_known:-0} known failures${names:+: $names}"
