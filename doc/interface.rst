@@ -1198,7 +1198,9 @@ The save writer issues an AW only when every W beat of the burst is in its buffe
 WVALID never drops inside a burst. The first W beat of a burst is offered no earlier
 than its AW. Bursts are cut at 16 beats and at 4 KB boundaries, and a burst shorter
 than that is written only when the context has drained (see below), so the final
-burst of a save is as short as it needs to be. With AWREADY and WREADY high the
+burst of a save is as short as it needs to be. A short burst need not be the last one:
+rays of the context that arrive before the save completes, while a response is still
+due, go into further bursts that continue from the end of the short one. With AWREADY and WREADY high the
 writer takes one W beat per cycle, so dispatch can divert one ray every three cycles.
 
 The restore reader issues an AR only when its buffer has room for every beat of the burst,

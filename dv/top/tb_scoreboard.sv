@@ -271,6 +271,7 @@ module tb_scoreboard
   longint flush_commands[$];
   longint marker_commands[N_CTX][$];
   longint marker_cycle[N_CTX];
+  longint admitted_cycle[N_CTX];
   longint command_cycle[N_CTX];
   expected_t expected_sorted[$];
   observed_t observed[$];
@@ -312,7 +313,13 @@ module tb_scoreboard
   longint save_burst_wlast[$];
   bit save_error;
   longint save_error_cycle;
-  bit save_short_burst;
+  // Short bursts that do not end at 4 KB, by AWVALID cycle and the beat count at their end,
+  // the cycles in which the saving context had drained, and the drained cycle that let the
+  // last checked short burst go
+  longint save_short_aw[$];
+  int save_short_end[$];
+  longint save_drained[$];
+  longint save_short_drain;
   logic [AXI_DATA_W-1:0] save_beat[RECORD_BEATS];
   int save_records_value;
   bit save_records_known;
@@ -445,6 +452,7 @@ module tb_scoreboard
     bypass_taken.delete();
     slot_owner.delete();
     foreach (marker_cycle[c]) marker_cycle[c] = -1;
+    foreach (admitted_cycle[c]) admitted_cycle[c] = -1;
     foreach (command_cycle[c]) command_cycle[c] = -10;
     expected_sorted.delete();
     observed.delete();
@@ -1253,6 +1261,7 @@ module tb_scoreboard
     if (rays[seq].restored && rays[seq].restore_run == restore_run) restore_taken++;
     if (admitted) begin
       rays[seq].admission = ADMIT;
+      admitted_cycle[int'(rays[seq].payload.user.ctx)] = when;
       if (rays[seq].nan) count_nan++;
       if (head == 1) count_in1++;
       to_keygen.push_back(seq);
@@ -1884,6 +1893,11 @@ module tb_scoreboard
         if (kg_in_valid && kg_in_ready) key_entry(kg_in_data, event_cycle);
         if (kg_out_valid && kg_out_ready) key_exit(kg_out_data, event_cycle);
 
+        // Cycles in which the saving context has drained
+        if (save_busy && !save_error && marker_cycle[save_ctx] > save_runs[$].start_cycle &&
+            occupancy_now[save_ctx] == 0 && admitted_cycle[save_ctx] != event_cycle)
+          save_drained.push_back(event_cycle);
+
         // Close pulses
         if (ev_close === 1'b1) begin
           close_cycles.push_back(event_cycle);
@@ -2026,7 +2040,10 @@ module tb_scoreboard
     save_burst_w_left.delete();
     save_burst_wlast.delete();
     save_error = 0;
-    save_short_burst = 0;
+    save_short_aw.delete();
+    save_short_end.delete();
+    save_drained.delete();
+    save_short_drain = -1;
     save_records_value = 0;
     save_records_known = 0;
     save_record_rays.delete();
@@ -2098,11 +2115,10 @@ module tb_scoreboard
       $fatal(1, "scoreboard: write burst at 0x%08h at cycle %0d, expected 0x%08h (save area 0x%08h, beat %0d)",
              addr, when, AXI_ADDR_W'(save_base + AXI_BEAT_BYTES * save_aw_beats), save_base,
              save_aw_beats);
-    if (save_short_burst)
-      $fatal(1, "scoreboard: write burst at cycle %0d follows a short burst that did not end at 4 KB",
-             when);
-    if (beats < AXI_BURST_MAX && ((int'(addr[11:0]) + AXI_BEAT_BYTES * beats) % AXI_PAGE_BYTES) != 0)
-      save_short_burst = 1;
+    if (beats < AXI_BURST_MAX && ((int'(addr[11:0]) + AXI_BEAT_BYTES * beats) % AXI_PAGE_BYTES) != 0) begin
+      save_short_aw.push_back(aw_valid_since);
+      save_short_end.push_back(save_aw_beats + beats);
+    end
     save_aw_beats += beats;
     save_bursts.push_back(beats);
     save_burst_aw.push_back(when);
@@ -2149,6 +2165,28 @@ module tb_scoreboard
     if (rays[seq].fate != FATE_SAVE)
       $fatal(1, "scoreboard: %s was saved, but its context was not saving when dispatch took it",
              ray_text(seq));
+
+    // A short burst goes only once the context has drained, which can happen more than once
+    // in a save while rays still arrive. So the ray that ends it must be followed by a drained
+    // cycle no later than its AWVALID, and later records hold only rays admitted after that.
+    if (save_short_drain >= 0 && rays[seq].head_cycle <= save_short_drain)
+      $fatal(1, "scoreboard: save record %0d holds %s, admitted at cycle %0d, after a short burst that went when the context had drained at cycle %0d",
+             n, ray_text(seq), rays[seq].head_cycle, save_short_drain);
+    while (save_short_end.size() != 0 && RECORD_BEATS * (n + 1) >= save_short_end[0]) begin
+      longint drain;
+      drain = -1;
+      foreach (save_drained[i])
+        if (save_drained[i] > rays[seq].take_cycle) begin
+          drain = save_drained[i];
+          break;
+        end
+      if (drain < 0 || drain > save_short_aw[0])
+        $fatal(1, "scoreboard: short write burst offered at cycle %0d before context %0d had drained after %s, taken at cycle %0d",
+               save_short_aw[0], save_ctx, ray_text(seq), rays[seq].take_cycle);
+      save_short_drain = drain;
+      void'(save_short_aw.pop_front());
+      void'(save_short_end.pop_front());
+    end
     forget_id(seq);
   endfunction
 
