@@ -618,11 +618,14 @@ Save and restore
        ``save_error_middle`` must reach four write bursts outstanding.
        ``test-ath_ctx_save`` and ``test-ath_ctx_restore`` check the same rules on their
        own memories
-   * - A write burst shorter than 16 beats ends on a 4 KB boundary or is the last of its
-       save
-     - Scoreboard (a burst after a short one that did not end on 4 KB fails).
-       ``save_4k``, ``engine_busy`` and the error and reset tests check every burst
-       run. ``test-ath_ctx_save`` (short_last, and shorter bursts only after
+   * - A write burst shorter than 16 beats ends on a 4 KB boundary or goes only once the
+       context has drained, and rays that arrive after that drain go into later bursts
+     - Scoreboard (a short burst that did not end on 4 KB fails unless the model saw the
+       context drained between the ray that ends it and its AWVALID, and a later record
+       must hold a ray admitted after that cycle). ``save_4k``, ``engine_busy`` and the
+       error and reset tests check every burst run, and ``bypass_state_change`` sends rays
+       of the saving context with gaps, so that on some seeds (seed 7) a short burst is
+       followed by more. ``test-ath_ctx_save`` (short_last, and shorter bursts only after
        ``i_drained``)
    * - Bursts never cross a 4 KB boundary
      - Memory model in every test. ``save_4k`` and ``restore_4k`` use areas three
