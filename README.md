@@ -519,9 +519,11 @@ on these netlists.
   This costs at most two slot grants per state change and was not measured.
 - CI runs every test on seed 1 only. On the final testbench and RTL, `make regress` ran
   the whole suite of both builds (156 FP32 and 42 FP16 tests, unit tests included) on
-  seeds 1 to 5 and every run passed (990 runs, 0 failed). `reset_one_edge` also passed
-  seeds 6 to 40 (FP32) and 6 to 12 (FP16), and `reset_edge_command` seeds 6 to 8. The
-  release 1.4 regressions reached seed 17 on the top-level tests.
+  seeds 1, 2, 3 and 7 and every run passed (792 runs, 0 failed). Seeds 4 and 5 passed
+  (396 runs) on the testbench before its last change, the short-burst rule of the save
+  model. `bypass_state_change` passed seeds 1 to 40 after that change, `reset_one_edge`
+  seeds 1 to 40 (FP32) and 1 to 12 (FP16) and `reset_edge_command` seeds 1 to 8 before
+  it. The release 1.4 regressions reached seed 17 on the top-level tests.
 - The scoreboard places a bypass packet among dropped and diverted sorted rays by the
   order of their slot frees, because a bypass ray can wait in dispatch after its take while
   sorted rays pass it (interface specification, "Packets"). It does not restart its share
