@@ -1566,8 +1566,7 @@ cut for ``cp_write_cut_4k`` and ``cp_read_cut_4k``. ``save_4k`` and ``restore_4k
 their areas so that the bursts are cut in the middle of the run.
 
 The hit path has cover points of its own in ``dv/coverage/tb_cover_hit.sv``, bound into
-``ath_rsu`` in the same way. They have not been counted yet, because ``make coverage``
-has not been run since they were added.
+``ath_rsu`` in the same way, and ``make coverage`` counts them with the others.
 
 .. list-table::
    :header-rows: 1
@@ -1596,8 +1595,7 @@ has not been run since they were added.
 table from the writes that the block accepted at the APB port. This is exact, because a
 context takes CTX_KEY, and in treelet mode its grid and every entry it can match, only
 while it holds no ray. The treelet points look at each treelet-mode ray that enters the
-key pipeline, apart from NaN rays. None of these points has been counted in a full
-``make coverage`` run.
+key pipeline, apart from NaN rays.
 
 .. list-table::
    :header-rows: 1
@@ -1636,7 +1634,7 @@ The second ray input has cover points in ``dv/coverage/tb_cover_ingest.sv``, bou
 tests. The wait term of PRESSURE is covered in ``dv/coverage/tb_cover_batch.sv``. A head
 can move in a cycle by the rules of the interface specification (section "Heads and
 arbitration"), and a marker waits on a source while a follow bit stands on one of its
-entries. None of these points has been counted in a full ``make coverage`` run.
+entries.
 
 .. list-table::
    :header-rows: 1

@@ -148,8 +148,9 @@ of coverage points, is compiled without optimization. At `-O1` gcc took 9 CPU mi
 top-level coverage table alone, and 11 seconds at `-O0`.
 
 `.ci/run` on a clean clone of this release's final testbench and RTL, with an empty HOME
-and `CI=true`, passed in 7 minutes 23 seconds on an otherwise idle 8-core machine: lint,
-elab, formal, 92 mutant rows (none surviving), coverage and 197 tests passed, 0 failed. Its
+and `CI=true`, passed in 6 minutes 25 seconds on an otherwise idle 8-core machine: lint,
+elab, formal, 92 mutant rows (none surviving), coverage (99.7% of lines, 98.8% of
+branches, all 102 cover points hit) and 198 tests passed, 0 failed. Its
 CPU time was not recorded. An earlier tree of this release took 6
 minutes 18 seconds and 49 CPU minutes on the same kind of machine, and release 1.4 took 42
 minutes, when every testbench was built twice or three times. From that CPU time, a
