@@ -287,6 +287,21 @@ task automatic one_edge_keys(input int c, input key_mode_e mode);
   u_apb.read_check(ctx_reg(c, REG_CTX_KEY), key_word);
 endtask
 
+// Starts a write and returns just past the falling edge before the edge at which a one-edge
+// reset is to fall: the end of the write's decode cycle for offset 0, its PREADY edge for 1,
+// and one edge later for each step above that. The write runs on, and one_edge_reset waits
+// for it.
+task automatic write_to_reset_edge(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,
+                                   input bit refused, input int offset, output longint decode);
+  fork
+    reg_write(addr, data, refused);
+  join_none
+  do @(negedge clk);
+  while (!(psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1 && paddr === addr));
+  decode = cycle + 1;
+  repeat (offset) @(negedge clk);
+endtask
+
 // Random key mode and grid, then PORT as in owner, then ENABLE. A treelet-mode context owns
 // entries 2c and 2c + 1.
 task automatic one_edge_contexts(input int mask, output key_mode_e mode[N_CTX]);
@@ -386,7 +401,7 @@ endtask
 task automatic one_edge_round(input string name, input int round, input int offset);
   int order[N_CTX];
   int idle, saved, target, active, count;
-  longint beats, hits;
+  longint beats, hits, decode;
   key_mode_e mode[N_CTX];
   payload_t records[$];
   logic [31:0] save_area, restore_area, data;
@@ -471,15 +486,10 @@ task automatic one_edge_round(input string name, input int round, input int offs
   one_edge_write(idle, saved, mode, addr, data, refused);
   if (u_source.backlog() == 0 || u_source1.backlog() == 0 || u_hit_source.backlog() == 0)
     $fatal(1, "%s: round %0d ran out of rays or hits before its reset", name, round);
-  fork
-    reg_write(addr, data, refused);
-  join_none
-  do @(negedge clk);
-  while (!(psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1 && paddr === addr));
-  repeat (offset) @(negedge clk);
+  write_to_reset_edge(addr, data, refused, offset, decode);
   $display("%s: round %0d, %0d rays and %0d hits out, %0d write and %0d read bursts, write of 0x%08h to 0x%03h decoded at cycle %0d, reset %0d edges later",
            name, round, u_sink.beats - beats, u_hit_sink.beats - hits, u_memory.write_bursts,
-           u_memory.read_bursts, data, addr, cycle + 1 - offset, offset);
+           u_memory.read_bursts, data, addr, decode, offset);
   if (round % 2 == 0) one_edge_reset(name, ctx_reg(idle, REG_CTX_KEY), KEY_WORD_RESET);
   else one_edge_reset(name, ctx_reg(idle, REG_CTX_CFG), 0);
 endtask

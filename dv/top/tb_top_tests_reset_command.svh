@@ -79,13 +79,7 @@ task automatic command_edge_round(input string name, input int opcode, input int
   u_hit_sink.set_random(50);
 
   // Command against the reset edge
-  fork
-    reg_write(REG_CMD, 32'(opcode) | (32'(c) << 8));
-  join_none
-  do @(negedge clk);
-  while (!(psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1 && paddr === REG_CMD));
-  decode = cycle + 1;
-  repeat (offset) @(negedge clk);
+  write_to_reset_edge(REG_CMD, 32'(opcode) | (32'(c) << 8), 0, offset, decode);
   $display("%s: %s of context %0d decoded at cycle %0d with %0d hits held, reset %0d edges later",
            name, command_name(opcode), c, decode, held[c], offset);
   one_edge_reset(name, ctx_reg(c, REG_CTX_CFG), 0);
