@@ -601,6 +601,9 @@ module ath_ctx
     assert property (@(posedge i_clk) disable iff (in_reset)
         !(mark_waiting_r[c] && mark_inside_r[c]));
   end
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_axi_awvalid && !o_axi_wvalid && !o_axi_bready
+      && !o_axi_arvalid && !o_axi_rready);
 `endif
 
 endmodule

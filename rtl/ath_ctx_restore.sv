@@ -333,7 +333,7 @@ module ath_ctx_restore
   assign o_ray_valid = (fill_r != '0);
   assign o_ray_data = mem_r[rd_ptr_r];
 
-  assign o_axi_arvalid = arvalid_r;
+  assign o_axi_arvalid = i_rst_n && arvalid_r;
   assign o_axi_arid = '0;
   assign o_axi_araddr = {araddr_r, BEAT_SHIFT'(0)};
   assign o_axi_arlen = 8'(arlen_r);
@@ -341,7 +341,7 @@ module ath_ctx_restore
   assign o_axi_arburst = AXI_BURST_INCR;
   assign o_axi_arcache = AXI_CACHE_MODIFIABLE;
   assign o_axi_arprot = AXI_PROT_DATA;
-  assign o_axi_rready = rready_r;
+  assign o_axi_rready = i_rst_n && rready_r;
 
   // RID and RLAST are not checked, and bits [127:26] of beat 2 are dropped
   logic unused;

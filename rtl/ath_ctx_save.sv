@@ -395,7 +395,7 @@ module ath_ctx_save
   assign o_ev_stray = ev_stray_r;
   assign o_ray_ready = ready_r;
 
-  assign o_axi_awvalid = aw_valid_r;
+  assign o_axi_awvalid = i_rst_n && aw_valid_r;
   assign o_axi_awid = '0;
   assign o_axi_awaddr = {aw_addr_r, OFFSET_W'(0)};
   assign o_axi_awlen = 8'(aw_len_r);
@@ -403,11 +403,11 @@ module ath_ctx_save
   assign o_axi_awburst = AXI_BURST_INCR;
   assign o_axi_awcache = AXI_CACHE_MODIFIABLE;
   assign o_axi_awprot = AXI_PROT_DATA;
-  assign o_axi_wvalid = w_valid_r;
+  assign o_axi_wvalid = i_rst_n && w_valid_r;
   assign o_axi_wdata = w_data_r;
   assign o_axi_wstrb = '1;
   assign o_axi_wlast = w_last_r;
-  assign o_axi_bready = b_ready_r;
+  assign o_axi_bready = i_rst_n && b_ready_r;
 
   // The low address bits are 0 by the specification, and BID is not checked
   logic unused;

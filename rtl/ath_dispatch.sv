@@ -472,7 +472,7 @@ module ath_dispatch
     o_pkt_data.user.flags[FLAG_OCTANT_LSB+:OCTANT_W] = beat_head.octant;
   end
 
-  assign o_pkt_valid  = beat_valid && !beat_head.divert;
+  assign o_pkt_valid  = i_rst_n && beat_valid && !beat_head.divert;
   // TLAST is gated so that it is known in reset, when the buffer's storage is not
   assign o_pkt_last   = o_pkt_valid && beat_head.last;
   assign o_pkt_dest   = beat_head.dest;
@@ -628,6 +628,8 @@ module ath_dispatch
     a_widen_exact :
     assert property (@(posedge i_clk) disable iff (in_reset) done_read |-> &lane_exact);
   end
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pkt_valid && !o_pkt_last);
 `endif
 
 endmodule

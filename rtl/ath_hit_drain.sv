@@ -250,10 +250,10 @@ module ath_hit_drain
 
   assign pkt_take = beat_valid && i_pkt_ready;
 
-  assign o_pkt_valid = beat_valid;
+  assign o_pkt_valid = i_rst_n && beat_valid;
   assign o_pkt_data = beat_head.rec;
   // The buffer's storage is not reset, so TLAST is gated to be known whenever valid is low
-  assign o_pkt_last = beat_valid && beat_head.last;
+  assign o_pkt_last = o_pkt_valid && beat_head.last;
   assign o_pkt_dest = beat_head.dest;
 
   // Credits
@@ -427,6 +427,8 @@ module ath_hit_drain
   assert property (@(posedge i_clk) disable iff (in_reset) hold_open |-> hold_valid_r);
   a_read_known :
   assert property (@(posedge i_clk) disable iff (in_reset) o_rd_valid |-> !$isunknown(o_rd_entry));
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pkt_valid && !o_pkt_last);
 `endif
 
 endmodule

@@ -183,9 +183,9 @@ module ath_hit_gather
     assign o_admit[c] = hit_admit && (i_hit_data.user.ctx == CTX_W'(c));
   end
 
-  // TREADY is a flop output. It promises room for one more hit in the next cycle, so the
-  // buffer needs a second entry for the hit that arrives while the head is stuck.
-  assign o_hit_ready = ready_r;
+  // TREADY is a flop gated by the reset. It promises room for one more hit in the next cycle,
+  // so the buffer needs a second entry for the hit that arrives while the head is stuck.
+  assign o_hit_ready = i_rst_n && ready_r;
 
   always_comb begin
     for (int i = 0; i < BUF_DEPTH; i++) begin
@@ -701,6 +701,8 @@ module ath_hit_gather
   end
   a_held_covers_pending :
   assert property (@(posedge i_clk) disable iff (in_reset) held_sum >= SUM_W'(pending_r));
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_hit_ready);
 `endif
 
 endmodule

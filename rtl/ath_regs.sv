@@ -364,8 +364,8 @@ module ath_regs
   end
 
   assign o_prdata  = prdata_r;
-  assign o_pready  = pready_r;
-  assign o_pslverr = pslverr_r;
+  assign o_pready  = i_rst_n && pready_r;
+  assign o_pslverr = i_rst_n && pslverr_r;
 
   // Global configuration
   always_ff @(posedge i_clk) begin
@@ -546,7 +546,7 @@ module ath_regs
   );
 
   // Outputs
-  assign o_irq = irq_r;
+  assign o_irq = i_rst_n && irq_r;
   assign o_threshold = threshold_r;
   assign o_timeout = timeout_r;
   assign o_watermark = watermark_r;
@@ -688,6 +688,8 @@ module ath_regs
         treelets_prev_r[i].enable && treelet_busy_prev_r[treelets_prev_r[i].owner] |->
         o_treelets[i] == treelets_prev_r[i]);
   end
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready && !o_pslverr && !o_irq);
 `endif
 
 endmodule

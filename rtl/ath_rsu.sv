@@ -274,28 +274,29 @@ module ath_rsu
   logic hitpkt_dest;
 
   // i_rst_n goes into this one flip-flop only, so no output port follows an input port
-  // combinationally. The units take their reset from it too, one cycle after the port, and
-  // every ready, valid and o_irq is gated with it. The ports stay quiet from the first edge
-  // with i_rst_n low through the first cycle after reset.
+  // combinationally. The units take their reset from it, one cycle after the port, and gate
+  // every ready, valid and o_irq with it inside, where the unit layouts repair the hold of
+  // that path against their own clock trees. The ports stay quiet from the first edge with
+  // i_rst_n low through the first cycle after reset.
   always_ff @(posedge i_clk) begin
     rst_n_r <= i_rst_n;
   end
 
-  assign o_ray_tready    = rst_n_r && ray_ready;
-  assign o_ray1_tready   = rst_n_r && ray1_ready;
-  assign o_pkt_tvalid    = rst_n_r && pkt_valid;
-  assign o_pkt_tlast     = rst_n_r && pkt_last;
-  assign o_apb_pready    = rst_n_r && apb_ready;
-  assign o_apb_pslverr   = rst_n_r && apb_error;
-  assign o_irq           = rst_n_r && irq;
-  assign o_axi_awvalid   = rst_n_r && axi_awvalid;
-  assign o_axi_wvalid    = rst_n_r && axi_wvalid;
-  assign o_axi_bready    = rst_n_r && axi_bready;
-  assign o_axi_arvalid   = rst_n_r && axi_arvalid;
-  assign o_axi_rready    = rst_n_r && axi_rready;
-  assign o_hit_tready    = rst_n_r && hit_ready;
-  assign o_hitpkt_tvalid = rst_n_r && hitpkt_valid;
-  assign o_hitpkt_tlast  = rst_n_r && hitpkt_last;
+  assign o_ray_tready    = ray_ready;
+  assign o_ray1_tready   = ray1_ready;
+  assign o_pkt_tvalid    = pkt_valid;
+  assign o_pkt_tlast     = pkt_last;
+  assign o_apb_pready    = apb_ready;
+  assign o_apb_pslverr   = apb_error;
+  assign o_irq           = irq;
+  assign o_axi_awvalid   = axi_awvalid;
+  assign o_axi_wvalid    = axi_wvalid;
+  assign o_axi_bready    = axi_bready;
+  assign o_axi_arvalid   = axi_arvalid;
+  assign o_axi_rready    = axi_rready;
+  assign o_hit_tready    = hit_ready;
+  assign o_hitpkt_tvalid = hitpkt_valid;
+  assign o_hitpkt_tlast  = hitpkt_last;
 
   // Stream packing
   assign ray_in_data     = payload_t'({i_ray_tuser, i_ray_tdata});
