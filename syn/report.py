@@ -12,6 +12,7 @@ HIT_PATH_BUDGET = 56000
 HIT_PREFIX = "ath_hit_"
 TOP = "ath_rsu"
 RTL_LIST = Path("rtl/ath_rsu.f")
+FLOW_CONFIG = Path("syn/config.mk")
 
 # ASAP7 sequential cells: DFF*, SDF* and ASYNC_DFF* are flip-flops, DHL* and DLL* latches.
 # We count one bit per flip-flop cell, so the multi-bit cells of the clustering option
@@ -20,13 +21,20 @@ FLOP_PATTERN = re.compile(r"^(ASYNC_)?(DFF|SDF)")
 MULTIBIT_PATTERN = re.compile(r"^DFFHQN(H\d)?V\dX")
 LATCH_PATTERN = re.compile(r"^(DHL|DLL)")
 MACRO_PATTERN = re.compile(r"^fake(?:ram\d*|regfile)_(\d+)x(\d+)$")
+STANDARD_CELL = re.compile(r"_ASAP7_75t_[A-Z]+$")
 
 # The FP16 build's store banks hold the binary16 floats in this macro, which no unit of the FP32
 # build uses, so its presence tells the two builds apart
 FP16_STORE_MACRO = "fakeram_256x128"
 
-# "count area name" rows of yosys stat, where area is "-" when unknown
+# "count area name" rows of yosys stat, where area is "-" when unknown. Any other line of a
+# section must be a legend, wire, port, memory or chip area line, so that a row in a format we
+# do not read stops the report instead of dropping its cells.
 STAT_ROW = re.compile(r"^\s+(\d+)\s+(?:-|[0-9.eE+-]+) (\s*)(\S+)$")
+STAT_OTHER = re.compile(r"^\s*$|^\s*[+|]|^\s+(?:\d+|-)\s+- (?:public )?(?:wire|port|memory) bits$"
+                        r"|^\s+(?:\d+|-)\s+- (?:public wires|memories|processes)$"
+                        r"|^\s+Chip area for (?:top )?module '.+': [0-9.]+$"
+                        r"|^\s+of which used for sequential elements: ")
 
 # Registers of the register file that serve the hit path, found by name in the netlist. The flow
 # names each flip-flop after the net it drives, with the bit index and the cell type after it
@@ -73,22 +81,30 @@ def split_sections(text):
     return sections
 
 
-def parse_counts(lines):
+def parse_counts(lines, section):
     """Cell and submodule counts of one stat table, keyed by type name."""
     cells = {}
     submodules = {}
+    cells_total = None
     group = None
     for line in lines:
         row = STAT_ROW.match(line)
         if not row:
+            if not STAT_OTHER.match(line):
+                raise ReportError(f"synth_stat.txt: unread line in {section}: {line.strip()}")
             continue
         count, indent, name = int(row.group(1)), row.group(2), row.group(3)
         if not indent:
             group = name
+            if name == "cells" and cells_total is None:
+                cells_total = count
         elif group == "cells":
             cells[name.lstrip("\\")] = count
         elif group == "submodules":
             submodules[name.lstrip("\\")] = count
+    if cells_total is not None and cells_total != sum(cells.values()):
+        raise ReportError(f"synth_stat.txt: {section} lists {sum(cells.values()):,} cells by type,"
+                          f" its total is {cells_total:,}")
     return cells, submodules
 
 
@@ -114,7 +130,7 @@ def count_matching(cells, pattern):
 def parse_synth_stat(path, top):
     sections = split_sections(read_text(path))
     hierarchy = sections.pop("design hierarchy", None)
-    modules = {name: parse_counts(lines) for name, lines in sections.items()}
+    modules = {name: parse_counts(lines, name) for name, lines in sections.items()}
     if top not in modules:
         raise ReportError(f"{path.name}: no section for top module {top}")
 
@@ -124,8 +140,10 @@ def parse_synth_stat(path, top):
         raise ReportError(f"{path.name}: no cells counted for {top}")
 
     # The hierarchy section repeats the block totals, so a parse slip shows up as a mismatch
+    if hierarchy is None and modules[top][1]:
+        raise ReportError(f"{path.name}: no design hierarchy section to check the module sums")
     if hierarchy is not None:
-        listed, _ = parse_counts(hierarchy)
+        listed, _ = parse_counts(hierarchy, "design hierarchy")
         if listed != totals:
             raise ReportError(f"{path.name}: module sums disagree with the design hierarchy totals")
 
@@ -245,6 +263,18 @@ def regs_hit_flops(flops, units):
     return per_unit
 
 
+def configured_macros(config):
+    """Macros whose LEF and Liberty files the flow configuration loads, in either build."""
+    names = set()
+    for line in read_text(config).splitlines():
+        found = re.match(r"^MACROS\s*\+?=(.*)$", line)
+        if found:
+            names.update(found.group(1).split())
+    if not names:
+        raise ReportError(f"{config}: no MACROS")
+    return names
+
+
 def hit_modules(file_list):
     """Modules of the hit path, one per ath_hit_ file of the RTL file list."""
     names = [Path(line.strip()).stem for line in read_text(file_list).splitlines()]
@@ -264,6 +294,7 @@ def main():
     try:
         totals, units = parse_synth_stat(args.reports / "synth_stat.txt", TOP)
         expected_hit = hit_modules(RTL_LIST)
+        known_macros = configured_macros(FLOW_CONFIG)
         regs_hit = regs_hit_flops(netlist_flops(args.netlist, TOP), units)
     except (ReportError, OSError) as error:
         print(f"synth report: {error}")
@@ -273,6 +304,14 @@ def main():
     unmapped = sorted(cell for cell in totals if cell.startswith("$"))
     if unmapped:
         print(f"synth report: unmapped cells in synth_stat.txt: {', '.join(unmapped)}")
+        return 1
+    # A macro outside the configuration, or under a name whose size we cannot read, would
+    # count as no storage at all
+    unknown = sorted(cell for cell in totals if not STANDARD_CELL.search(cell)
+                     and not (cell in known_macros and MACRO_PATTERN.match(cell)))
+    if unknown:
+        print(f"synth report: cells that are neither ASAP7 standard cells nor macros of"
+              f" {FLOW_CONFIG}: {', '.join(unknown)}")
         return 1
     multibit = sorted(cell for cell in totals if MULTIBIT_PATTERN.match(cell))
     if multibit:
@@ -315,6 +354,10 @@ def main():
     found_hit = sorted({module for unit in hit_units.values() for module in unit["modules"]
                         if module.startswith(HIT_PREFIX)})
     missing = sorted(set(expected_hit) - set(found_hit))
+    if not expected_hit:
+        print(f"synth report: {RTL_LIST} lists no {HIT_PREFIX} module, so the hit path"
+              " cannot be counted")
+        return 1
     if missing:
         print(f"synth report: hit path modules not kept as units: {', '.join(missing)}")
         return 1
@@ -341,16 +384,13 @@ def main():
           f" budget {HIT_PATH_BUDGET:,})")
 
     status = 0
-    if expected_hit and hit_bits > HIT_PATH_BUDGET:
+    if hit_bits > HIT_PATH_BUDGET:
         print(f"synth report: FAIL, the hit path holds {hit_bits:,} bits,"
               f" above its budget of {HIT_PATH_BUDGET:,}")
         status = 1
-    elif expected_hit:
+    else:
         print(f"synth report: the hit path holds {hit_bits:,} bits,"
               f" within its budget of {HIT_PATH_BUDGET:,}")
-    else:
-        print(f"synth report: {RTL_LIST} lists no {HIT_PREFIX} module,"
-              " so there is no hit path")
     if bits_per_slot > BITS_PER_SLOT_LIMIT:
         print(f"synth report: FAIL, {bits_per_slot:.1f} bits per slot is"
               f" {bits_per_slot - BITS_PER_SLOT_LIMIT:.1f} above the specification's limit"
