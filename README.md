@@ -191,7 +191,7 @@ named test.
 | Cycles from a hit batch's hand-over to its last hit out, no backpressure | at most the batch's hits plus 32 | at most the batch's hits plus 3 | `make test` (`top-test-hit_throughput`), `make test-ath_hit_drain` |
 | Pass 1 and pass 2 of a 1,024-pair batch, random keys | about 1,024 plus a small latency | 1,079 and 1,088 cycles | `make test-ath_runmem` |
 | Storage per slot | at most 360 bits | 384.9 bits, above the limit (see Known issues): 763,392 macro bits and 24,826 flip-flops, of which the ray path holds 358.8 bits per slot and the hit path 26.1. The second input added 0.5 bits per slot | `make synth` |
-| Storage per slot, FP16 build | at most 360 bits | 256.2 bits: 501,248 macro bits (eight 256 x 128 and sixteen 256 x 32 macros in the store among them) and 23,418 flip-flops, of which the ray path holds 230.1 bits per slot and the hit path 26.1 | `make synth PAYLOAD_FP16=1` |
+| Storage per slot, FP16 build | at most 360 bits | 256.2 bits: 501,248 macro bits (eight 256 x 128 and eight 256 x 32 macros in the store among them) and 23,418 flip-flops, of which the ray path holds 230.1 bits per slot and the hit path 26.1 | `make synth PAYLOAD_FP16=1` |
 | Hit path storage | at most 56,000 bits | 53,464 bits: six 128 x 64 register-file tiles (49,152 bits) and the flip-flops of the three hit units and of the register file's hit registers and counters | `make synth` |
 | Input-to-output port paths | none | none | `make elab`, `make synth` |
 | Clock at the ASAP7 slow corner, FP16 build | 384 MHz | 477.6 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +510.0 ps, on the path from `i_apb_paddr` through the context register decode to CTX_BASE | `make synth PAYLOAD_FP16=1` |
@@ -437,13 +437,16 @@ on these netlists.
   their D input gets at the same edge), so `make gate-sim` simulates the netlist as the
   Liberty functions of its cells, mapped by Yosys. `make gate-reset` runs the cell
   models themselves in Icarus.
-- Storage is 384.9 bits per slot, 24.9 above the specification's limit of 360, because
-  the hit path adds 26.1 bits per slot (53,464 bits, mostly the 256-record hit store,
-  with the register file's hit registers and counters counted in it) to the ray path's
-  358.8, which includes the second input's buffer and restore head (0.5 bits per slot), the 442 flip-flops of the direction-bin keys and the 1,021 of the
-  treelet keys. The ray path alone leaves about 3,500 bits of margin, so the limit cannot
-  be met with the hit path inside the block and the same ray path. `make synth` reports
-  the miss and fails on it.
+- Storage is 384.9 bits per slot in the FP32 build, 24.9 above the specification's limit
+  of 360 (737,280 bits), and no arrangement of the same structures meets it. Memories
+  exactly as wide and deep as their data (2,048 payloads of 282 bits, two key banks of
+  1,024 x 46, 2,048 free-list entries of 11 bits and 256 hit records of 170 bits) already
+  take 737,792 bits before any flip-flop, and the least tiling of the platform's macros,
+  with a two-port hit store, takes 738,816. The build's macros hold 763,392 bits, because
+  the stock widths round each word up, and its 24,826 flip-flops come on top. The ray path
+  alone holds 358.8 bits per slot, 2,526 bits under the limit, and the hit path adds 26.1
+  (53,464 bits, within its own budget of 56,000). `make synth` reports the miss and fails
+  on it. The FP16 build meets the limit.
 - With 16 shader IDs per context the hit path takes 0.876 hits per cycle, against 0.969
   with eight (the target's case). The 64 keys of four contexts need more than 32 bins, so
   nearly every batch is handed over by BINS at 40 to 60 hits, and each hand-over costs up
