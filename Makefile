@@ -201,5 +201,6 @@ pnr-sta:
 		RUN_LOG_NAME_STEM=block_sta
 
 pnr-report:
-	python3 syn/pnr_report.py $(if $(README),--readme README.md) $(if $(BUILD_FP16),--payload-fp16) \
+	python3 syn/pnr_report.py $(if $(README),--readme README.md) \
+		$(if $(BUILD_FP16),--payload-fp16 --borrowed $(BUILD)/pnr) --top rtl/ath_rsu.sv \
 		$(PNR_WORK) $(PNR_UNITS)

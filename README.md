@@ -235,6 +235,11 @@ change right after the clock at its flip-flops, because the top's reset flip-flo
 without a clock tree, and ath_ingest's store write outputs hold for 200 ps (see below).
 Each unit is routed and timed at the WC and BC corners with its own clock tree. `make pnr-sta` then times the assembled block from the
 routed units, and `make pnr-report` reads the flow's reports into the table below.
+A unit passes when its flow ran to the end, its route has no DRC or antenna violation
+and no global route overflow, and its setup and hold slack are not negative at either
+corner. A missing, cut short or unreadable report fails the unit. The report also fails
+when a unit that the top instantiates was not laid out, and in the FP16 build when one of
+the FP32 layouts that its block takes for the other nine units fails.
 
 The store, the run memory and the hit store have a fixed core with their macros in two
 rows, one along the bottom and one along the top (`syn/macro_rows.tcl`). The signal pins
