@@ -35,6 +35,10 @@ proc module_names { text } {
 # Liberty, one scene per corner. The ASAP7 libraries repeat a few harmless warnings, and the
 # macro libraries are read once for every corner.
 suppress_msg 1111 1140 1212
+if { [lsort $::env(CORNERS)] ne {BC WC} } {
+  puts "block sta: FAIL, the corners are $::env(CORNERS), not WC and BC"
+  exit 1
+}
 define_corners {*}$::env(CORNERS)
 foreach corner $::env(CORNERS) {
   foreach lib_file $::env([string toupper $corner]_LIB_FILES) {
@@ -65,6 +69,12 @@ foreach {match cell_type instance} [regexp -all -inline -line {^\s+(\S+)\s+(\S+)
 if { [dict size $unit_instances] == 0 } {
   puts "block sta: FAIL, no unit instances in $glue_netlist"
   exit 1
+}
+# A unit missing from the black boxes would be timed flat in the glue, without its layout
+foreach unit $::env(SYNTH_BLACKBOXES) {
+  if { ![dict exists $unit_instances $unit] } {
+    fail "$unit is not a black box of the glue"
+  }
 }
 
 # Netlist and parasitics of each unit
