@@ -15,7 +15,7 @@ SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-sty
 	--x-initial unique --x-assign unique -O2 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 
-.PHONY: all lint test test-runs regress elab mutants synth pnr pnr-sta pnr-report gate-sim gate-reset clean FORCE
+.PHONY: all lint test test-runs regress elab mutants synth pnr pnr-macro-units pnr-sta pnr-report gate-sim gate-reset clean FORCE
 
 all: lint test elab
 
@@ -156,7 +156,8 @@ synth:
 
 # Layout of each unit on its own with the stock OpenROAD flow (outside CI). The block is too
 # large for one run, so every unit is a design of its own from syn/config.mk and the block's
-# SDC: each unit port gets the block's port budgets. PNR_JOBS units run at once.
+# SDC: each unit port gets the block's port budgets. PNR_JOBS units run at once, and the units
+# with SRAM macros one after the other, because ath_store alone takes about 16 GB.
 PNR_ALL_UNITS := ath_ctx ath_store ath_runmem ath_merge ath_rungen ath_dispatch ath_ingest ath_regs ath_keygen ath_batch \
 	ath_hit_gather ath_hit_store ath_hit_drain
 # The FP16 build (PAYLOAD_FP16=1) lays out only the units whose RTL depends on the build, in a
@@ -165,16 +166,22 @@ PNR_ALL_UNITS := ath_ctx ath_store ath_runmem ath_merge ath_rungen ath_dispatch 
 PNR_FP16_UNITS := ath_store ath_ingest ath_dispatch ath_regs
 PNR_WORK = $(BUILD)/$(if $(BUILD_FP16),pnr_fp16,pnr)
 PNR_UNITS ?= $(if $(BUILD_FP16),$(PNR_FP16_UNITS),$(PNR_ALL_UNITS))
-PNR_JOBS ?= 3
+PNR_MACRO_UNITS := ath_store ath_runmem ath_ingest ath_hit_store
+PNR_JOBS ?= 2
 # The flow runs in a make of its own, without this one's -j and -k, which it does not support
 PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_WORK) PAYLOAD_FP16=$(PAYLOAD_FP16)
 
 pnr:
 	@test -n "$(FLOW_HOME)" && test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@status=0; $(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
+	@status=0; $(MAKE) -k -j$(PNR_JOBS) pnr-macro-units \
+		$(addprefix pnr-unit-,$(filter-out $(PNR_MACRO_UNITS),$(PNR_UNITS))) || status=1; \
 	$(MAKE) pnr-sta || status=1; \
 	$(MAKE) pnr-report || status=1; exit $$status
+
+pnr-macro-units:
+	@status=0; for unit in $(filter $(PNR_MACRO_UNITS),$(PNR_UNITS)); do \
+		$(MAKE) --no-print-directory pnr-unit-$$unit || status=1; done; exit $$status
 
 pnr-unit-%:
 	@mkdir -p $(PNR_WORK)
