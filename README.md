@@ -122,7 +122,7 @@ table in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the p
 | `make coverage` | Line and branch coverage of the RTL over every test of both builds, merged, with the cover points |
 | `make formal` | SymbiYosys proofs of the merge cell, the merge tree, the free list, the hit gather and the binary16 converters |
 | `make synth` | OpenROAD flow synthesis and floorplan on ASAP7, then the port path check and the storage report (`PAYLOAD_FP16=1` for the FP16 build; needs `FLOW_HOME`, outside CI) |
-| `make pnr` | Layout of each unit with the OpenROAD flow on ASAP7, then `make pnr-sta` and `make pnr-report` (needs `FLOW_HOME`, outside CI) |
+| `make pnr` | Layout of each unit with the OpenROAD flow on ASAP7, two at a time (`PNR_JOBS`) with the units that hold SRAM macros one after the other, then `make pnr-sta` and `make pnr-report` (`PAYLOAD_FP16=1` lays out the FP16 build's four units; needs `FLOW_HOME`, outside CI) |
 | `make pnr-sta` | OpenSTA timing of the assembled block: the top-level glue and every unit's routed netlist with its parasitics, at WC and BC |
 | `make pnr-report` | The layout table below from the flow's reports; `README=1` writes it into this file |
 | `make gate-sim` | The top-level smoke test in Verilator on the synthesized netlist, mapped by Yosys into the Liberty functions of its cells, with the observation points read at unit ports and the scoreboard on (`GATE_TEST` picks other tests, `PAYLOAD_FP16=1` takes the FP16 build's netlist and testbench with the FP16 subset's output backpressure; needs `FLOW_HOME`, outside CI) |
