@@ -28,8 +28,9 @@ Every top-level test runs the same checkers, whatever it was written for:
   outstanding per direction, and BREADY or RREADY never low while a response is offered
   from the second cycle after reset. Tests that do not use the engines leave it in its
   idle mode, where any AWVALID, WVALID or ARVALID fails the test.
-* ``tb_top`` checks that every ready and valid output and ``o_irq`` are low in each cycle
-  that follows an edge with ``i_rst_n`` low, which includes the first cycle after reset.
+* ``tb_top`` checks that every ready and valid output, both packet TLAST outputs and
+  ``o_irq`` are low in each cycle that follows an edge with ``i_rst_n`` low, which includes
+  the first cycle after reset.
   Reset is held from time 0 and nothing is forced. The block's assertions are switched off
   only until its registered reset is low, since the first edge still sees that flip-flop
   at its random start value.
@@ -1173,6 +1174,20 @@ Reset and port timing
        ray must be accepted in the second cycle after reset and the read must end with
        PREADY in the third. Nothing counts as an input stall in that cycle.
        ``dual_reset_mid`` and ``dual_counters`` offer a ray on each input in that cycle
+   * - Each of the 15 ready, valid, TLAST and ``o_irq`` outputs falls at the first edge
+       with ``i_rst_n`` low when it was high in the cycle before, stays low through the
+       first cycle after reset, and the block works again after it. ``o_hit_tready``,
+       BREADY and RREADY are still low in the second cycle after reset and high in the
+       third
+     - ``reset_ports_fall``, in both builds. Each reset falls right after a cycle in which
+       one group of outputs is high together: both ray TREADY, ``o_hit_tready`` and
+       ``o_irq`` (CMD_ERROR enabled) with each packet output stopped on a last beat, PREADY
+       with PSLVERR of a refused access in traffic, AWVALID and WVALID of a save with
+       AWREADY and WREADY mostly low, and ARVALID of a restore with ARREADY mostly low.
+       Every group is run once with a one-edge reset and once with a reset of 2 to 8
+       edges. Traffic on both inputs and the hit input follows each reset, with a save
+       and a restore after the engine groups. The test fails unless every one of the 15
+       outputs was high before some reset edge
    * - Every register is back at its reset value after a reset in traffic
      - ``reset_mid``, and the reset case of every unit test
    * - Reset in mid-save and mid-restore abandons the engine, clears SAVE_RECORDS and

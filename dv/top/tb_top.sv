@@ -314,17 +314,39 @@ module tb_top #(
   );
 
   // Ports around reset: every ready and valid and o_irq low from the first rising edge with
-  // rst_n low through the first cycle after reset
+  // rst_n low through the first cycle after reset. TLAST of both packet outputs is held to
+  // the same rule, as it must be low whenever its TVALID is.
+  localparam int N_HANDSHAKE = 15;
+  string handshake_names[N_HANDSHAKE] = '{
+      "o_ray_tready", "o_ray1_tready", "o_pkt_tvalid", "o_pkt_tlast", "o_apb_pready",
+      "o_apb_pslverr", "o_irq", "o_axi_awvalid", "o_axi_wvalid", "o_axi_bready",
+      "o_axi_arvalid", "o_axi_rready", "o_hit_tready", "o_hitpkt_tvalid", "o_hitpkt_tlast"};
+
+  // Bit i is the port named by handshake_names[i]
+  function automatic logic [N_HANDSHAKE-1:0] handshake_ports();
+    return {hitpkt_tlast, hitpkt_tvalid, hit_tready, rready, arvalid, bready, wvalid, awvalid, irq,
+            pslverr, pready, pkt_tlast, pkt_tvalid, ray1_tready, ray_tready};
+  endfunction
+
+  // Names of the ports whose bit is not 0
+  function automatic string port_names(input logic [N_HANDSHAKE-1:0] ports);
+    string names;
+    names = "";
+    for (int i = 0; i < N_HANDSHAKE; i++)
+      if (ports[i] !== 1'b0)
+        names = {names, names == "" ? "" : ", ", handshake_names[i], ports[i] === 1'b1 ? "" : " (X)"};
+    return names;
+  endfunction
+
   bit reset_at_edge = 1'b0;
   always @(posedge clk) reset_at_edge <= (rst_n !== 1'b1);
 
   initial begin
     forever begin
       @(negedge clk);
-      if (reset_at_edge && {ray_tready, ray1_tready, pkt_tvalid, pready, pslverr, irq, awvalid, wvalid, bready,
-                            arvalid, rready} !== '0)
-        $fatal(1, "ports: a ready, valid or o_irq is not low at cycle %0d, after an edge in reset",
-               cycle);
+      if (reset_at_edge && handshake_ports() !== '0)
+        $fatal(1, "ports: %s not low at cycle %0d, after an edge in reset",
+               port_names(handshake_ports()), cycle);
       if (rst_n === 1'b1 && u_memory.was_reset && $isunknown(irq))
         $fatal(1, "o_irq is X at cycle %0d", cycle);
     end
@@ -416,6 +438,7 @@ module tb_top #(
       "reset_edge": fork test_reset_edge(); join
       "reset_one_edge": fork test_reset_one_edge(); join
       "reset_edge_command": fork test_reset_edge_command(); join
+      "reset_ports_fall": fork test_reset_ports_fall(); join
       "counter_clear_traffic": fork test_counter_clear_traffic(); join
       "irq_causes": fork test_irq_causes(); join
       "restore_burst_limit": fork test_restore_burst_limit(); join

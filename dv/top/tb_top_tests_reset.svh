@@ -682,3 +682,335 @@ task automatic test_reset_one_edge();
   drain(20_000);
   check_record_output(name, rays, target, 0, 90);
 endtask
+
+// Handshake ports high at a reset edge
+
+localparam int PORT_RAY_TREADY = 0;
+localparam int PORT_RAY1_TREADY = 1;
+localparam int PORT_PKT_TVALID = 2;
+localparam int PORT_PKT_TLAST = 3;
+localparam int PORT_PREADY = 4;
+localparam int PORT_PSLVERR = 5;
+localparam int PORT_IRQ = 6;
+localparam int PORT_AWVALID = 7;
+localparam int PORT_WVALID = 8;
+localparam int PORT_BREADY = 9;
+localparam int PORT_ARVALID = 10;
+localparam int PORT_RREADY = 11;
+localparam int PORT_HIT_TREADY = 12;
+localparam int PORT_HITPKT_TVALID = 13;
+localparam int PORT_HITPKT_TLAST = 14;
+
+// Groups that can be high together, one reset round each
+localparam int GROUP_STREAMS = 0;
+localparam int GROUP_APB = 1;
+localparam int GROUP_SAVE = 2;
+localparam int GROUP_RESTORE = 3;
+localparam int N_GROUPS = 4;
+
+localparam longint PORTS_WAIT_LIMIT = 30_000;
+
+function automatic logic [N_HANDSHAKE-1:0] group_ports(input int group);
+  logic [N_HANDSHAKE-1:0] ports;
+  ports = '0;
+  case (group)
+    GROUP_STREAMS: begin
+      ports[PORT_RAY_TREADY] = 1;
+      ports[PORT_RAY1_TREADY] = 1;
+      ports[PORT_PKT_TVALID] = 1;
+      ports[PORT_PKT_TLAST] = 1;
+      ports[PORT_IRQ] = 1;
+      ports[PORT_HIT_TREADY] = 1;
+      ports[PORT_HITPKT_TVALID] = 1;
+      ports[PORT_HITPKT_TLAST] = 1;
+    end
+    GROUP_APB: begin
+      ports[PORT_PREADY] = 1;
+      ports[PORT_PSLVERR] = 1;
+    end
+    GROUP_SAVE: begin
+      ports[PORT_AWVALID] = 1;
+      ports[PORT_WVALID] = 1;
+      ports[PORT_BREADY] = 1;
+    end
+    default: begin
+      ports[PORT_ARVALID] = 1;
+      ports[PORT_RREADY] = 1;
+    end
+  endcase
+  return ports;
+endfunction
+
+function automatic string group_name(input int group);
+  case (group)
+    GROUP_STREAMS: return "streams";
+    GROUP_APB: return "APB error";
+    GROUP_SAVE: return "save";
+    default: return "restore";
+  endcase
+endfunction
+
+// Ports seen high in the cycle before a reset edge
+bit port_tested[N_HANDSHAKE];
+
+// While set, each sink stops for good at the first last beat that it holds back
+bit stop_at_last = 0;
+
+// Waits for a falling edge with every port of the group high and lowers i_rst_n just after
+// it, for edges rising edges. Every port must be low after each of those edges. BREADY,
+// RREADY and o_hit_tready must still be low in the second cycle after reset and high in the
+// third, where both ray inputs must be ready.
+task automatic ports_reset(input string name, input int round, input int group, input int edges);
+  logic [N_HANDSHAKE-1:0] wanted, prior, now;
+  longint start, reset_edge, release_edge;
+  wanted = group_ports(group);
+
+  start = cycle;
+  do begin
+    @(negedge clk);
+    if (stop_at_last) begin
+      if (pkt_tvalid === 1'b1 && pkt_tlast === 1'b1 && pkt_tready !== 1'b1) u_sink.set_never();
+      if (hitpkt_tvalid === 1'b1 && hitpkt_tlast === 1'b1 && hitpkt_tready !== 1'b1)
+        u_hit_sink.set_never();
+    end
+    prior = handshake_ports();
+    if (cycle - start > PORTS_WAIT_LIMIT)
+      $fatal(1, "testbench: %s round %0d (%s) waited %0d cycles and never had these ports high: %s",
+             name, round, group_name(group), PORTS_WAIT_LIMIT, port_names(wanted & ~prior));
+  end while ((prior & wanted) !== wanted);
+
+  #(RESET_SKEW);
+  rst_n = 1'b0;
+  reset_edge = cycle + 1;
+  release_edge = reset_edge + edges;
+  stop_at_last = 0;
+  u_apb.allow_drop = 1;
+  for (int i = 0; i < N_HANDSHAKE; i++) if (prior[i] === 1'b1) port_tested[i] = 1;
+  $display("%s: round %0d (%s), i_rst_n low at edges %0d to %0d, high before edge %0d: %s", name,
+           round, group_name(group), reset_edge, release_edge - 1, reset_edge, port_names(prior));
+
+  u_source.clear();
+  u_source1.clear();
+  u_hit_source.clear();
+  u_sink.set_default();
+  u_hit_sink.set_always();
+  u_memory.expect_idle = 1;
+
+  // In reset and in the first cycle after it
+  for (longint e = reset_edge; e < release_edge; e++) begin
+    @(posedge clk);
+    if (e == release_edge - 1) begin
+      #(RESET_SKEW);
+      rst_n = 1'b1;
+    end
+    @(negedge clk);
+    now = handshake_ports();
+    if (now !== '0)
+      $fatal(1, "%s: round %0d (%s), %s not low after edge %0d, with i_rst_n low at edges %0d to %0d (high before edge %0d: %s)",
+             name, round, group_name(group), port_names(now), e, reset_edge, release_edge - 1,
+             reset_edge, port_names(prior));
+  end
+
+  // Second and third cycles after reset
+  for (int step = 2; step <= 3; step++) begin
+    bit late;
+    @(negedge clk);
+    now = handshake_ports();
+    late = step == 3;
+    if (now[PORT_RAY_TREADY] !== 1'b1 || now[PORT_RAY1_TREADY] !== 1'b1 ||
+        now[PORT_HIT_TREADY] !== late || now[PORT_BREADY] !== late || now[PORT_RREADY] !== late)
+      $fatal(1, "%s: round %0d (%s), cycle %0d after the reset released at edge %0d has TREADY %b%b, o_hit_tready %b, BREADY %b, RREADY %b, expected 11 and %0d",
+             name, round, group_name(group), step, release_edge, now[PORT_RAY1_TREADY],
+             now[PORT_RAY_TREADY], now[PORT_HIT_TREADY], now[PORT_BREADY], now[PORT_RREADY],
+             late);
+  end
+  u_apb.allow_drop = 0;
+endtask
+
+// Contexts enabled with random owners, then rays on both inputs and hits run to their end
+task automatic ports_traffic(input string name);
+  int first_beat, first_hit, rays, hits;
+  random_owners();
+  for (int c = 0; c < N_CTX; c++) begin
+    random_configuration(c);
+    set_ctx_port(c, owner[c]);
+    enable(c);
+  end
+  hit_setup(random_hit_threshold());
+  u_scoreboard.bound_check = 1;
+  first_beat = u_sink.received.size();
+  first_hit = u_hit_sink.received.size();
+  rays = $urandom_range(100, 300);
+  hits = $urandom_range(100, 300);
+  send_both(rays);
+  u_hit_source.send_random(hits);
+  dual_flush_and_drain();
+  hit_flush_and_drain();
+  if (u_sink.received.size() - first_beat != 2 * rays)
+    $fatal(1, "%s: %0d rays out after the reset, expected %0d", name,
+           u_sink.received.size() - first_beat, 2 * rays);
+  if (u_hit_sink.received.size() - first_hit != hits)
+    $fatal(1, "%s: %0d hits out after the reset, expected %0d", name,
+           u_hit_sink.received.size() - first_hit, hits);
+  check_packet_dest(name, first_beat);
+  check_hit_dest(name, first_hit);
+  u_scoreboard.bound_check = 0;
+endtask
+
+// A save of a context of input 0 and its restore into another context, checked in memory and
+// at the output
+task automatic ports_save_restore(input string name, input int round);
+  int saved, target, count;
+  payload_t rays[$], built[$];
+  logic [31:0] save_area;
+  bit error;
+  saved = random_owned(0);
+  target = random_in(4'hF & ~(1 << saved));
+  save_area = 32'h0060_0000 + 32'(round) * 32'h0001_0000;
+  count = $urandom_range(20, 90);
+  send_context_rays(saved, count, rays);
+  memory_setup(20, 40, 80, 10);
+  clear_bus_log();
+  expect_command(name, "SAVE after the reset", OP_SAVE, saved, save_area, 0, 0);
+  wait_save_end(saved, 20_000, error);
+  if (error) $fatal(1, "%s: SAVE_ERROR after the reset of round %0d", name, round);
+  expect_count(name, REG_SAVE_RECORDS, "SAVE_RECORDS", count);
+  check_burst_run(name, 1, 0, bus_writes.size() - 1, save_area, count * RECORD_BYTES);
+  foreach (rays[i]) built.push_back(as_built(rays[i]));
+  check_area(name, save_area, count, built);
+  expect_command(name, "RESTORE after the reset", OP_RESTORE, target, save_area, count, 0);
+  wait_restore_end(20_000, error);
+  if (error) $fatal(1, "%s: RESTORE_ERROR after the reset of round %0d", name, round);
+  expect_count(name, REG_RESTORE_RECORDS, "RESTORE_RECORDS", count);
+  check_burst_run(name, 0, 0, bus_reads.size() - 1, save_area, count * RECORD_BYTES);
+  command(OP_FLUSH, 0);
+  drain(20_000);
+  check_record_output(name, rays, target, 0, count);
+  u_memory.expect_idle = 1;
+
+  // The save left its context disabled
+  enable(saved);
+endtask
+
+// Streams: one context is disabled for a refused SAVE, which sets CMD_ERROR under
+// IRQ_ENABLE. The others take rays on both inputs and hits, and each sink then stops at a
+// last beat. The inputs must still drain into the store, so every ray goes into one batch
+// that the timeout closes after the last ray, because a third batch would wait for the sort
+// memory behind the stalled output. Hits use few shader IDs, so the open hit batch never
+// runs out of bins while the drain is held.
+task automatic ports_streams(input string name, input int round, input int edges);
+  int spare, active, count;
+  do spare = $urandom % N_CTX; while ($countones(owned_by(owner[spare])) < 2);
+  active = 4'hF & ~(1 << spare);
+  command(OP_DISABLE, spare);
+  repeat (40) @(posedge clk);
+  reg_write(REG_IRQ_ENABLE, 32'(1) << IRQ_CMD_ERROR);
+  expect_command(name, "SAVE of the disabled context", OP_SAVE, spare, 32'h0040_0000, 0, 1);
+  count = $urandom_range(30, 100);
+  reg_write(REG_TIMEOUT, 4 * count + 100);
+  hit_setup(16, $urandom_range(30, 100));
+  u_hit_source.new_shader_ids(3);
+  u_sink.set_random(50);
+  u_hit_sink.set_random(50);
+  for (int i = 0; i < count; i++) begin
+    u_source.push(make_ray(random_in(owned_by(0) & active), 10));
+    u_source1.push(make_ray1(random_in(owned_by(1) & active)));
+  end
+  u_hit_source.send_random($urandom_range(60, 150), active);
+  stop_at_last = 1;
+  ports_reset(name, round, GROUP_STREAMS, edges);
+endtask
+
+// A refused APB access in traffic, with the reset edge at its PREADY edge
+task automatic ports_apb_error(input string name, input int round, input int edges);
+  logic [31:0] value;
+  int kind;
+  u_sink.set_random(70);
+  u_hit_sink.set_random(60);
+  send_both(300);
+  u_hit_source.send_random(200);
+  repeat ($urandom_range(100, 400)) @(posedge clk);
+  kind = $urandom % 4;
+  fork
+    begin
+      case (kind)
+        0: reg_write(REG_ID, 32'($urandom), 1);
+        1: reg_write(REG_FREE_COUNT, 32'($urandom), 1);
+        2: reg_write(REG_HIT_THRESHOLD, 15, 1);
+        default: u_apb.read(REG_ID + 2, value, 1);
+      endcase
+    end
+  join_none
+  ports_reset(name, round, GROUP_APB, edges);
+  wait fork;
+endtask
+
+// A save with AWREADY and WREADY low in most cycles
+task automatic ports_save(input string name, input int round, input int edges);
+  int saved;
+  payload_t rays[$];
+  saved = random_owned(0);
+  send_context_rays(saved, $urandom_range(200, 300), rays);
+  memory_setup(20, 60, 25, 10);
+  expect_command(name, "SAVE", OP_SAVE, saved, 32'h0010_0000 + 32'(round) * 32'h0001_0000, 0, 0);
+  ports_reset(name, round, GROUP_SAVE, edges);
+endtask
+
+// A restore with ARREADY low in most cycles
+task automatic ports_restore(input string name, input int round, input int edges);
+  int target, count;
+  payload_t records[$];
+  logic [31:0] area;
+  target = $urandom % N_CTX;
+  count = $urandom_range(200, 300);
+  area = 32'h0020_0000 + 32'(round) * 32'h0001_0000;
+  fill_area(area, count, records);
+  memory_setup(40, 80, 25, 10);
+  expect_command(name, "RESTORE", OP_RESTORE, target, area, count, 0);
+  ports_reset(name, round, GROUP_RESTORE, edges);
+endtask
+
+// Every group twice in random order, first with one-edge resets and then with longer ones.
+// Traffic after each reset, and a save and a restore after the engine rounds, must run as
+// the scoreboards predict.
+task automatic test_reset_ports_fall();
+  string name;
+  int order[N_GROUPS];
+  int round, edges;
+  name = "reset_ports_fall";
+  start_test(400_000);
+  next_id1 = 16'h8000;
+  u_scoreboard.bound_check = 0;
+  ports_traffic(name);
+
+  round = 0;
+  for (int pass = 0; pass < 2; pass++) begin
+    for (int g = 0; g < N_GROUPS; g++) order[g] = g;
+    for (int i = N_GROUPS - 1; i > 0; i--) begin
+      int j, swap;
+      j = $urandom_range(0, i);
+      swap = order[i];
+      order[i] = order[j];
+      order[j] = swap;
+    end
+    foreach (order[g]) begin
+      edges = pass == 0 ? 1 : $urandom_range(2, 8);
+      case (order[g])
+        GROUP_STREAMS: ports_streams(name, round, edges);
+        GROUP_APB: ports_apb_error(name, round, edges);
+        GROUP_SAVE: ports_save(name, round, edges);
+        default: ports_restore(name, round, edges);
+      endcase
+      ports_traffic(name);
+      if (order[g] inside {GROUP_SAVE, GROUP_RESTORE}) ports_save_restore(name, round);
+      round++;
+    end
+  end
+
+  for (int i = 0; i < N_HANDSHAKE; i++)
+    if (!port_tested[i])
+      $fatal(1, "%s: %s was never high in the cycle before a reset edge, so its fall was not checked",
+             name, handshake_names[i]);
+  $display("%s: all %0d handshake ports were high before a reset edge and low after it", name,
+           N_HANDSHAKE);
+endtask

@@ -16,7 +16,7 @@ TOP_TWO_INPUT_TESTS += dual_hit_port_change dual_port_writes dual_wrong_port dua
 
 TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1024 timeout_one \
 	flush_after_last abort_after_last abort_output_held abort_pass2_stalled quota_max pressure_stall reset_mid \
-	reset_one_edge reset_edge_command \
+	reset_one_edge reset_edge_command reset_ports_fall \
 	throughput throughput_bypass throughput_timeout save_basic restore_basic save_slverr restore_decerr \
 	$(addprefix cells_,$(TOP_CASES)) \
 	save_error_first save_error_middle restore_error_beat abort_restore save_restore_target \
@@ -46,7 +46,7 @@ TOP_FP16_CASES := fp16_rounding fp16_cell_edges fp16_tree_faces
 TOP_FP16_TESTS := smoke random_traffic throughput identical_1024 corner_octant corner_far \
 	save_basic restore_basic round_trip save_slverr restore_decerr abort_pass2_stalled \
 	save_pass2_stalled restore_rate restore_burst_limit config_timing marker_cycle reset_mid reset_edge \
-	reset_one_edge \
+	reset_one_edge reset_ports_fall \
 	fp16_registers fp16_rounding_ports fp16_nan_rays fp16_directions fp16_far_origins fp16_treelet_faces \
 	fp16_restore_fp32_records fp16_round_trip fp16_bypass_skid fp16_reset_first_access save_delay_bound \
 	fp16_abort_pass2_held fp16_save_pass2_held fp16_restore_aligned_full dual_fp16_full_rate \
