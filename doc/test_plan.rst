@@ -98,7 +98,10 @@ Sorting and packets
        rays for equal keys, PREFIX 8 with DIR_BITS 3, so every packet of a direction
        context stays in one face and bin), ``dirkey_random`` (four rounds of 3,000 rays
        with random modes and DIR_BITS, random backpressure and input gaps in one round,
-       PREFIX 2 + 2b or a random PREFIX in two others)
+       PREFIX 2 + 2b or a random PREFIX in two others). A copy takes a ray of its own
+       context from the last 64 sent, so that both keys will most likely fall in one
+       batch, and ``dirkey_random`` fails unless each round sent such a pair of equal
+       keys in each mode
    * - Treelet keys: a ray matches an entry that is enabled, owned by its context and
        holds its cells on every axis with both bounds inclusive, and only when no origin
        cell was clamped. t is the lowest matching index or 31, above the top 25 bits of
@@ -125,7 +128,10 @@ Sorting and packets
        PREFIX 5), ``treelet_random`` (four rounds of 2,500 rays with random modes, grids
        and tables, random backpressure and input gaps in one round, PREFIX 5 in one and
        a random PREFIX in another). Every key is checked, and at PREFIX 5 each packet of
-       a treelet-mode context must hold one treelet by the expected keys
+       a treelet-mode context must hold one treelet by the expected keys.
+       ``treelet_random`` builds each round's table around seven cells for two of its
+       treelet-mode contexts (see below) and fails unless every round sent rays of each
+       case
    * - A configuration write, CTX_KEY included, applies to rays that enter keygen after it
      - ``test-ath_keygen`` (configuration changes between items, key mode churn)
    * - The key pipeline takes one item per cycle and offers it to the batch unit five
@@ -168,12 +174,15 @@ Sorting and packets
    * - Sorted packets end on a context, octant or Morton prefix change, at 16 rays, at
        the batch end and before a ray that is not output
      - Scoreboard TLAST model, ``test-ath_dispatch``, ``identical_1024`` (64 full
-       packets), ``random_traffic`` (PREFIX 1 to 9)
+       packets), ``random_traffic`` (PREFIX 1 to 9). The TLAST model counts each packet
+       end by its rule, and ``random_traffic`` fails unless a packet of its PREFIX phase
+       ended on a prefix change
    * - Bypass rays keep their order, bypass packets follow their own end rules, and a
        streaming batch gives bypass at most one packet per 48 sorted rays that dispatch
        passes on (output, diverted or dropped)
      - Scoreboard, ``test-ath_dispatch`` (bypass_share_full_batches), ``test-ath_batch``
-       (bypass), ``random_traffic``, ``throughput_bypass``
+       (bypass), ``random_traffic``, ``throughput_bypass``. ``random_traffic`` fails
+       unless a bypass packet of its bypass phase began inside a sorted batch
    * - A NaN ray takes octant 3'b111 from its key in a bypass context too, so it ends a
        bypass packet of another octant, joins one of octant 7, and leaves with flags
        [7:5] at 3'b111 and the NaN flag set
@@ -211,13 +220,47 @@ Sorting and packets
      - ``treelet_workload`` (see `Treelet workload`_) checks every packet through the
        scoreboard and every key, and prints the packet figures of each run. In treelet
        mode the output must follow the treelet index, and with PREFIX 5 no packet may
-       span two treelets
+       span two treelets. The test fails unless its rays include origins in two or more
+       boxes, origins off the grid and origins clamped onto the mountain's entry
    * - The 3,500-cycle bound holds with a save running
      - ``save_dispatch_bound`` runs the throughput traffic twice, the second time with
        a save of context 3 halfway through, and checks the bound in both runs
    * - At most 360 bits of SRAM and flip-flops per slot
      - Not covered by simulation. It needs ``make synth``, which ``make test`` and
        ``make coverage`` do not run
+
+``treelet_random`` draws its random entries as ``treelet_mixed_batch`` does and then
+builds four entries for each of two treelet-mode contexts, in random slots of the table:
+two enabled entries that share a cell, a disabled entry of the context and an enabled
+entry of another context, each around a cell of its own. One more cell is kept free. The
+seven cells differ on every axis, and every entry is cut back on one axis until it holds
+none of them but its own, so the free cell lies outside every entry. The lower entry of
+the pair reaches x cell 0. A fifth of the rays go to these cells, or to any cell that
+both entries of the pair hold, or start below the grid in x beside the shared cell. The
+rest are drawn as in ``treelet_mixed_batch``. From the table as written and the matching
+rule, the test counts the treelet-mode rays, NaN rays apart, that fall in each of these
+cases and prints the counts of every round:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Case
+     - The ray
+   * - overlap
+     - Its origin is on the grid and two or more enabled entries of its context hold it,
+       so the lowest index wins
+   * - other_owner
+     - An enabled entry of another context holds its cells, below its treelet
+   * - disabled
+     - A disabled entry of its own context holds its cells, below its treelet
+   * - outside
+     - Its origin is on the grid and no entry holds its cells
+   * - clamped
+     - Its origin was clamped, and an enabled entry of its context holds the clamped
+       cells (the pair's lower entry, for an x below the grid)
+
+A round that sent no ray of some case fails the test.
 
 The keygen unit test computes its expected keys with integer arithmetic on the decoded
 floats, holding every magnitude as a multiple of 2^-149, so no expected value depends on
@@ -1015,8 +1058,8 @@ exact. The limits of these checks are listed under `Open items`_.
        the cycles on both outputs. CTX_CFG is read back after every PORT write, and a
        PORT change with BYPASS flipped is refused on every active context and must leave
        CTX_CFG unchanged. Every ray and hit beat must carry its context's owner, every
-       context must have hits out and all 1,600 rays must leave. The contexts are then
-       disabled and every owner is swapped for a second round
+       context must have hits out, the bypass context rays out, and all 1,600 rays must
+       leave. The contexts are then disabled and every owner is swapped for a second round
    * - A hit takes TDEST from PORT when the drain takes it, and PORT cannot change while
        the context holds a hit
      - ``dual_hit_port_change`` (review row P5): contexts 0 and 2 on input 0 send 20 hits
@@ -1104,9 +1147,11 @@ exact. The limits of these checks are listed under `Open items`_.
        sweep must hold a round with a discard and one without.
        ``dual_abort_restore_traffic`` restores 200 records into context 1 on input 1
        while 3,000 rays of context 0 arrive on input 0 and 3,000 of contexts 2 and 3 on
-       input 1, and decodes the ABORT once 40 records are admitted. Every record admitted
-       at the restore head must have moved by the decision cycle and every discard after
-       it, RESTORE_RECORDS must equal the two together and stay below 200,
+       input 1, and decodes the ABORT once 40 records are admitted. Context 1 has a
+       maximum of 40 slots, so the next record still waits at the restore head when the
+       ABORT is decided. Every record admitted at the restore head must have moved by the
+       decision cycle and every discard after it, at least one record must be discarded,
+       RESTORE_RECORDS must equal the two together and stay below 200,
        CNT_RAYS_RESTORED must equal the records admitted, and both inputs must accept rays
        after the ABORT
    * - FLUSH, ABORT and SAVE with both inputs at full rate

@@ -21,6 +21,18 @@ package tb_model_pkg;
   localparam logic [31:0] TREE_HI_MASK = 32'hBFFF_FFFF;
   localparam int unsigned NO_TREELET = 31;
 
+  // What ended a sorted packet. END_EITHER is a decision where PREFIX changed in flight and
+  // both outcomes are legal.
+  typedef enum int {
+    END_FULL,
+    END_BATCH,
+    END_NOT_OUTPUT,
+    END_CONTEXT_OCTANT,
+    END_PREFIX,
+    END_EITHER,
+    N_PACKET_ENDS
+  } packet_end_e;
+
   // Set by the scoreboard in the FP16 build, where key_of(), treelet_box() and as_built() work
   // on floats rounded to binary16 as the block does. Verilator refuses a package variable in
   // a function that is not inlined, so only those small wrappers read it.

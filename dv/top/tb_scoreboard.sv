@@ -384,6 +384,10 @@ module tb_scoreboard
   longint cycle = 0;
   longint total_beats;
   bit was_reset = 0;
+
+  // Sorted packet ends by the rule that ended them, and bypass packets started inside a batch
+  longint packet_ends[N_PACKET_ENDS];
+  longint bypass_packets_inside_batch;
   int closes_seen;
   int batches_done;
 
@@ -551,6 +555,8 @@ module tb_scoreboard
     min_free_count = N_SLOTS;
     last_output_cycle = 0;
     total_beats = 0;
+    foreach (packet_ends[i]) packet_ends[i] = 0;
+    bypass_packets_inside_batch = 0;
   endfunction
 
   always @(posedge clk) cycle++;
@@ -1647,6 +1653,7 @@ module tb_scoreboard
       int seq;
       bit expect_last;
       int next;
+      packet_end_e end_kind;
       beat = beats[0];
       seq = find_ray(beat.payload);
 
@@ -1715,6 +1722,7 @@ module tb_scoreboard
         if (rays[seq].bypass && sorted_mid_batch && sorted_since_bypass < BYPASS_SHARE_GAP)
           $fatal(1, "scoreboard: bypass packet starts at cycle %0d inside a sorted batch after only %0d sorted rays",
                  beat.cycle, sorted_since_bypass);
+        if (rays[seq].bypass && sorted_mid_batch) bypass_packets_inside_batch++;
         in_packet = 1;
         packet_bypass = rays[seq].bypass;
         packet_length = 0;
@@ -1764,18 +1772,26 @@ module tb_scoreboard
         expect_last = packet_length == PACKET_MAX || entry.batch_last;
         sorted_mid_batch = !entry.batch_last;
         sorted_since_bypass++;
+        end_kind = packet_length == PACKET_MAX ? END_FULL : END_BATCH;
         if (!expect_last) begin
           next = expected_sorted[0].seq;
-          if (rays[next].fate != FATE_OUT) expect_last = 1;
-          else begin
+          if (rays[next].fate != FATE_OUT) begin
+            expect_last = 1;
+            end_kind = END_NOT_OUTPUT;
+          end else begin
             int outcome;
             outcome = break_outcome(packet_first, next, expected_sorted[0].take_cycle);
             expect_last = outcome == 2 ? beat.last : outcome == 1;
+            end_kind = outcome == 2 ? END_EITHER :
+                rays[next].key.ctx != rays[packet_first].key.ctx ||
+                rays[next].key.octant != rays[packet_first].key.octant ? END_CONTEXT_OCTANT :
+                END_PREFIX;
           end
         end
         if (expect_last != beat.last)
           $fatal(1, "scoreboard: TLAST %0d after %s at cycle %0d, expected %0d (packet of %0d)",
                  beat.last, ray_text(seq), beat.cycle, expect_last, packet_length);
+        if (beat.last) packet_ends[end_kind]++;
       end
 
       if (beat.last) begin

@@ -16,6 +16,8 @@ task automatic test_smoke();
 endtask
 
 task automatic test_random_traffic();
+  int prefix;
+  longint ends_before, prefix_ends, inside_before, bypass_inside;
   start_test(400_000);
   for (int c = 0; c < N_CTX; c++) begin
     random_configuration(c);
@@ -30,19 +32,30 @@ task automatic test_random_traffic();
   u_scoreboard.bound_check = 0;
   u_sink.set_random(60);
   u_source.gap_percent = 20;
-  reg_write(REG_PREFIX, $urandom_range(1, 9));
+  prefix = $urandom_range(1, 9);
+  reg_write(REG_PREFIX, prefix);
+  ends_before = u_scoreboard.packet_ends[END_PREFIX];
   send_random(6000);
   flush_and_drain(200_000);
+  prefix_ends = u_scoreboard.packet_ends[END_PREFIX] - ends_before;
   u_sink.set_default();
   u_source.gap_percent = 0;
   u_scoreboard.bound_check = 1;
 
   // One bypass context
   reg_write(ctx_reg(3, REG_CTX_CFG), 1);
+  inside_before = u_scoreboard.bypass_packets_inside_batch;
   send_random(6000);
   flush_and_drain();
+  bypass_inside = u_scoreboard.bypass_packets_inside_batch - inside_before;
+  $display("random_traffic: %0d packets ended on a change of the top %0d Morton bits, %0d bypass packets began inside a sorted batch",
+           prefix_ends, prefix, bypass_inside);
   $display("MEASURE random_traffic batches=%0d max_close_to_dispatch=%0d",
            u_scoreboard.batches_done, u_scoreboard.max_close_to_dispatch);
+  if (prefix_ends == 0)
+    $fatal(1, "random_traffic: no packet ended on a Morton prefix change at PREFIX %0d", prefix);
+  if (bypass_inside == 0)
+    $fatal(1, "random_traffic: no bypass packet began inside a sorted batch");
 endtask
 
 task automatic test_corner_octant();

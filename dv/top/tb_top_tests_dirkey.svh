@@ -72,6 +72,17 @@ task automatic send_direction(input int c, input logic [95:0] dir);
   send_keyed(ray);
 endtask
 
+// A copied ray takes a recent ray of its own context, so that the two equal keys will most
+// likely meet in one batch
+localparam int RECENT_RAYS = 64;
+
+function automatic int recent_of_context(input int c);
+  int found[$];
+  for (int n = key_sent.size() - 1; n >= 0 && n >= key_sent.size() - RECENT_RAYS; n--)
+    if (int'(key_sent[n].user.ctx) == c) found.push_back(n);
+  return found.size() == 0 ? -1 : found[$urandom%found.size()];
+endfunction
+
 // Random directions, corner directions of the context's DIR_BITS, exact copies of earlier
 // rays (equal keys) and magnitudes copied between lanes (ties)
 task automatic send_key_mix(input int count, input int context_mask);
@@ -90,9 +101,10 @@ task automatic send_key_mix(input int count, input int context_mask);
     if (pick < 25) begin
       ray.data[32*LANE_DIR_X+:96] = corners[bits][$urandom%corners[bits].size()];
     end else if (pick < 35 && key_sent.size() != 0) begin
-      payload_t earlier;
-      earlier = key_sent[$urandom%key_sent.size()];
-      ray.data = earlier.data;
+      int earlier;
+      earlier = recent_of_context(c);
+      if (earlier < 0) earlier = $urandom % key_sent.size();
+      ray.data = key_sent[earlier].data;
     end else if (pick < 45) begin
       int from, to;
       from = $urandom % 3;
@@ -298,6 +310,7 @@ endtask
 // reconfigured between rounds while every context is disabled and empty
 task automatic test_dirkey_random();
   string name;
+  int equal_keys[2];
   name = "dirkey_random";
   start_test(300_000);
   key_log_on = 1;
@@ -324,6 +337,22 @@ task automatic test_dirkey_random();
       default: ;
     endcase
     send_key_mix(3000, 4'hF);
+    equal_keys = '{0, 0};
+    foreach (key_sent[n]) begin
+      int c;
+      c = int'(key_sent[n].user.ctx);
+      for (int m = n - 1; m >= 0 && m >= n - RECENT_RAYS; m--)
+        if (int'(key_sent[m].user.ctx) == c &&
+            expected_key[int'(key_sent[m].user.ray_id)] == expected_key[int'(key_sent[n].user.ray_id)]) begin
+          equal_keys[key_grid[c].mode == KEY_DIRECTION]++;
+          break;
+        end
+    end
+    $display("%s: round %0d, rays with the key of a ray of their context at most %0d rays before: origin=%0d direction=%0d",
+             name, round, RECENT_RAYS, equal_keys[0], equal_keys[1]);
+    if (equal_keys[0] == 0 || equal_keys[1] == 0)
+      $fatal(1, "%s: round %0d sent no close pair of equal keys in %s mode", name, round,
+             equal_keys[0] == 0 ? "origin" : "direction");
     flush_and_drain(200_000);
     check_output_keys(name, 4'hF);
     u_sink.set_always();

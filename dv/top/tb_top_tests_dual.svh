@@ -148,7 +148,7 @@ endtask
 // TDEST of every context on both outputs, rays and hits, then with the owners swapped
 task automatic test_dual_tdest();
   string name;
-  int first_ray, first_hit, bypass_ctx;
+  int first_ray, first_hit, bypass_ctx, bypass_out;
   name = "dual_tdest";
   start_test(300_000);
   random_owners();
@@ -180,11 +180,16 @@ task automatic test_dual_tdest();
     for (int c = 0; c < N_CTX; c++)
       if (hits_out_of(c, first_hit) == 0)
         $fatal(1, "%s: round %0d sent no hit of context %0d out", name, round, c);
+    bypass_out = 0;
+    for (int i = first_ray; i < u_sink.received.size(); i++)
+      if (int'(u_sink.received[i].user.ctx) == bypass_ctx) bypass_out++;
+    if (bypass_out == 0)
+      $fatal(1, "%s: round %0d sent no ray of bypass context %0d out", name, round, bypass_ctx);
     if (u_sink.received.size() - first_ray != 1600)
       $fatal(1, "%s: round %0d, %0d rays out of 1600", name, round,
              u_sink.received.size() - first_ray);
-    $display("%s: round %0d, owners %0d%0d%0d%0d, bypass context %0d, %0d rays and %0d hits out",
-             name, round, owner[0], owner[1], owner[2], owner[3], bypass_ctx,
+    $display("%s: round %0d, owners %0d%0d%0d%0d, bypass context %0d with %0d rays, %0d rays and %0d hits out",
+             name, round, owner[0], owner[1], owner[2], owner[3], bypass_ctx, bypass_out,
              u_sink.received.size() - first_ray, u_hit_sink.received.size() - first_hit);
 
     // Disabled and empty, so every context changes owner

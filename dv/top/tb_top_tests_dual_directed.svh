@@ -636,6 +636,9 @@ task automatic dual_test_abort_restore_traffic();
   directed_set_port(DIRECTED_TARGET, 1);
   directed_set_port(2, 1);
   directed_set_port(3, 1);
+  // The target holds at most 40 slots, so record 41 is still waiting at the restore head
+  // for one when the ABORT is decided, and must be discarded
+  reg_write(ctx_reg(DIRECTED_TARGET, REG_CTX_QUOTA), quota(0, 40));
   for (int c = 0; c < N_CTX; c++) enable(c);
   memory_setup(20, 40, 100, 0);
   u_scoreboard.bound_check = 0;
@@ -684,6 +687,8 @@ task automatic dual_test_abort_restore_traffic();
                name, directed_head_cycles[i], decode + 1);
     end
   end
+  if (discarded == 0)
+    $fatal(1, "%s: no record was discarded after the ABORT, %0d admitted", name, admitted);
   reg_read(REG_RESTORE_RECORDS, taken);
   if (taken != 32'(admitted + discarded) || taken >= 200)
     $fatal(1, "%s: RESTORE_RECORDS reads %0d, %0d records admitted and %0d discarded", name,

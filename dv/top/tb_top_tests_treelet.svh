@@ -109,33 +109,132 @@ endtask
 // Random table, with every owner idle
 task automatic random_tree_table(input int owners);
   for (int i = 0; i < N_TREELETS; i++) begin
-    int owner, axis, pick;
+    int owner;
     int low[3], high[3];
-    do owner = $urandom % N_CTX; while (!owners[owner]);
-    for (axis = 0; axis < 3; axis++) begin
-      int centre, half;
-      centre = $urandom_range(0, 1023);
-      // Draw before the case, because Verilator evaluates a $urandom selector once per item
-      pick = $urandom % 4;
-      case (pick)
-        0: half = 0;
-        1: half = $urandom_range(1, 8);
-        2: half = $urandom_range(8, 64);
-        default: half = $urandom_range(64, 300);
-      endcase
-      low[axis] = centre - half < 0 ? 0 : centre - half;
-      high[axis] = centre + half > 1023 ? 1023 : centre + half;
+    bit enabled;
+    random_tree_entry(owners, owner, low, high, enabled);
+    tree_entry_write(i, owner, enabled, low[0], low[1], low[2], high[0], high[1], high[2]);
+  end
+endtask
+
+// Cases that treelet_random builds into its table for two of its treelet-mode contexts
+typedef enum int {
+  CASE_OVERLAP,
+  CASE_OTHER_OWNER,
+  CASE_DISABLED,
+  CASE_OUTSIDE,
+  CASE_CLAMPED,
+  N_TREELET_CASES
+} treelet_case_e;
+
+localparam string TREELET_CASE_NAMES[N_TREELET_CASES] = '{
+    "overlap", "other_owner", "disabled", "outside", "clamped"
+};
+
+// Per context: the overlapping pair of entries, and the cells held by both of them, by a
+// disabled entry of the context alone, by an entry of another context alone and by no entry
+int case_pair[N_CTX][2];
+int case_cells[N_CTX][4][3];
+int treelet_case_count[N_TREELET_CASES];
+
+// A random table around seven cells, each with a different value on every axis. For each
+// context in steered, two enabled entries share one cell, a disabled entry of the context
+// holds the next and an enabled entry of another context the third. Every other entry is
+// drawn as in random_tree_table and then cut back so that it holds none of the seven, and
+// the last of them lies outside every entry.
+task automatic steered_tree_table(input int steered[2]);
+  int owner[N_TREELETS];
+  bit enabled[N_TREELETS];
+  int low[N_TREELETS][3], high[N_TREELETS][3];
+  int around[N_TREELETS];
+  int points[7][3];
+  int slots[$];
+
+  for (int i = 0; i < N_TREELETS; i++) begin
+    int box_low[3], box_high[3];
+    random_tree_entry(4'hF, owner[i], box_low, box_high, enabled[i]);
+    low[i] = box_low;
+    high[i] = box_high;
+    around[i] = -1;
+  end
+  for (int axis = 0; axis < 3; axis++) begin
+    int values[$];
+    values.delete();
+    while (values.size() < 7) begin
+      int value;
+      bit taken;
+      value = $urandom_range(0, 1023);
+      taken = 0;
+      foreach (values[n]) if (values[n] == value) taken = 1;
+      if (!taken) values.push_back(value);
     end
-    axis = $urandom % 3;
-    pick = $urandom % 16;
-    case (pick)
-      0: if (high[axis] < 1023) low[axis] = random_between(high[axis] + 1, 1023);
-      1: low[axis] = 0;
-      2: high[axis] = 1023;
-      default: ;
-    endcase
-    tree_entry_write(i, owner, ($urandom % 8) != 0, low[0], low[1], low[2], high[0], high[1],
-                     high[2]);
+    foreach (values[n]) points[n][axis] = values[n];
+  end
+
+  // Special entries in random slots
+  for (int i = 0; i < N_TREELETS; i++) slots.push_back(i);
+  slots.shuffle();
+  foreach (steered[s]) begin
+    int c, first, second;
+    c = steered[s];
+    first = slots[4*s] < slots[4*s+1] ? slots[4*s] : slots[4*s+1];
+    second = slots[4*s] < slots[4*s+1] ? slots[4*s+1] : slots[4*s];
+    case_pair[c] = '{first, second};
+    for (int n = 0; n < 3; n++) case_cells[c][n] = points[3*s+n];
+    case_cells[c][3] = points[6];
+    for (int n = 0; n < 4; n++) begin
+      int entry, box_low[3], box_high[3];
+      entry = n == 0 ? first : n == 1 ? second : slots[4*s+n];
+      box_around(points[3*s+(n < 2 ? 0 : n - 1)], box_low, box_high);
+      low[entry] = box_low;
+      high[entry] = box_high;
+    end
+    // The lower entry of the pair reaches x cell 0, so that an origin clamped there lands in it
+    low[first][0] = 0;
+    around[first] = 3 * s;
+    around[second] = 3 * s;
+    around[slots[4*s+2]] = 3 * s + 1;
+    around[slots[4*s+3]] = 3 * s + 2;
+    owner[first] = c;
+    owner[second] = c;
+    owner[slots[4*s+2]] = c;
+    owner[slots[4*s+3]] = (c + 1 + $urandom % (N_CTX - 1)) % N_CTX;
+    enabled[first] = 1;
+    enabled[second] = 1;
+    enabled[slots[4*s+2]] = 0;
+    enabled[slots[4*s+3]] = 1;
+  end
+
+  // Cut every entry clear of the cells it is not built around
+  for (int i = 0; i < N_TREELETS; i++)
+    for (int n = 0; n < 7; n++)
+      if (n != around[i] && cells_inside(points[n], low[i], high[i])) begin
+        int axis;
+        if (around[i] >= 0) begin
+          // Keep the built-around cell, and the x reach of the pair's lower entry
+          axis = 1 + $urandom % 2;
+          if (points[n][axis] < points[around[i]][axis]) low[i][axis] = points[n][axis] + 1;
+          else high[i][axis] = points[n][axis] - 1;
+        end else begin
+          axis = $urandom % 3;
+          if (points[n][axis] - low[i][axis] >= high[i][axis] - points[n][axis])
+            high[i][axis] = points[n][axis] - 1;
+          else low[i][axis] = points[n][axis] + 1;
+        end
+      end
+
+  for (int i = 0; i < N_TREELETS; i++)
+    queue_entry_write(i, owner[i], enabled[i], low[i][0], low[i][1], low[i][2], high[i][0],
+                      high[i][1], high[i][2]);
+  write_queued_words();
+endtask
+
+// Rays of the steered contexts at the cells of each case, or random treelet traffic
+task automatic send_treelet_cases(input int count, input int steered[2]);
+  for (int n = 0; n < count; n++) begin
+    if ($urandom % 100 < 20) treelet_send(treelet_case_ray(steered[$urandom%2], $urandom % 5));
+    else send_treelet_mix(1, 4'hF);
+    count_treelet_case(key_sent[$]);
   end
 endtask
 
@@ -588,26 +687,29 @@ task automatic test_treelet_mixed_batch();
   key_log_on = 0;
 endtask
 
-// Random tables, modes and grids
+// Random tables, modes and grids. Two treelet-mode contexts of each round get a table built
+// around overlapping entries, a disabled entry, an entry of another context and a free cell.
 task automatic test_treelet_random();
   string name;
   name = "treelet_random";
   treelet_start(400_000);
   for (int round = 0; round < 4; round++) begin
+    int steered[2];
     clear_key_log();
     if (round != 0) disable_all();
+    steered = '{round % N_CTX, (round + 2) % N_CTX};
     for (int c = 0; c < N_CTX; c++) begin
       key_mode_e mode;
       int exponent, span;
       mode = key_mode_e'($urandom % 3);
-      if (c == round % N_CTX || c == (round + 2) % N_CTX) mode = KEY_TREELET;
+      if (c == steered[0] || c == steered[1]) mode = KEY_TREELET;
       exponent = random_between(-3, 4);
       span = exponent >= 0 ? 2000 >> exponent : 2000;
       configure_keys(c, mode, $urandom_range(DIR_BITS_MIN, DIR_BITS_MAX), exponent,
                      -random_between(0, span), -random_between(0, span),
                      -random_between(0, span));
     end
-    random_tree_table(4'hF);
+    steered_tree_table(steered);
     for (int c = 0; c < N_CTX; c++) enable(c);
 
     case (round)
@@ -620,7 +722,15 @@ task automatic test_treelet_random();
       3: reg_write(REG_PREFIX, $urandom_range(1, 12));
       default: ;
     endcase
-    send_treelet_mix(2500, 4'hF);
+    foreach (treelet_case_count[i]) treelet_case_count[i] = 0;
+    send_treelet_cases(2500, steered);
+    $display("%s: round %0d, contexts %0d and %0d steered, rays overlap=%0d other_owner=%0d disabled=%0d outside=%0d clamped=%0d",
+             name, round, steered[0], steered[1], treelet_case_count[CASE_OVERLAP],
+             treelet_case_count[CASE_OTHER_OWNER], treelet_case_count[CASE_DISABLED],
+             treelet_case_count[CASE_OUTSIDE], treelet_case_count[CASE_CLAMPED]);
+    foreach (treelet_case_count[i])
+      if (treelet_case_count[i] == 0)
+        $fatal(1, "%s: round %0d sent no ray of the %s case", name, round, TREELET_CASE_NAMES[i]);
     flush_and_drain(200_000);
     check_output_keys(name, 4'hF);
     if (round == 2) check_treelet_packets(name);
@@ -1216,7 +1326,7 @@ task automatic test_treelet_workload();
   string name;
   real boxes[N_TREELETS][6];
   logic [191:0] geometry[WORKLOAD_RAYS];
-  int disabled;
+  int disabled, off_grid;
   name = "treelet_workload";
   treelet_start(150_000);
   workload_boxes(boxes);
@@ -1234,6 +1344,26 @@ task automatic test_treelet_workload();
   command(OP_DISABLE, 0);
   repeat (8) @(posedge clk);
   configure_keys(0, KEY_TREELET, 3, -3, -480, -160, -480);
+
+  // Rays in overlapping boxes, and rays off the grid, some of them clamped onto the mountain
+  foreach (treelet_case_count[i]) treelet_case_count[i] = 0;
+  off_grid = 0;
+  foreach (geometry[n]) begin
+    payload_t ray;
+    int cells[3];
+    ray.data = '0;
+    ray.data[191:0] = geometry[n];
+    ray.user = '0;
+    count_treelet_case(ray);
+    if (treelet_cells(ray.data, 0, cells)) off_grid++;
+  end
+  $display("%s: rays overlap=%0d off_grid=%0d clamped_onto_entry=%0d outside=%0d", name,
+           treelet_case_count[CASE_OVERLAP], off_grid, treelet_case_count[CASE_CLAMPED],
+           treelet_case_count[CASE_OUTSIDE]);
+  if (treelet_case_count[CASE_OVERLAP] == 0 || off_grid == 0 ||
+      treelet_case_count[CASE_CLAMPED] == 0)
+    $fatal(1, "%s: the rays miss a case, %0d in overlaps, %0d off the grid, %0d clamped onto an entry",
+           name, treelet_case_count[CASE_OVERLAP], off_grid, treelet_case_count[CASE_CLAMPED]);
   enable(0);
   workload_run(name, geometry, 0);
   workload_run(name, geometry, 5);
@@ -1408,6 +1538,116 @@ class treelet_functions;
 
   static function int random_between(input int low, input int high);
     return low + int'($urandom_range(0, high - low));
+  endfunction
+
+  // One entry of random_tree_table
+  static function void random_tree_entry(input int owners, output int owner, output int low[3],
+                                         output int high[3], output bit enabled);
+    int axis, pick;
+    do owner = $urandom % N_CTX; while (!owners[owner]);
+    for (axis = 0; axis < 3; axis++) begin
+      int centre, half;
+      centre = $urandom_range(0, 1023);
+      // Draw before the case, because Verilator evaluates a $urandom selector once per item
+      pick = $urandom % 4;
+      case (pick)
+        0: half = 0;
+        1: half = $urandom_range(1, 8);
+        2: half = $urandom_range(8, 64);
+        default: half = $urandom_range(64, 300);
+      endcase
+      low[axis] = centre - half < 0 ? 0 : centre - half;
+      high[axis] = centre + half > 1023 ? 1023 : centre + half;
+    end
+    axis = $urandom % 3;
+    pick = $urandom % 16;
+    case (pick)
+      0: if (high[axis] < 1023) low[axis] = random_between(high[axis] + 1, 1023);
+      1: low[axis] = 0;
+      2: high[axis] = 1023;
+      default: ;
+    endcase
+    enabled = ($urandom % 8) != 0;
+  endfunction
+
+  static function void box_around(input int point[3], output int low[3], output int high[3]);
+    for (int axis = 0; axis < 3; axis++) begin
+      low[axis] = point[axis] - int'($urandom_range(0, 120));
+      high[axis] = point[axis] + int'($urandom_range(0, 120));
+      if (low[axis] < 0) low[axis] = 0;
+      if (high[axis] > 1023) high[axis] = 1023;
+    end
+  endfunction
+
+  static function bit cells_inside(input int point[3], input int low[3], input int high[3]);
+    for (int axis = 0; axis < 3; axis++)
+      if (point[axis] < low[axis] || point[axis] > high[axis]) return 0;
+    return 1;
+  endfunction
+
+  // Origin inside the given cells of context c, clear of the cell edges
+  static function logic [31:0] inside_cell(input int c, input int axis, input int position);
+    return grid_float(c, axis, real'(position) + 0.125 + 0.75 * random_unit());
+  endfunction
+
+  // Ray of context c for one case of the steered table
+  static function payload_t treelet_case_ray(input int c, input int kind);
+    int cells[3];
+    logic [31:0] origin[3];
+    case (kind)
+      CASE_OVERLAP: begin
+        // Any cell that both entries of the pair hold
+        for (int axis = 0; axis < 3; axis++) begin
+          int low, high;
+          low = tree_low(case_pair[c][0], axis) > tree_low(case_pair[c][1], axis) ?
+              tree_low(case_pair[c][0], axis) : tree_low(case_pair[c][1], axis);
+          high = tree_high(case_pair[c][0], axis) < tree_high(case_pair[c][1], axis) ?
+              tree_high(case_pair[c][0], axis) : tree_high(case_pair[c][1], axis);
+          cells[axis] = random_between(low, high);
+        end
+      end
+      CASE_OTHER_OWNER: cells = case_cells[c][2];
+      CASE_DISABLED: cells = case_cells[c][1];
+      CASE_OUTSIDE: cells = case_cells[c][3];
+      default: cells = case_cells[c][0];
+    endcase
+    for (int axis = 0; axis < 3; axis++) origin[axis] = inside_cell(c, axis, cells[axis]);
+    // Clamped from below in x onto the pair's lower entry
+    if (kind == CASE_CLAMPED)
+      origin[0] = grid_float(c, 0, -0.5 - real'($urandom_range(0, 40)));
+    return treelet_ray(c, origin[0], origin[1], origin[2], octant_direction($urandom % 8));
+  endfunction
+
+  // The cases of one ray of a treelet-mode context, from the table as written and the
+  // matching rule. An entry below the ray's treelet decides its key by its ENABLE or OWNER.
+  static function void count_treelet_case(input payload_t ray);
+    int c, t, cells[3], match_count;
+    bit clamped, in_any, other_owner, disabled, clamped_in;
+    c = int'(ray.user.ctx);
+    if (key_grid[c].mode != KEY_TREELET || ray_has_nan(ray.data)) return;
+    clamped = treelet_cells(ray.data, c, cells);
+    t = treelet_index_of(ray, c);
+    match_count = 0;
+    in_any = 0;
+    other_owner = 0;
+    disabled = 0;
+    clamped_in = 0;
+    for (int i = 0; i < N_TREELETS; i++)
+      if (box_holds(i, cells)) begin
+        in_any = 1;
+        if (tree_enabled(i) && tree_owner(i) == c) begin
+          if (clamped) clamped_in = 1;
+          else match_count++;
+        end else if (!clamped && i < t) begin
+          if (tree_enabled(i)) other_owner = 1;
+          else if (tree_owner(i) == c) disabled = 1;
+        end
+      end
+    if (match_count >= 2) treelet_case_count[CASE_OVERLAP]++;
+    if (other_owner) treelet_case_count[CASE_OTHER_OWNER]++;
+    if (disabled) treelet_case_count[CASE_DISABLED]++;
+    if (!clamped && !in_any) treelet_case_count[CASE_OUTSIDE]++;
+    if (clamped_in) treelet_case_count[CASE_CLAMPED]++;
   endfunction
 
   // Random ray near a box of context c
@@ -1606,4 +1846,25 @@ endfunction
 
 function automatic int centre_treelet(input int i, input int c);
   return treelet_functions::centre_treelet(i, c);
+endfunction
+
+function automatic void random_tree_entry(input int owners, output int owner, output int low[3],
+                                          output int high[3], output bit enabled);
+  treelet_functions::random_tree_entry(owners, owner, low, high, enabled);
+endfunction
+
+function automatic void box_around(input int point[3], output int low[3], output int high[3]);
+  treelet_functions::box_around(point, low, high);
+endfunction
+
+function automatic bit cells_inside(input int point[3], input int low[3], input int high[3]);
+  return treelet_functions::cells_inside(point, low, high);
+endfunction
+
+function automatic payload_t treelet_case_ray(input int c, input int kind);
+  return treelet_functions::treelet_case_ray(c, kind);
+endfunction
+
+function automatic void count_treelet_case(input payload_t ray);
+  treelet_functions::count_treelet_case(ray);
 endfunction
