@@ -183,8 +183,8 @@ testbench (``make test``) or unit tests (``make test-<unit>``).
        first packet, and in the first cycle of reset even once gated by the buffer's
        valid.
      - Medium
-     - TLAST is gated by the buffer's valid in dispatch and by the reset flip-flop at
-       the top, and the specification lists it with the outputs that are low in reset.
+     - TLAST is gated by the buffer's valid, which dispatch gates with its reset, and
+       the specification lists it with the outputs that are low in reset.
      - ``make gate-reset`` (outside CI), the port assertion in ``ath_rsu``
    * - 20
      - Unit layout with a 20 ps minimum input delay. Every input bit that goes straight
