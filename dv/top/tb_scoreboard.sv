@@ -155,6 +155,7 @@ module tb_scoreboard
     slot_t  slot;
     bit batch_last;
     longint cycle;
+    int seq;
   } observed_t;
 
   typedef struct {
@@ -290,6 +291,13 @@ module tb_scoreboard
   int packet_first;
   int sorted_since_bypass;
   bit sorted_mid_batch;
+  // Bypass rays dropped or diverted while a batch streamed, and bypass packets that started
+  // inside a batch with such a ray as the bypass packet before them
+  bit bypass_skipped_last;
+  int last_bypass_seq;
+  int share_dropped = 0;
+  int share_diverted = 0;
+  int share_packets_after = 0;
 
   // Counter mirror, each event counted in its cycle of the counter table
   longint count_in, count_out, count_packets, count_full, count_dropped, count_nan;
@@ -471,6 +479,8 @@ module tb_scoreboard
     packet_length = 0;
     sorted_since_bypass = BYPASS_SHARE_GAP;
     sorted_mid_batch = 0;
+    bypass_skipped_last = 0;
+    last_bypass_seq = -1;
     cmd_errors = 0;
     cmd_error = 0;
     apb_decoded = 0;
@@ -1623,9 +1633,99 @@ module tb_scoreboard
     if (in_packet && !packet_bypass)
       $fatal(1, "scoreboard: sorted packet continues over %s %s at cycle %0d",
              rays[entry.seq].fate == FATE_SAVE ? "diverted" : "dropped", ray_text(entry.seq), when);
+    if (in_packet && packet_bypass)
+      $fatal(1, "scoreboard: dispatch passes on %s %s inside a bypass packet (slot freed at cycle %0d)",
+             rays[entry.seq].fate == FATE_SAVE ? "diverted" : "dropped", ray_text(entry.seq),
+             rays[entry.seq].free_cycle);
     sorted_since_bypass++;
     sorted_mid_batch = !entry.batch_last;
     ray_finished(entry.seq, entry.take_cycle);
+  endfunction
+
+  // A batch streams from dispatch's take of its first ray until it passes on its last. With
+  // the last sorted ray passed on ending a batch, a sorted ray taken before bypass ray seq
+  // and passed on after it shows that the next batch already streamed when seq started.
+  function automatic bit batch_streams(input int seq);
+    if (sorted_mid_batch) return 1;
+    if (expected_sorted.size() != 0) return expected_sorted[0].take_cycle < rays[seq].take_cycle;
+    if (observed.size() != 0) return observed[0].cycle < rays[seq].take_cycle;
+    return 0;
+  endfunction
+
+  // Where the batch that streams at bypass ray seq's start stands, for failure messages
+  function automatic string share_text(input int seq);
+    string text;
+    if (sorted_mid_batch) text = "the last sorted ray passed on does not end its batch";
+    else if (expected_sorted.size() != 0)
+      text = $sformatf("the next batch's first ray, %s, was taken at cycle %0d",
+                       ray_text(expected_sorted[0].seq), expected_sorted[0].take_cycle);
+    else if (observed.size() != 0)
+      text = $sformatf("the next batch's first ray was taken at cycle %0d", observed[0].cycle);
+    else text = "no batch streams";
+    text = {text, $sformatf(", %0d sorted rays since the last bypass packet", sorted_since_bypass)};
+    if (last_bypass_seq >= 0)
+      text = {text, $sformatf(", which ended with %s (%s, taken at cycle %0d, slot freed at cycle %0d)",
+                              ray_text(last_bypass_seq),
+                              rays[last_bypass_seq].fate == FATE_OUT ? "output" :
+                              rays[last_bypass_seq].fate == FATE_SAVE ? "diverted" : "dropped",
+                              rays[last_bypass_seq].take_cycle, rays[last_bypass_seq].free_cycle)};
+    return text;
+  endfunction
+
+  // A dropped or diverted bypass ray is a bypass packet of its own, so it obeys the share rule
+  // and restarts the count where dispatch passed it on
+  function automatic void skip_bypass(input longint when);
+    int seq;
+    bit streams;
+    string fate;
+    seq = bypass_taken.pop_front();
+    fate = rays[seq].fate == FATE_SAVE ? "diverted" : "dropped";
+    if (in_packet)
+      $fatal(1, "scoreboard: dispatch passes on %s %s inside a %s packet (slot freed at cycle %0d, seen at cycle %0d)",
+             fate, ray_text(seq), packet_bypass ? "bypass" : "sorted", rays[seq].free_cycle, when);
+    streams = batch_streams(seq);
+    if (streams && sorted_since_bypass < BYPASS_SHARE_GAP)
+      $fatal(1, "scoreboard: %s %s (taken at cycle %0d, slot freed at cycle %0d) is passed on inside a sorted batch: %s",
+             fate, ray_text(seq), rays[seq].take_cycle, rays[seq].free_cycle, share_text(seq));
+    if (streams) begin
+      if (rays[seq].fate == FATE_SAVE) share_diverted++;
+      else share_dropped++;
+    end
+    sorted_since_bypass = 0;
+    bypass_skipped_last = streams;
+    last_bypass_seq = seq;
+  endfunction
+
+  // Dropped and diverted rays of both sources that dispatch passed on before the ray whose slot
+  // it freed in cycle limit, in the order of the slot frees. Returns 1 when a ray of a batch
+  // not yet ended on the sorted stream comes first, so the caller waits for the batch.
+  function automatic bit pass_unseen(input longint limit, input longint when, input int seen);
+    forever begin
+      longint sorted_free, bypass_free;
+      bit unresolved;
+      sorted_free = limit;
+      bypass_free = limit;
+      unresolved = 0;
+      if (expected_sorted.size() != 0) begin
+        if (rays[expected_sorted[0].seq].free_cycle >= 0)
+          sorted_free = rays[expected_sorted[0].seq].free_cycle;
+      end else if (observed.size() != 0 && observed[0].seq >= 0 &&
+                   rays[observed[0].seq].free_cycle >= 0) begin
+        sorted_free = rays[observed[0].seq].free_cycle;
+        unresolved = 1;
+      end
+      if (bypass_taken.size() != 0 && rays[bypass_taken[0]].free_cycle >= 0)
+        bypass_free = rays[bypass_taken[0]].free_cycle;
+      if (sorted_free >= limit && bypass_free >= limit) return 0;
+      if (sorted_free < bypass_free) begin
+        if (unresolved) return 1;
+        if (rays[expected_sorted[0].seq].fate == FATE_OUT) return 0;
+        skip_sorted(when, seen);
+      end else begin
+        if (rays[bypass_taken[0]].fate == FATE_OUT) return 0;
+        skip_bypass(when);
+      end
+    end
   endfunction
 
   // A ray that left, was saved or was dropped can match no later beat or record
@@ -1671,9 +1771,10 @@ module tb_scoreboard
                ray_text(seq), beat.cycle, beat.dest, rays[seq].dest, rays[seq].take_cycle);
 
       if (rays[seq].bypass) begin
+        if (pass_unseen(rays[seq].free_cycle, beat.cycle, seq)) break;
         while (bypass_taken.size() != 0 && bypass_taken[0] != seq &&
                rays[bypass_taken[0]].fate != FATE_OUT)
-          void'(bypass_taken.pop_front());
+          skip_bypass(beat.cycle);
         if (bypass_taken.size() == 0 || bypass_taken[0] != seq)
           $fatal(1, "scoreboard: bypass order wrong at cycle %0d: %s left, dispatch took %s",
                  beat.cycle, ray_text(seq),
@@ -1704,25 +1805,25 @@ module tb_scoreboard
                  ray_text(seq), beat.cycle,
                  state_at(int'(rays[seq].payload.user.ctx), rays[seq].take_cycle).name(),
                  rays[seq].take_cycle);
+        void'(pass_unseen(rays[seq].free_cycle, beat.cycle, seq));
+        position = 0;
+        while (expected_sorted[position].seq != seq) position++;
         for (int i = 0; i < position; i++) skip_sorted(beat.cycle, seq);
       end
 
       // Packet framing
       if (!in_packet) begin
-        // Dropped and diverted sorted rays never reach the port, so those that dispatch freed
-        // before this bypass ray have gone ahead of it, and the last of them may end the batch.
-        // The take cycle cannot order them, because a bypass ray can wait in dispatch's input
-        // slice long after its take while sorted rays pass it.
-        if (rays[seq].bypass)
-          while (sorted_mid_batch && expected_sorted.size() != 0 &&
-                 rays[expected_sorted[0].seq].free_cycle >= 0 &&
-                 rays[expected_sorted[0].seq].free_cycle < rays[seq].free_cycle &&
-                 rays[expected_sorted[0].seq].fate != FATE_OUT)
-            skip_sorted(beat.cycle, seq);
-        if (rays[seq].bypass && sorted_mid_batch && sorted_since_bypass < BYPASS_SHARE_GAP)
-          $fatal(1, "scoreboard: bypass packet starts at cycle %0d inside a sorted batch after only %0d sorted rays",
-                 beat.cycle, sorted_since_bypass);
-        if (rays[seq].bypass && sorted_mid_batch) bypass_packets_inside_batch++;
+        // Dropped and diverted rays never reach the port. pass_unseen has placed those that
+        // dispatch freed before this bypass ray ahead of it, by the order of the frees, because
+        // a bypass ray can wait in dispatch's input slice long after its take while sorted rays
+        // pass it.
+        if (rays[seq].bypass && batch_streams(seq)) begin
+          if (sorted_since_bypass < BYPASS_SHARE_GAP)
+            $fatal(1, "scoreboard: bypass packet starts at cycle %0d inside a sorted batch after only %0d sorted rays: %s",
+                   beat.cycle, sorted_since_bypass, share_text(seq));
+          if (bypass_skipped_last) share_packets_after++;
+          bypass_packets_inside_batch++;
+        end
         in_packet = 1;
         packet_bypass = rays[seq].bypass;
         packet_length = 0;
@@ -1796,7 +1897,11 @@ module tb_scoreboard
 
       if (beat.last) begin
         in_packet = 0;
-        if (packet_bypass) sorted_since_bypass = 0;
+        if (packet_bypass) begin
+          sorted_since_bypass = 0;
+          bypass_skipped_last = 0;
+          last_bypass_seq = seq;
+        end
       end
       total_beats++;
       last_output_cycle = beat.cycle;
@@ -1932,6 +2037,7 @@ module tb_scoreboard
           item.slot = sorted_data.pair.slot;
           item.batch_last = sorted_data.batch_last;
           item.cycle = event_cycle;
+          item.seq = slot_owner.exists(int'(item.slot)) ? slot_owner[int'(item.slot)] : -1;
           if ($isunknown(sorted_data)) $fatal(1, "scoreboard: X on the sorted stream at cycle %0d", event_cycle);
           if (observed.size() != 0 && item.key < observed[$].key)
             $fatal(1, "scoreboard: sorted stream key 0x%09h follows 0x%09h in one batch at cycle %0d",
@@ -2602,7 +2708,8 @@ module tb_scoreboard
     $display("scoreboard: %0d moves placed by in_move and checked against the round robin, %0d of them markers, %0d markers moved past waiting rays and %0d past waiting records",
              placed_by_move, placed_markers, markers_past_rays, markers_past_records);
 
-    // Sorted rays dropped or diverted after the last output beat
+    // Rays dropped or diverted after the last output beat
+    void'(pass_unseen(cycle + 1, cycle, -1));
     while (expected_sorted.size() != 0) begin
       expected_t entry;
       entry = expected_sorted.pop_front();

@@ -457,6 +457,7 @@ module tb_top #(
       "bypass_state_change": fork test_bypass_state_change(); join
       "config_window": fork test_config_window(); join
       "bypass_nan_packets": fork test_bypass_nan_packets(); join
+      "bypass_share_drop": fork test_bypass_share_drop(); join
       "save_error_held_hits": fork test_save_error_held_hits(); join
       "command_meets_end": fork test_command_meets_end(); join
       "markers_held": fork test_markers_held(); join

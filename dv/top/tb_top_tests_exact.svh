@@ -716,6 +716,106 @@ task automatic test_bypass_state_change();
              kind, ~covered[kind]);
 endtask
 
+// Sorted rays of context 0 with bypass rays of context 1 among them. The bypass rays all point
+// into octant 0, so that the FIFO builds packets of several rays.
+task automatic send_share_mix(input int count, input int bypass_percent);
+  for (int i = 0; i < count; i++) begin
+    payload_t ray;
+    if (($urandom % 100) < bypass_percent) begin
+      ray = make_ray(1);
+      for (int axis = 0; axis < 3; axis++) ray.data[32*(LANE_DIR_X+axis)+31] = 1'b0;
+    end else ray = make_ray(0, 10);
+    u_source.push(ray);
+  end
+endtask
+
+task automatic test_bypass_share_drop();
+  string name;
+  bit error;
+  int skipped[3], after[3];
+  name = "bypass_share_drop";
+  start_test(600_000);
+  memory_setup(2, 8, 100, 0);
+  configure_context(0, 1, -300, -300, -300);
+  configure_context(1, 2, 0, 0, 0, 1);
+  reg_write(REG_THRESHOLD, 256);
+  enable(0);
+  enable(1);
+  u_scoreboard.bound_check = 0;
+  u_sink.set_random(50);
+  foreach (skipped[kind]) begin
+    skipped[kind] = 0;
+    after[kind] = 0;
+  end
+
+  for (int round = 0; round < 9; round++) begin
+    int kind;
+    int tail;
+    int skipped_before, after_before;
+    longint start;
+    kind = round % 3;
+
+    // Software stops the bypass rays before a SAVE, so that the save can drain
+    tail = 1500;
+    send_share_mix(600, 20);
+    if (kind == 2) send_random(tail, 4'b0001, 10);
+    else send_share_mix(tail, 20);
+
+    // Command with bypass rays in the FIFO while a batch is on the sorted stream
+    start = cycle;
+    while (u_scoreboard.in_bypass.size() < 4 || u_scoreboard.observed.size() == 0 ||
+           u_source.pending.size() > tail) begin
+      @(posedge clk);
+      if (cycle - start > 20_000)
+        $fatal(1, "%s: round %0d, no bypass rays waited in the FIFO beside a streaming batch within 20000 cycles",
+               name, round);
+    end
+    skipped_before = u_scoreboard.share_dropped + u_scoreboard.share_diverted;
+    after_before = u_scoreboard.share_packets_after;
+    case (kind)
+      0: begin
+        command(OP_DISABLE, 1);
+        repeat (150) @(posedge clk);
+      end
+      1: begin
+        command(OP_ABORT, 1);
+        wait_irq_bit(IRQ_ABORT_DONE_LSB + 1, 40_000);
+        u_scoreboard.note_abort_done(1);
+        reg_write(REG_IRQ_STATUS, 32'(1) << (IRQ_ABORT_DONE_LSB + 1));
+      end
+      default: begin
+        start_save(1, 32'h0002_0000 + 32'(round) * 32'h1000);
+        wait_save_end(1, 40_000, error);
+        if (error) $fatal(1, "%s: round %0d, SAVE_ERROR with a memory that answers OKAY", name, round);
+      end
+    endcase
+
+    // Bypass rays are output again
+    enable(1);
+    if (kind == 2) send_share_mix(800, 20);
+    u_source.wait_idle(100_000);
+    repeat (200) @(posedge clk);
+    skipped[kind] += u_scoreboard.share_dropped + u_scoreboard.share_diverted - skipped_before;
+    after[kind] += u_scoreboard.share_packets_after - after_before;
+    $display("%s: round %0d, kind %0d, bypass rays dropped %0d and diverted %0d inside a batch, bypass packets after one %0d",
+             name, round, kind, u_scoreboard.share_dropped, u_scoreboard.share_diverted,
+             u_scoreboard.share_packets_after);
+  end
+  u_sink.set_always();
+  flush_and_drain(100_000);
+
+  if (u_scoreboard.share_dropped == 0 || u_scoreboard.share_diverted == 0)
+    $fatal(1, "%s: %0d bypass rays dropped and %0d diverted while a batch streamed", name,
+           u_scoreboard.share_dropped, u_scoreboard.share_diverted);
+  foreach (skipped[kind])
+    if (skipped[kind] == 0 || after[kind] == 0)
+      $fatal(1, "%s: command kind %0d gave %0d skipped bypass rays and %0d bypass packets after one inside a batch",
+             name, kind, skipped[kind], after[kind]);
+  $display("MEASURE %s dropped=%0d diverted=%0d packets_after=%0d", name,
+           u_scoreboard.share_dropped, u_scoreboard.share_diverted,
+           u_scoreboard.share_packets_after);
+endtask
+
 // Two register writes from just after a rising edge, the second decoded exactly gap cycles
 // after the first
 task automatic write_pair(input logic [APB_ADDR_W-1:0] first_addr, input logic [31:0] first_data,

@@ -31,7 +31,7 @@ TOP_TESTS := smoke registers random_traffic corner_octant corner_far identical_1
 	hit_throughput \
 	throughput_hits throughput_direction glossy \
 	dirkey_corners dirkey_mixed_batch dirkey_random dirkey_write_rules dirkey_save_restore \
-	bypass_nan_packets save_error_held_hits command_meets_end markers_held save_restore_rekey \
+	bypass_nan_packets bypass_share_drop save_error_held_hits command_meets_end markers_held save_restore_rekey \
 	irq_set_meets_clear restore_done_waiting \
 	hit_drop_clear hit_held_drop hit_out_clear hit_held_out \
 	hit_threshold_raise abort_restore_end flush_waiting_records \
