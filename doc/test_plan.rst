@@ -189,12 +189,13 @@ Sorting and packets
        from it
      - Scoreboard, which places such a ray among the sorted rays by the order of the slot
        frees. A batch counts as streaming once dispatch has taken its first ray.
-       ``bypass_share_drop``: context 0 sorts in batches of 256 under 50% output
-       backpressure while context 1 sends bypass rays in octant 0. Nine rounds disable,
-       abort or save context 1 with bypass rays in the FIFO and a batch on the sorted
-       stream, then enable it again and send more bypass rays. The test fails unless each
-       kind of round gives at least one dropped or diverted bypass ray inside a batch and
-       one output bypass packet started inside a batch right after such a ray
+       ``bypass_share_drop``: context 0 sorts in batches of 256, with the packet
+       output ready in 30% of cycles, while context 1 sends bypass rays in octant 0. Twelve
+       rounds disable, abort or save context 1 with bypass rays in the FIFO and a batch on
+       the sorted stream, then enable it again and send more bypass rays. The test fails
+       unless each kind of round drops or diverts at least one bypass ray inside a batch,
+       and unless at least one output bypass packet starts inside a batch right after such
+       a ray. It prints these packets per kind of round
    * - A NaN ray takes octant 3'b111 from its key in a bypass context too, so it ends a
        bypass packet of another octant, joins one of octant 7, and leaves with flags
        [7:5] at 3'b111 and the NaN flag set

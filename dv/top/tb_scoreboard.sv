@@ -1654,7 +1654,7 @@ module tb_scoreboard
 
   // Where the batch that streams at bypass ray seq's start stands, for failure messages
   function automatic string share_text(input int seq);
-    string text;
+    string text, fate;
     if (sorted_mid_batch) text = "the last sorted ray passed on does not end its batch";
     else if (expected_sorted.size() != 0)
       text = $sformatf("the next batch's first ray, %s, was taken at cycle %0d",
@@ -1663,12 +1663,16 @@ module tb_scoreboard
       text = $sformatf("the next batch's first ray was taken at cycle %0d", observed[0].cycle);
     else text = "no batch streams";
     text = {text, $sformatf(", %0d sorted rays since the last bypass packet", sorted_since_bypass)};
-    if (last_bypass_seq >= 0)
+    if (last_bypass_seq >= 0) begin
+      case (rays[last_bypass_seq].fate)
+        FATE_OUT: fate = "output";
+        FATE_SAVE: fate = "diverted";
+        default: fate = "dropped";
+      endcase
       text = {text, $sformatf(", which ended with %s (%s, taken at cycle %0d, slot freed at cycle %0d)",
-                              ray_text(last_bypass_seq),
-                              rays[last_bypass_seq].fate == FATE_OUT ? "output" :
-                              rays[last_bypass_seq].fate == FATE_SAVE ? "diverted" : "dropped",
-                              rays[last_bypass_seq].take_cycle, rays[last_bypass_seq].free_cycle)};
+                              ray_text(last_bypass_seq), fate, rays[last_bypass_seq].take_cycle,
+                              rays[last_bypass_seq].free_cycle)};
+    end
     return text;
   endfunction
 
