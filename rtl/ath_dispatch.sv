@@ -229,7 +229,8 @@ module ath_dispatch
 
   // Packet decision and source pick. A bypass packet may only follow a sorted ray that breaks on
   // its own key, batch end or fate, never on the next ray's fate alone, so every fate that decides
-  // a TLAST belongs to the ray taken in the same cycle.
+  // a TLAST belongs to the ray taken in the same cycle. A bypass ray that is not output ends the
+  // bypass run before it is taken, because it counts for the share as a packet of its own.
   always_comb begin
     can_leave = 1'b0;
     hold_last = 1'b1;
@@ -252,8 +253,8 @@ module ath_dispatch
     end else begin
       can_leave = 1'b1;
       if (hold_out && byp_head_valid) begin
-        run_end   = byp_break;
-        hold_last = byp_break || (byp_head.fate != FATE_OUT);
+        run_end   = byp_break || (byp_head.fate != FATE_OUT);
+        hold_last = run_end;
       end else begin
         run_end = 1'b1;
       end

@@ -174,6 +174,9 @@ module tb_ath_dispatch
   bit in_group = 0;
   bit group_mid = 0;
   int group_out = 0;
+  int group_size = 0;
+  bit group_skip = 0;
+  int cov_mid_batch_skip = 0;
   logic [CTX_W-1:0] group_ctx;
   logic [OCTANT_W-1:0] group_octant;
   int last_sorted_id = -1;
@@ -489,6 +492,8 @@ module tb_ath_dispatch
       if (!in_group) begin
         in_group  = 1;
         group_out = 0;
+        group_size = 0;
+        group_skip = 0;
         group_mid = (last_sorted_id >= 0) && !rays[last_sorted_id].batch_last;
         if (group_mid) begin
           cov_mid_batch_bypass++;
@@ -499,6 +504,12 @@ module tb_ath_dispatch
             fail("bypass started inside a sorted packet");
         end
       end
+      // A dropped or diverted bypass ray is a turn of its own
+      group_size++;
+      if (rays[id].fate != FATE_OUT) group_skip = 1;
+      if (group_mid && rays[id].fate != FATE_OUT) cov_mid_batch_skip++;
+      if (group_mid && group_skip && group_size > 1)
+        fail("a dropped or diverted bypass ray shared its turn with another bypass ray");
       if (group_mid && rays[id].fate == FATE_OUT) begin
         group_out++;
         if (group_out == 1) begin
@@ -1126,6 +1137,7 @@ module tb_ath_dispatch
     if (cov_fate_breaks == 0) fail("no packet closed by the next ray's fate");
     if (cov_byp_empty_ends == 0) fail("no bypass packet closed by an empty FIFO");
     if (cov_mid_batch_bypass == 0) fail("no bypass packet inside a batch");
+    if (cov_mid_batch_skip == 0) fail("no dropped or diverted bypass ray inside a batch");
     if (cov_busy_high == 0) fail("busy never seen high");
     if (full_packets_total == 0 || saves_total == 0 || drops_total == 0)
       fail("no full packet, save or drop seen");
@@ -1138,9 +1150,9 @@ module tb_ath_dispatch
       fail($sformatf("%0d beats with subnormal lanes, %0d stalled cycles on one",
                      cov_subnormal_lanes, cov_held_widened));
     $display(
-        "  coverage: %0d NaN beats, %0d prefix breaks, %0d fate breaks, %0d empty-FIFO ends, %0d bypass inside batches",
+        "  coverage: %0d NaN beats, %0d prefix breaks, %0d fate breaks, %0d empty-FIFO ends, %0d bypass turns and %0d dropped or diverted bypass rays inside batches",
         cov_nan_beats, cov_prefix_breaks, cov_fate_breaks, cov_byp_empty_ends,
-        cov_mid_batch_bypass);
+        cov_mid_batch_bypass, cov_mid_batch_skip);
     $display("  %0d transfers timed", cov_latency_checked);
     $display("  TDEST 0 on %0d beats, 1 on %0d, %0d after a PORT change (%0d stalled cycles)",
              cov_dest_beats[0], cov_dest_beats[1], cov_dest_moved, cov_dest_moved_held);

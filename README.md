@@ -482,7 +482,7 @@ on these netlists.
   +499.5 ps in the FP16 build.
 - With one bypass context whose rays have random octants, throughput is 0.417 rays per
   cycle, because bypass packets are then about one ray long and may start only once
-  per 48 sorted rays. With coherent bypass rays it is 0.534.
+  per 48 sorted rays. With coherent bypass rays it is 0.535.
 - With timeout 1,000 at full input rate, batches close by timeout at about 964 rays,
   not full, because the input stalls for a few percent of the cycles while bank 0
   fills. Throughput is 0.467.
