@@ -195,7 +195,9 @@ Sorting and packets
        the sorted stream, then enable it again and send more bypass rays. The test fails
        unless each kind of round drops or diverts at least one bypass ray inside a batch,
        and unless at least one output bypass packet starts inside a batch right after such
-       a ray. It prints these packets per kind of round
+       a ray. It prints these packets per kind of round. ``test-ath_dispatch`` fails a
+       dropped or diverted bypass ray that shares its turn inside a batch with another
+       bypass ray, and fails unless its phases drop or divert some inside a batch
    * - A NaN ray takes octant 3'b111 from its key in a bypass context too, so it ends a
        bypass packet of another octant, joins one of octant 7, and leaves with flags
        [7:5] at 3'b111 and the NaN flag set
