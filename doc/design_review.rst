@@ -485,9 +485,10 @@ are the top-level tests run on that build (``make top16-test-NAME``) and the uni
        ``fp16_bypass_skid``, ``reset_mid``, ``fp16_abort_pass2_held`` and
        ``fp16_save_pass2_held``. ``make pnr PAYLOAD_FP16=1`` laid out the FP16 store,
        input unit, dispatch and register file, each passing at WC and BC, and
-       ``make pnr-sta PAYLOAD_FP16=1`` finds no setup or hold violation between units.
-       It fails hold at the outputs that the top's reset flip-flop gates, as the FP32
-       build does (outside CI)
+       ``make pnr-sta PAYLOAD_FP16=1`` finds no setup or hold violation between units,
+       both on the RTL before the units gated their outputs with their reset, when it
+       failed hold at the outputs that the top's reset flip-flop gated. Of the four, only
+       the input unit was laid out again on the final RTL (outside CI)
    * - F5
      - e = -6, base x 6144, and a box from x = 100.03, whose low x cell is 257. A ray at
        x = 100.031 rounds to 100.0 in binary16 and gets cell 256, so it misses the box

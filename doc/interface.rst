@@ -285,35 +285,29 @@ it what the surroundings must meet counted from the edge at ``i_clk``, depends o
 corner and the layout. ``make pnr-sta`` reports both figures at WC and BC: the time after the
 edge until which every input must stay unchanged, and the earliest time at which an output
 changes. An integration that does not balance its clock tree with the block's must meet
-those figures with its own delays. For release 1.5's layouts they are:
+those figures with its own delays. For release 1.5's final FP32 layouts they are:
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 12 12 12 12 24
+   :widths: 40 15 15 30
 
    * - Counted from the edge at ``i_clk``
-     - FP32 WC (ps)
-     - FP32 BC (ps)
-     - FP16 WC (ps)
-     - FP16 BC (ps)
+     - WC (ps)
+     - BC (ps)
      - Port
    * - Inputs stay unchanged until at least
-     - 174.4
-     - 109.1
-     - 174.4
-     - 109.1
-     - ``i_axi_bvalid``
+     - 178.9
+     - 111.8
+     - ``i_axi_rvalid``
    * - Outputs change from
-     - 147.4
-     - 71.2
-     - 147.7
-     - 71.3
-     - ``o_ray_tready``
+     - 290.2
+     - 155.3
+     - ``o_apb_prdata``
 
-The earliest output changes come from the top's reset flip-flop, which is timed without a
-clock tree because the top-level logic is not laid out. These outputs miss the minimum
-budget above, so the capturing flip-flop's clock arrival plus hold time must stay below
-the figures of the table.
+Every unit gates its ready and valid outputs and ``o_irq`` with its own reset input, which
+the top's reset flip-flop drives, so that the unit's layout delays the path from that input
+to the output against the unit's clock tree. The FP16 build was not timed on its final
+layouts.
 
 Ray format
 ----------

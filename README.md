@@ -23,10 +23,10 @@ share one block, each on its own AXI4-Stream ray input. Every context belongs to
 the size, and behaves exactly as the default build would on the ray rounded to binary16,
 with the same ports and the same cycle timing. The ID register reads 0x4154_0105 in both
 builds, the block code "AT" followed by major version 1 and minor version 5, and
-CONFIG.PAYLOAD_FP16 tells software which build it talks to. Every unit of both builds is
-laid out with this release's port budgets, and the assembled block meets setup and hold
-between its units in both builds, but outputs that the top's reset flip-flop gates miss
-their hold budget (see "Layout" and "Known issues").
+CONFIG.PAYLOAD_FP16 tells software which build it talks to. Every unit of the FP32 build
+is laid out with this release's port budgets on the final RTL, and the assembled FP32 block
+meets setup and hold at both corners, ports included. Three of the FP16 build's layouts
+predate the final RTL (see "Layout" and "Known issues").
 
 ```
  rays, input 0 ───────► ath_ingest ──payload──► ath_store (4 banks) ◄──read── ath_dispatch ──► packets, TDEST (AXI4-Stream)
@@ -194,15 +194,15 @@ named test.
 | Storage per slot, FP16 build | at most 360 bits | 256.2 bits: 501,248 macro bits (eight 256 x 128 and eight 256 x 32 macros in the store among them) and 23,418 flip-flops, of which the ray path holds 230.1 bits per slot and the hit path 26.1 | `make synth PAYLOAD_FP16=1` |
 | Hit path storage | at most 56,000 bits | 53,464 bits: six 128 x 64 register-file tiles (49,152 bits) and the flip-flops of the three hit units and of the register file's hit registers and counters | `make synth` |
 | Input-to-output port paths | none | none | `make elab`, `make synth` |
-| Clock at the ASAP7 slow corner, FP16 build | 384 MHz | 477.6 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +510.0 ps, on the path from `i_apb_paddr` through the context register decode to CTX_BASE | `make synth PAYLOAD_FP16=1` |
-| Widening stages of the FP16 build at 384 MHz, WC | | into the key pipeline +1,948.9 ps (from the output stage to keygen's first stage), into the beat buffer +1,800.9 ps (from the store's read register), both after floorplan | `make synth PAYLOAD_FP16=1` |
-| Clock at the ASAP7 slow corner | 384 MHz | 471.3 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +482.0 ps, on the path from `i_apb_paddr` through the context register decode to CTX_BASE | `make synth` |
-| Input round robin into the output stage at 384 MHz, WC | | +1,389.6 ps (FP32) and +1,399.8 ps (FP16) after floorplan, to the output stage's payload and slot. The worst path starts at the top's reset flip-flop and runs through the batch unit's and the key pipeline's ready chain into the move decision. In the FP16 build, rounding into the input buffers has +1,036.7 ps (from `i_ray1_tdata`) and into the restore head +1,452.2 ps | `make synth`, `make synth PAYLOAD_FP16=1` |
-| Treelet match stage and an APB write into the treelet table at 384 MHz, WC | | match +1,663.9 ps (from the stage-3 sums to the treelet register), APB write through the table's refusal check +1,214.1 ps, both after floorplan, the same in both builds | `make synth` |
+| Clock at the ASAP7 slow corner, FP16 build | 384 MHz | 502.0 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +520.1 ps, on the path from `i_apb_paddr` through the context register decode to CTX_QUOTA | `make synth PAYLOAD_FP16=1` |
+| Widening stages of the FP16 build at 384 MHz, WC | | into the key pipeline +1,948.9 ps (from the output stage to keygen's first stage), into the beat buffer +1,839.0 ps (from the store's read register), both after floorplan | `make synth PAYLOAD_FP16=1` |
+| Clock at the ASAP7 slow corner | 384 MHz | 505.7 MHz after floorplan (ideal clock, wire-load models only), worst setup slack +509.5 ps, on the path from `i_apb_paddr` through the context register decode to CTX_QUOTA | `make synth` |
+| Input round robin into the output stage at 384 MHz, WC | | +1,369.8 ps (FP32) and +1,372.4 ps (FP16) after floorplan, to the output stage's payload and slot. The worst path starts at the top's reset flip-flop and runs through the batch unit's and the key pipeline's ready chain into the move decision. In the FP16 build, rounding into the input buffers has +1,067.0 ps (from `i_ray1_tdata`) and into the restore head +1,464.8 ps | `make synth`, `make synth PAYLOAD_FP16=1` |
+| Treelet match stage and an APB write into the treelet table at 384 MHz, WC | | match +1,627.0 ps (from the stage-3 sums to the treelet register), APB write through the table's refusal check +1,171.1 ps, both after floorplan, the same in both builds | `make synth` |
 | Flip-flops added by treelet keys | at most 1,200 | 1,021: 1,008 for the table and 4 for the wider CTX_KEY.MODE in the register file, and 9 in ath_keygen (973 against 964). The removed CNT_HIT_CLOSE_ENTRIES took 32 away, so the block has 989 more than release 1.2 | `make synth` |
 | Flip-flops added by direction-bin keys | at most 1,000 | 442: 426 in ath_keygen (964 against 538) and 16 for CTX_KEY in the register file, measured on release 1.2 | `make synth` |
-| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit, in both builds where it depends on the build | all thirteen units of the FP32 build and all four of the FP16 build pass with this release's port budgets | `make pnr`, `make pnr PAYLOAD_FP16=1` |
-| Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | FP32 build: setup +281.8 ps at WC and +1,039.9 ps at BC, worst setup between units +442.9 ps at WC (review row H7, through ath_ingest's `o_admit`), worst hold between units +82.5 ps at WC and +20.7 ps at BC, context states through the input round robin to `o_admit` +849.6 ps at WC. Hold fails at the outputs that the top's reset flip-flop gates, 13 at WC (-57.0 ps) and 15 at BC (-55.1 ps), see Known issues. The ports ask inputs held until 174.4 ps (WC) and 109.1 ps (BC) after the edge at `i_clk`, and outputs change from 147.4 ps (WC) and 71.2 ps (BC). FP16 build: setup +303.1 ps at WC and +1,066.8 ps at BC, worst setup between units +499.5 ps at WC (review row H7), worst hold between units +82.5 ps at WC and +20.7 ps at BC, context states to `o_admit` +864.5 ps at WC. Hold fails at the same outputs, 13 at WC (-71.4 ps) and 15 at BC (-64.7 ps). Inputs held until 174.4 ps (WC) and 109.1 ps (BC), outputs change from 147.7 ps (WC) and 71.3 ps (BC) | `make pnr-sta`, `make pnr-sta PAYLOAD_FP16=1` |
+| Routed units with every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every unit, in both builds where it depends on the build | all thirteen units of the FP32 build pass on the final RTL. Of the FP16 build's four, ath_ingest was laid out again on the final RTL and passes. Its ath_store, ath_dispatch and ath_regs passed on the RTL before the units gated their outputs with their reset, and were not laid out again (see Layout) | `make pnr`, `make pnr PAYLOAD_FP16=1` |
+| Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | FP32 build on the final RTL: no negative slack. Setup +255.0 ps at WC and +1,072.5 ps at BC, hold +7.6 ps at WC and +12.3 ps at BC, ports included. Worst setup between units +393.5 ps at WC (review row H7, from the key generator through the batch unit and ath_ingest into the save writer), worst hold between units +82.5 ps at WC and +20.7 ps at BC, context states through the input round robin +785.4 ps at WC. The ports ask inputs held until 178.9 ps (WC) and 111.8 ps (BC) after the edge at `i_clk`, and outputs change from 290.2 ps (WC) and 155.3 ps (BC). FP16 build: not timed on the final RTL, because three of its four layouts were not redone (see Known issues) | `make pnr-sta` |
 | Netlist passes a top-level test | the smoke test | On this release's final netlists (seed 1): FP32 `smoke`, `random_traffic`, `treelet_corners`, `dirkey_corners`, `hit_one_key`, `hit_stream`, `hit_disable`, `hit_abort_save`, `hit_state_edge`, `hit_ray_mixed`, `dual_tdest`, `dual_throughput` (0.464 rays per cycle, each input 0.500 of the moves, every move placed by `in_move`), `dual_reset_mid`, `dual_wrong_port`, `reset_one_edge` and `reset_edge_command`; FP16 `smoke`, `fp16_rounding_ports`, `fp16_round_trip`, `fp16_nan_rays`, `dual_fp16_full_rate` and `reset_one_edge` under the FP16 subset's output backpressure | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlists of both builds (ID 0x4154_0105), and on the netlists with ath_ingest and ath_dispatch kept as modules too | `make gate-reset`, `make gate-reset GATE_KEEP=1` |
 | RTL line and branch coverage | 90% | 99.7% of lines (2,575 of 2,584), 98.8% of branches (1,017 of 1,029), over every test of both builds merged, with two exclusions (the empty X arm of each converter's check block, which Verilator cannot reach), every cover point hit (102, among them each input head winning, each pair of heads contending, a marker waiting on each source, a PRESSURE close by the wait term and a wrong-input discard on each input) | `make coverage` |
@@ -254,35 +254,35 @@ there the 512 x 8 macros get M5 stripes of their own instead (`syn/pdn.tcl`).
 
 ### Release 1.5
 
-Every unit of the FP32 build was laid out with this release's port budgets by
-`make pnr-unit-NAME`, two flows at a time and never two units with SRAM macros together,
-in a checkout that started with no layout results. All thirteen pass. The layouts ran
-from a tree whose RTL differs from the final one only inside assertion code, and the
-flow's synthesis gives byte-identical netlists from both. The SDC changed after them only
-where the assembled block picks a reference flip-flop and by dropping an exception that
-had no effect, and OpenSTA writes the same constraints for every routed unit from the
-old and the new SDC. On a machine shared with simulation
-runs the units without macros took 13 to 28 minutes, ath_ingest 17, ath_runmem 29 and
-ath_store 57.
+Every unit of the FP32 build was laid out on the final RTL with this release's port
+budgets by `make pnr-unit-NAME`, two flows at a time and never two units with SRAM macros
+together, in a checkout that started with no layout results. All thirteen pass. In this
+RTL, ath_regs, ath_ctx, ath_dispatch, ath_hit_gather and ath_hit_drain gate their ready,
+valid and interrupt outputs with their own reset input, as ath_ingest already did. The
+top's reset flip-flop drives that input, and each unit's layout repairs the hold of the
+path from it to the output against the unit's own clock tree. The eight units whose RTL
+did not change gave the same figures as their earlier layouts. On a machine shared with
+simulation runs for the first two hours, the units without macros took 23 to 45
+minutes, ath_hit_store 35, ath_ingest 48, ath_runmem 74 and ath_store 72.
 
 <!-- pnr table start -->
 Each unit laid out on its own by `make pnr` (OpenROAD flow, ASAP7, 2,604 ps clock, corners WC and BC). Slack in ps.
 
 | Unit | Cells | Macros | Area (um^2) | Utilization | DRC | GR overflow | Setup WNS WC | Setup WNS BC | Setup TNS | Hold WNS WC | Hold WNS BC | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| ath_ctx | 26,528 | 0 | 3,694 | 42.0% | 0 | 0 | 348.5 | 627.1 | 0.0 | 34.8 | 27.2 | pass |
+| ath_ctx | 26,619 | 0 | 3,706 | 42.1% | 0 | 0 | 259.0 | 581.5 | 0.0 | 30.9 | 24.1 | pass |
 | ath_store | 22,089 | 16 | 27,188 | 59.6% | 0 | 0 | 45.5 | 496.8 | 0.0 | 53.1 | 12.3 | pass |
 | ath_runmem | 19,688 | 16 | 6,410 | 33.6% | 0 | 0 | 76.2 | 515.1 | 0.0 | 67.3 | 27.6 | pass |
 | ath_merge | 13,225 | 0 | 1,741 | 41.0% | 0 | 0 | 349.6 | 634.2 | 0.0 | 55.4 | 30.4 | pass |
 | ath_rungen | 12,296 | 0 | 1,736 | 41.3% | 0 | 0 | 508.6 | 698.6 | 0.0 | 68.0 | 30.4 | pass |
-| ath_dispatch | 10,210 | 0 | 1,421 | 42.5% | 0 | 0 | 436.8 | 679.7 | 0.0 | 46.4 | 25.1 | pass |
+| ath_dispatch | 10,061 | 0 | 1,409 | 42.5% | 0 | 0 | 406.0 | 665.2 | 0.0 | 42.9 | 30.3 | pass |
 | ath_ingest | 15,581 | 3 | 3,153 | 43.8% | 0 | 0 | 35.1 | 489.7 | 0.0 | 60.3 | 7.9 | pass |
-| ath_regs | 18,837 | 0 | 2,546 | 42.9% | 0 | 0 | 237.1 | 702.0 | 0.0 | 67.5 | 35.4 | pass |
+| ath_regs | 19,102 | 0 | 2,569 | 42.9% | 0 | 0 | 255.0 | 640.2 | 0.0 | 46.0 | 35.9 | pass |
 | ath_keygen | 13,457 | 0 | 1,585 | 43.3% | 0 | 0 | 537.1 | 722.8 | 0.0 | 58.4 | 34.1 | pass |
 | ath_batch | 4,496 | 0 | 592 | 41.9% | 0 | 0 | 533.8 | 726.0 | 0.0 | 29.0 | 11.8 | pass |
-| ath_hit_gather | 16,179 | 0 | 2,210 | 42.8% | 0 | 0 | 309.2 | 620.2 | 0.0 | 59.8 | 32.8 | pass |
+| ath_hit_gather | 16,155 | 0 | 2,209 | 42.7% | 0 | 0 | 330.3 | 629.6 | 0.0 | 42.0 | 31.3 | pass |
 | ath_hit_store | 3,320 | 6 | 1,938 | 36.1% | 0 | 0 | 1045.0 | 1356.3 | 0.0 | 54.7 | 16.6 | pass |
-| ath_hit_drain | 9,710 | 0 | 1,268 | 42.9% | 0 | 0 | 519.5 | 730.8 | 0.0 | 49.1 | 30.4 | pass |
+| ath_hit_drain | 9,688 | 0 | 1,266 | 42.9% | 0 | 0 | 495.6 | 706.3 | 0.0 | 51.0 | 29.6 | pass |
 <!-- pnr table end -->
 
 ath_ingest passes with +35.1 ps of setup at WC, its worst path running from its reset
@@ -291,17 +291,17 @@ to `o_admit`, and +7.9 ps of hold at BC against the 200 ps that its store write 
 for.
 
 `make pnr-sta` times the assembled FP32 block from the thirteen routed netlists with their
-parasitics: setup +281.8 ps at WC and +1,039.9 ps at BC. Every path between units meets
-hold, the worst with +20.7 ps at BC (rungen's output register into the run memory's bank 0
-write data) and +82.5 ps at WC. The worst setup path between units has +442.9 ps at WC
-and is the path through which a slot grant holds a save (review row H7), from the top's
-reset flip-flop through the store's and ath_ingest's ports into the save writer. The path
-from the context states through the round robin to `o_admit` has +849.6 ps at WC. Hold
-fails at 13 output ports at WC (worst -57.0 ps) and 15 at BC (worst -55.1 ps), every one
-on a path from the top's reset flip-flop to an output that it gates (see Known issues). The
-same run gives what the block's ports ask of the surroundings, counted from the edge at
-`i_clk`: inputs held until 174.4 ps at WC and 109.1 ps at BC (`i_axi_bvalid` the latest),
-and outputs changing from 147.4 ps at WC and 71.2 ps at BC (`o_ray_tready` the earliest).
+parasitics and finds no negative slack: setup +255.0 ps at WC and +1,072.5 ps at BC, and
+hold +7.6 ps at WC and +12.3 ps at BC, ports included. Between units, hold is worst with
++20.7 ps at BC (rungen's output register into the run memory's bank 0 write data) and
++82.5 ps at WC. The worst setup path between units has +393.5 ps at WC and is the path
+through which a slot grant holds a save (review row H7), from the key generator through
+the batch unit and ath_ingest into the save writer. The path from the context states
+through the round robin has +785.4 ps at WC. The same run gives what the block's ports
+ask of the surroundings, counted from the edge at `i_clk`: inputs held until 178.9 ps at
+WC and 111.8 ps at BC (`i_axi_rvalid` the latest), and outputs changing from 290.2 ps at
+WC and 155.3 ps at BC (`o_apb_prdata` the earliest). The outputs that the units gate
+with their reset no longer change first.
 
 <!-- pnr fp16 table start -->
 The FP16 build's units whose RTL depends on the build, each laid out on its own by `make pnr PAYLOAD_FP16=1` (OpenROAD flow, ASAP7, 2,604 ps clock, corners WC and BC). Slack in ps.
@@ -314,18 +314,22 @@ The FP16 build's units whose RTL depends on the build, each laid out on its own 
 | ath_regs | 18,944 | 0 | 2,554 | 42.8% | 0 | 0 | 208.2 | 697.1 | 0.0 | 52.5 | 34.2 | pass |
 <!-- pnr fp16 table end -->
 
-All four FP16 units pass with this release's port budgets (ath_ingest with +32.9 ps of
-setup at WC and +5.3 ps of hold at BC). The FP16 store took 16 minutes on a machine shared
-with simulation runs.
+ath_ingest's FP16 layout above is from the final RTL and gave the same figures as before
+(+32.9 ps of setup at WC and +5.3 ps of hold at BC, 37 minutes). The FP16 ath_store,
+ath_dispatch and ath_regs rows are from layouts of the RTL before the units gated their
+outputs with their reset, and were not redone. ath_store's RTL did not change, while
+ath_dispatch and ath_regs gained the reset gate and dispatch's bypass share fix. Their
+earlier layouts are not in this checkout, so `make pnr-sta PAYLOAD_FP16=1` was not run
+on the final RTL.
 
-`make pnr-sta PAYLOAD_FP16=1` times the assembled FP16 block from these four and the FP32
-build's other nine: setup +303.1 ps at WC and +1,066.8 ps at BC. Every path between units
+On the RTL before, `make pnr-sta PAYLOAD_FP16=1` timed the assembled FP16 block from
+these four and the FP32 build's other nine of that RTL: setup +303.1 ps at WC and +1,066.8 ps at BC. Every path between units
 meets hold, the worst again with +20.7 ps at BC and +82.5 ps at WC (rungen into the run
 memory, which both builds share). The worst setup path between units has +499.5 ps at WC,
 from the key generator through the batch unit and ath_ingest into the save writer (review
 row H7), and the context-state path through the round robin has +864.5 ps. Hold fails at
 13 output ports at WC (worst -71.4 ps) and 15 at BC (worst -64.7 ps), all from the top's
-reset flip-flop, as in the FP32 build. The ports ask inputs held until 174.4 ps (WC) and
+reset flip-flop, as in the FP32 build of that RTL. The ports ask inputs held until 174.4 ps (WC) and
 109.1 ps (BC), and outputs change from 147.7 ps (WC) and 71.3 ps (BC).
 
 ### Release 1.4
@@ -391,24 +395,20 @@ on these netlists.
 
 ## Known issues
 
-- In `make pnr-sta`, outputs that the top's reset flip-flop gates miss their hold budget:
-  13 ports at WC and 15 at BC, worst `o_ray_tready` with -57.0 ps at WC and -55.1 ps at BC
-  in the FP32 build and -71.4 ps and -64.7 ps in the FP16 build (`make pnr-sta
-  PAYLOAD_FP16=1`). Among them are `o_axi_wvalid`, `o_axi_arvalid`, `o_axi_bready`,
-  `o_axi_rready`, `o_apb_pready` and `o_apb_pslverr`. That flip-flop has an ideal clock
-  there, because the glue is not laid out, so these outputs can change 147.4 ps after the
-  edge at `i_clk` at WC and 71.2 ps at BC (147.7 ps and 71.3 ps in the FP16 build), while
-  the budget expects them to hold until 20 ps after the clock of the flip-flops inside the
-  units. Until the glue is laid out, or each unit gates its outputs with a reset flip-flop
-  of its own (not tried, because it changes six units' ports and layouts), an integrator
-  must capture these outputs with a clock arrival plus hold time of at most those figures
-  after the edge at `i_clk`. Every path between units meets hold in both builds.
+- Three of the FP16 build's four unit layouts (ath_store, ath_dispatch and ath_regs) were
+  not redone on the final RTL, so `make pnr PAYLOAD_FP16=1` and `make pnr-sta
+  PAYLOAD_FP16=1` have not run on it. ath_dispatch and ath_regs changed after those
+  layouts (the reset gate on their outputs, and dispatch's bypass share). On the RTL
+  before, the FP16 block failed hold at the outputs that the top's reset flip-flop then
+  gated (-71.4 ps at WC, -64.7 ps at BC), the failure that the reset gates inside the units
+  removed from the FP32 block. ath_store's FP32 layout alone took 72 minutes and most of
+  the machine's memory.
 - ath_ingest's own layout has +35.1 ps of setup at WC (FP32, from its reset input through
   the round robin to `o_admit`) and +32.9 ps (FP16), against +212.3 ps in release 1.4, with the block's port
   budgets on both ends. These outputs feed the context unit and the counters in the same
   cycle, so they were not registered. In the assembled block the real neighbours leave
-  the context-state path +849.6 ps (FP32) and +864.5 ps (FP16), and the H7 path +442.9 ps
-  and +499.5 ps.
+  the context-state path +785.4 ps (FP32) and the H7 path +393.5 ps. The FP16 block gave
+  +864.5 ps and +499.5 ps on the RTL before the units' reset gates.
 - The top-level model places every move at the heads on the head that `in_move` names, but
   it checks the round robin only against input heads that hold a ray to discard, because it
   does not decide whether a waiting ray could have taken a slot. A FLUSH is checked against
@@ -478,8 +478,8 @@ on these netlists.
 - A save waits for a ray that takes a slot in the cycle it would complete (review row
   H7). That path runs from the batch unit's ready through the key pipeline's ready chain
   and the input's slot grant into the context unit's state, across four units.
-  `make pnr-sta` from the routed units gives it +442.9 ps at WC in the FP32 build and
-  +499.5 ps in the FP16 build.
+  `make pnr-sta` from the routed units gives it +393.5 ps at WC in the FP32 build, and
+  gave +499.5 ps in the FP16 build on the RTL before the units' reset gates.
 - With one bypass context whose rays have random octants, throughput is 0.417 rays per
   cycle, because bypass packets are then about one ray long and may start only once
   per 48 sorted rays. With coherent bypass rays it is 0.535.
