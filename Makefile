@@ -157,7 +157,7 @@ synth:
 # Layout of each unit on its own with the stock OpenROAD flow (outside CI). The block is too
 # large for one run, so every unit is a design of its own from syn/config.mk and the block's
 # SDC: each unit port gets the block's port budgets. PNR_JOBS units run at once, and the units
-# with SRAM macros one after the other, because ath_store alone takes about 16 GB.
+# with SRAM macros one after the other, because ath_store alone takes about 15 GB.
 PNR_ALL_UNITS := ath_ctx ath_store ath_runmem ath_merge ath_rungen ath_dispatch ath_ingest ath_regs ath_keygen ath_batch \
 	ath_hit_gather ath_hit_store ath_hit_drain
 # The FP16 build (PAYLOAD_FP16=1) lays out only the units whose RTL depends on the build, in a

@@ -148,12 +148,13 @@ of coverage points, is compiled without optimization. At `-O1` gcc took 9 CPU mi
 top-level coverage table alone, and 11 seconds at `-O0`.
 
 `.ci/run` on a clean clone of this release's final testbench and RTL, with an empty HOME
-and `CI=true`, passed in 6 minutes 25 seconds on an otherwise idle 8-core machine: lint,
-elab, formal, 92 mutant rows (none surviving), coverage (99.7% of lines, 98.8% of
-branches, all 102 cover points hit) and 198 tests passed, 0 failed. Its
-CPU time was not recorded. An earlier tree of this release took 6
+and `CI=true`, passed in 12 minutes 22 seconds on an 8-core machine that was otherwise idle
+but for its first few seconds: lint, elab, formal, 92 mutant rows (none surviving),
+coverage (99.7% of lines, 98.8% of branches, all 102 cover points hit) and 201 tests
+passed, 0 failed. Its CPU time was not recorded. An earlier tree of this release took 6
 minutes 18 seconds and 49 CPU minutes on the same kind of machine, and release 1.4 took 42
-minutes, when every testbench was built twice or three times. From that CPU time, a
+minutes, when every testbench was built twice or three times. The layouts on this machine
+also ran slower than the earlier ones, so the machines may differ. From that CPU time, a
 dedicated 2-core machine would need about 25 to 35 minutes. That is an estimate and was not
 measured.
 
@@ -526,8 +527,9 @@ on these netlists.
   specification now states this, and a ray that waits in those cycles counts for the wait
   term of PRESSURE, so an open batch that has stopped growing for 16 cycles can close then.
   This costs at most two slot grants per state change and was not measured.
-- CI runs every test on seed 1 only. On the final testbench and RTL, `make regress` ran
-  the whole suite of both builds (156 FP32 and 42 FP16 tests, unit tests included) on
+- CI runs every test on seed 1 only. The final testbench and RTL ran the whole suite on
+  seed 1, and the tests that changed with them on seeds 1 to 3. On the testbench and RTL
+  before, `make regress` ran the whole suite of both builds (156 FP32 and 42 FP16 tests, unit tests included) on
   seeds 1, 2, 3 and 7 and every run passed (792 runs, 0 failed). Seeds 4 and 5 passed
   (396 runs) on the testbench before its last change, the short-burst rule of the save
   model. `bypass_state_change` passed seeds 1 to 40 after that change, `reset_one_edge`
