@@ -304,9 +304,9 @@ those figures with its own delays. For release 1.5's final FP32 layouts they are
      - 155.3
      - ``o_apb_prdata``
 
-Every unit gates its ready and valid outputs and ``o_irq`` with its own reset input, which
-the top's reset flip-flop drives, so that the unit's layout delays the path from that input
-to the output against the unit's clock tree. The FP16 build was not timed on its final
+Each unit that drives a ready or valid output or ``o_irq`` gates it with its own reset
+input, which the top's reset flip-flop drives, so that the unit's layout delays the path
+from that input to the output against the unit's clock tree. The FP16 build was not timed on its final
 layouts.
 
 Ray format

@@ -206,7 +206,7 @@ named test.
 | Assembled block from routed units, no negative setup or hold slack between units | none at WC or BC | FP32 build on the final RTL: no negative slack. Setup +255.0 ps at WC and +1,072.5 ps at BC, hold +7.6 ps at WC and +12.3 ps at BC, ports included. Worst setup between units +393.5 ps at WC (review row H7, from the key generator through the batch unit and ath_ingest into the save writer), worst hold between units +82.5 ps at WC and +20.7 ps at BC, context states through the input round robin +785.4 ps at WC. The ports ask inputs held until 178.9 ps (WC) and 111.8 ps (BC) after the edge at `i_clk`, and outputs change from 290.2 ps (WC) and 155.3 ps (BC). FP16 build: not timed on the final RTL, because three of its four layouts were not redone (see Known issues) | `make pnr-sta` |
 | Netlist passes a top-level test | the smoke test | Not run on the netlists of the final RTL. On the netlists of the RTL before the units' reset gates (seed 1): FP32 `smoke`, `random_traffic`, `treelet_corners`, `dirkey_corners`, `hit_one_key`, `hit_stream`, `hit_disable`, `hit_abort_save`, `hit_state_edge`, `hit_ray_mixed`, `dual_tdest`, `dual_throughput` (0.464 rays per cycle, each input 0.500 of the moves, every move placed by `in_move`), `dual_reset_mid`, `dual_wrong_port`, `reset_one_edge` and `reset_edge_command`; FP16 `smoke`, `fp16_rounding_ports`, `fp16_round_trip`, `fp16_nan_rays`, `dual_fp16_full_rate` and `reset_one_edge` under the FP16 subset's output backpressure | `make gate-sim` |
 | Control outputs known after reset from X | every one | every one, from the first edge with `i_rst_n` low, on the netlists of the final RTL in both builds (ID 0x4154_0105). The netlists with ath_ingest and ath_dispatch kept as modules passed on the RTL before the units' reset gates and were not rerun | `make gate-reset`, `make gate-reset GATE_KEEP=1` |
-| RTL line and branch coverage | 90% | 99.7% of lines (2,575 of 2,584), 98.8% of branches (1,017 of 1,029), over every test of both builds merged, with two exclusions (the empty X arm of each converter's check block, which Verilator cannot reach), every cover point hit (102, among them each input head winning, each pair of heads contending, a marker waiting on each source, a PRESSURE close by the wait term and a wrong-input discard on each input) | `make coverage` |
+| RTL line and branch coverage | 90% | 99.7% of lines (2,576 of 2,585), 98.8% of branches (1,017 of 1,029), over every test of both builds merged, with two exclusions (the empty X arm of each converter's check block, which Verilator cannot reach), every cover point hit (102, among them each input head winning, each pair of heads contending, a marker waiting on each source, a PRESSURE close by the wait term and a wrong-input discard on each input) | `make coverage` |
 | Mutants | every row killed or proved equivalent | 92 rows: rows 80 to 82 left with their lines, row 78 moved onto the one line that now serves both builds, and twelve rows (91 to 102) drawn on this release's new and changed lines of the input unit, the batch unit and the register file. None survived `make mutants` in the CI run, the equivalent rows proved by eqy (sat strategy at depth 10, and abc pdr on the direction key of row 64) and row 66 by sby after `equiv_make` (see Known issues), none waived | `make mutants` |
 | Merge cell proofs at 4-bit keys | | sortedness, counted permutation and progress unbounded | `make formal` |
 | Merge tree proofs at 4-bit keys | | sortedness unbounded; counts, tokens and ties bounded at depth 10; progress within 6 cycles, bounded at depth 20 | `make formal` |
@@ -263,8 +263,9 @@ valid and interrupt outputs with their own reset input, as ath_ingest already di
 top's reset flip-flop drives that input, and each unit's layout repairs the hold of the
 path from it to the output against the unit's own clock tree. The eight units whose RTL
 did not change gave the same figures as their earlier layouts. On a machine shared with
-simulation runs for the first two hours, the units without macros took 23 to 45
-minutes, ath_hit_store 35, ath_ingest 48, ath_runmem 74 and ath_store 72.
+simulation runs for the first three hours, the units without macros took 23 to 50
+minutes of running time (ath_hit_gather was stopped for 20 minutes while the store routed,
+to keep memory free), ath_hit_store 35, ath_ingest 48, ath_runmem 74 and ath_store 72.
 
 <!-- pnr table start -->
 Each unit laid out on its own by `make pnr` (OpenROAD flow, ASAP7, 2,604 ps clock, corners WC and BC). Slack in ps.
@@ -324,14 +325,14 @@ earlier layouts are not in this checkout, so `make pnr-sta PAYLOAD_FP16=1` was n
 on the final RTL.
 
 On the RTL before, `make pnr-sta PAYLOAD_FP16=1` timed the assembled FP16 block from
-these four and the FP32 build's other nine of that RTL: setup +303.1 ps at WC and +1,066.8 ps at BC. Every path between units
-meets hold, the worst again with +20.7 ps at BC and +82.5 ps at WC (rungen into the run
-memory, which both builds share). The worst setup path between units has +499.5 ps at WC,
-from the key generator through the batch unit and ath_ingest into the save writer (review
-row H7), and the context-state path through the round robin has +864.5 ps. Hold fails at
+these four and the FP32 build's other nine of that RTL: setup +303.1 ps at WC and
++1,066.8 ps at BC. Every path between units meets hold, the worst again with +20.7 ps at
+BC and +82.5 ps at WC (rungen into the run memory, which both builds share). The worst
+setup path between units has +499.5 ps at WC, from the key generator through the batch
+unit and ath_ingest into the save writer (review row H7), and the context-state path through the round robin has +864.5 ps. Hold fails at
 13 output ports at WC (worst -71.4 ps) and 15 at BC (worst -64.7 ps), all from the top's
-reset flip-flop, as in the FP32 build of that RTL. The ports ask inputs held until 174.4 ps (WC) and
-109.1 ps (BC), and outputs change from 147.7 ps (WC) and 71.3 ps (BC).
+reset flip-flop, as in the FP32 build of that RTL. The ports ask inputs held until
+174.4 ps (WC) and 109.1 ps (BC), and outputs change from 147.7 ps (WC) and 71.3 ps (BC).
 
 ### Release 1.4
 
@@ -529,8 +530,8 @@ on these netlists.
   This costs at most two slot grants per state change and was not measured.
 - CI runs every test on seed 1 only. The final testbench and RTL ran the whole suite on
   seed 1, and the tests that changed with them on seeds 1 to 3. On the testbench and RTL
-  before, `make regress` ran the whole suite of both builds (156 FP32 and 42 FP16 tests, unit tests included) on
-  seeds 1, 2, 3 and 7 and every run passed (792 runs, 0 failed). Seeds 4 and 5 passed
+  before, `make regress` ran the whole suite of both builds (156 FP32 and 42 FP16 tests,
+  unit tests included) on seeds 1, 2, 3 and 7 and every run passed (792 runs, 0 failed). Seeds 4 and 5 passed
   (396 runs) on the testbench before its last change, the short-burst rule of the save
   model. `bypass_state_change` passed seeds 1 to 40 after that change, `reset_one_edge`
   seeds 1 to 40 (FP32) and 1 to 12 (FP16) and `reset_edge_command` seeds 1 to 8 before
